@@ -24,7 +24,7 @@ package aly_pkg;
   localparam int unsigned TAG_W = $clog2(WINDOW);
   localparam int unsigned IBUF = 4;
   localparam int unsigned CP_ID_W = 5;
-  localparam int unsigned OPI_W = 6;
+  localparam int unsigned OPI_W = 8;
   localparam int unsigned VRF_RD_PORTS = 3;
   localparam int unsigned VRF_WR_PORTS = 2;
 
@@ -37,6 +37,8 @@ package aly_pkg;
   localparam int unsigned TCM_BYTES = TCM_BANKS * TCM_WORDS * 8;
   localparam int unsigned TCM_AW = $clog2(TCM_BYTES);
   localparam int unsigned ECC_W = 8;
+  // cycles from a bank accepting a vector request to its response, every request kind
+  localparam int unsigned TCM_RSP_LAT = 2;
   localparam int unsigned PMP_REGIONS = 8;
   localparam int unsigned PMP_ADDR_W = 54;
 
