@@ -1,0 +1,206 @@
+#include <unordered_map>
+
+#include "aly_model_impl.h"
+
+namespace aly {
+namespace {
+
+using u128 = unsigned __int128;
+
+enum class Mode { kUnit, kStride, kIndexed, kWhole, kMask, kFirst };
+
+}  // namespace
+
+RegionKind Model::Impl::region_of(uint64_t addr) const {
+  if (addr >= config.tcm_base && addr - config.tcm_base < kTcmBytes) return RegionKind::kTcm;
+  for (const Region& region : config.regions) {
+    if (addr >= region.base && addr - region.base < region.size) return region.kind;
+  }
+  return RegionKind::kAxiOkay;
+}
+
+// the lowest-numbered region that matches any byte decides
+bool Model::Impl::pmp_allows(uint64_t addr, unsigned size, bool store) const {
+  for (unsigned i = 0; i < kPmpRegions; ++i) {
+    uint8_t cfg = config.pmp_cfg[i];
+    unsigned mode = (cfg >> 3) & 3;
+    if (mode == 0) continue;
+    u128 low, high;
+    uint64_t value = config.pmp_addr[i] & ((1ull << 54) - 1);
+    if (mode == 1) {
+      low = i == 0 ? 0 : static_cast<u128>(config.pmp_addr[i - 1] & ((1ull << 54) - 1)) << 2;
+      high = static_cast<u128>(value) << 2;
+    } else if (mode == 2) {
+      low = static_cast<u128>(value) << 2;
+      high = low + 4;
+    } else {
+      unsigned ones = __builtin_ctzll(~value);
+      low = static_cast<u128>(value & ~((1ull << ones) - 1)) << 2;
+      high = low + (static_cast<u128>(1) << (ones + 3));
+    }
+    u128 first = addr, last = static_cast<u128>(addr) + size;
+    if (!(first < high && last > low)) continue;
+    if (!(first >= low && last <= high)) return false;
+    if (config.priv == 3 && !(cfg & 0x80)) return true;
+    return store ? (cfg & 2) != 0 : (cfg & 1) != 0;
+  }
+  return config.priv == 3;
+}
+
+void Model::Impl::exec_load_store(bool store) {
+  unsigned eew;
+  switch (funct3) {
+    case 0: eew = 8; break;
+    case 5: eew = 16; break;
+    case 6: eew = 32; break;
+    case 7: eew = 64; break;
+    default: illegal();
+  }
+  unsigned nf = (insn >> 29) + 1;
+  bool mew = (insn >> 28) & 1;
+  unsigned mop = (insn >> 26) & 3;
+  require(!mew);
+
+  Mode mode;
+  if (mop == 0) {
+    switch (vs2) {
+      case 0x00: mode = Mode::kUnit; break;
+      case 0x08: mode = Mode::kWhole; break;
+      case 0x0b: mode = Mode::kMask; break;
+      case 0x10:
+        require(!store);
+        mode = Mode::kFirst;
+        break;
+      default: illegal();
+    }
+  } else {
+    mode = mop == 2 ? Mode::kStride : Mode::kIndexed;
+  }
+
+  unsigned data_eew = eew;
+  unsigned index_eew = 0;
+  int field_regs = 1;
+  uint64_t evl;
+  if (mode == Mode::kWhole) {
+    require(vm);
+    require(nf == 1 || nf == 2 || nf == 4 || nf == 8);
+    require(vd % nf == 0);
+    if (store) require(eew == 8);
+    evl = nf * kVlenBytes / (eew / 8);
+    nf = 1;
+  } else if (mode == Mode::kMask) {
+    require_vtype();
+    require(vm && nf == 1 && eew == 8);
+    evl = (vl + 7) / 8;
+  } else {
+    require_vtype();
+    int data_emul8;
+    if (mode == Mode::kIndexed) {
+      data_eew = sew;
+      data_emul8 = lmul8;
+      index_eew = eew;
+      int index_emul8 = static_cast<int>(eew) * lmul8 / static_cast<int>(sew);
+      check_group(vs2, index_emul8);
+      field_regs = regs(data_emul8);
+      require(static_cast<int>(nf) * field_regs <= 8);
+      require(vd + nf * field_regs <= 32);
+      check_group(vd, data_emul8);
+      if (!store) {
+        for (unsigned f = 0; f < nf; ++f) {
+          unsigned field = vd + f * field_regs;
+          check_overlap(field, data_emul8, data_eew, vs2, index_emul8, index_eew);
+          if (nf >= 2) check_no_overlap(field, data_emul8, vs2, index_emul8);
+        }
+      }
+    } else {
+      data_emul8 = static_cast<int>(eew) * lmul8 / static_cast<int>(sew);
+      check_group(vd, data_emul8);
+      field_regs = regs(data_emul8);
+      require(static_cast<int>(nf) * field_regs <= 8);
+      require(vd + nf * field_regs <= 32);
+    }
+    if (!store) check_masked_dst(vd);
+    evl = vl;
+  }
+  if (vstart >= evl) return;
+
+  unsigned bytes = data_eew / 8;
+  auto address = [&](uint64_t i, unsigned f) -> uint64_t {
+    switch (mode) {
+      case Mode::kStride: return rs1 + i * rs2 + f * bytes;
+      case Mode::kIndexed: return rs1 + src(vs2, i, index_eew) + f * bytes;
+      case Mode::kWhole:
+      case Mode::kMask: return rs1 + i * bytes;
+      default: return rs1 + (i * nf + f) * bytes;
+    }
+  };
+  auto is_active = [&](uint64_t i) { return mode == Mode::kWhole || mode == Mode::kMask || active(i); };
+
+  // bytes each TCM word receives from one merged write, for the double-bit error rule
+  std::unordered_map<uint64_t, uint8_t> coverage;
+  bool merged = mode == Mode::kUnit || mode == Mode::kWhole || mode == Mode::kMask;
+  auto cover = [&](uint64_t i) {
+    for (unsigned f = 0; f < nf; ++f) {
+      uint64_t addr = address(i, f);
+      for (unsigned b = 0; b < bytes; ++b) coverage[(addr + b) & ~7ull] |= 1u << ((addr + b) & 7);
+    }
+  };
+  bool track_ecc = store && !ecc_words.empty();
+  if (track_ecc && merged) {
+    for (uint64_t i = vstart; i < evl; ++i) {
+      if (is_active(i)) cover(i);
+    }
+  }
+
+  uint8_t misaligned = store ? kCauseStoreMisaligned : kCauseLoadMisaligned;
+  uint8_t access = store ? kCauseStoreAccess : kCauseLoadAccess;
+  for (uint64_t i = vstart; i < evl; ++i) {
+    if (!is_active(i)) continue;
+    if (track_ecc && !merged) {
+      coverage.clear();
+      cover(i);
+    }
+    for (unsigned f = 0; f < nf; ++f) {
+      uint64_t addr = address(i, f);
+      unsigned reg = vd + f * field_regs;
+      uint8_t cause = 0;
+      if (addr % bytes) {
+        cause = misaligned;
+      } else if ((addr >> kPaWidth) != 0 || !pmp_allows(addr, bytes, store)) {
+        cause = access;
+      } else {
+        for (unsigned b = 0; b < bytes && !cause; ++b) {
+          RegionKind kind = region_of(addr + b);
+          if (kind == RegionKind::kAxiSlverr || kind == RegionKind::kAxiDecerr ||
+              kind == RegionKind::kAxiHang) {
+            cause = access;
+          }
+        }
+        uint64_t word = addr & ~7ull;
+        if (!cause && region_of(addr) == RegionKind::kTcm && ecc_words.count(word)) {
+          if (!store || coverage[word] != 0xff) cause = access;
+        }
+      }
+      if (cause) {
+        if (mode == Mode::kFirst && i > 0) {
+          vl = i;
+          return;
+        }
+        vstart = i;
+        throw Trap{cause, addr};
+      }
+      if (store) {
+        uint64_t value = src(reg, i, data_eew);
+        for (unsigned b = 0; b < bytes; ++b) mem_write8(addr + b, static_cast<uint8_t>(value >> (8 * b)));
+        if (track_ecc) ecc_words.erase(addr & ~7ull);
+        if (observer.on_mem_write) observer.on_mem_write(addr, bytes, value);
+      } else {
+        uint64_t value = 0;
+        for (unsigned b = 0; b < bytes; ++b) value |= static_cast<uint64_t>(mem_read8(addr + b)) << (8 * b);
+        put(reg, i, data_eew, value);
+      }
+    }
+  }
+}
+
+}  // namespace aly
