@@ -1,0 +1,659 @@
+#!/usr/bin/env python3
+"""Constrained-random vector programs for the Alytus-VPU top-level testbench."""
+
+import argparse
+import random
+import sys
+
+TCM_BASE = 0x10000000
+LOAD_AREA = TCM_BASE + 0x0000       # 16 KiB of random data, loads only
+NOACCESS_PAGE = TCM_BASE + 0x4000   # PMP region without permissions
+READONLY_PAGE = TCM_BASE + 0x5000   # PMP region with R only
+ECC_AREA = TCM_BASE + 0x6000        # words that get injected errors, loads only
+STORE_AREA = TCM_BASE + 0x8000      # 16 KiB, loads and stores
+TB_CTRL = 0x03000000
+L2_OKAY = 0x80080000
+L2_SLVERR = 0x20000000
+L2_DECERR = 0x21000000
+L2_HANG = 0x22000000
+
+ALL_CLASSES = [
+    "int", "fixed", "mask", "mem", "vtype", "vstart", "illegal", "misalign", "pmp", "ecc",
+    "mul", "fp", "perm", "stride", "idx", "seg", "fof", "axi", "axihang",
+]
+BUILT_CLASSES = ["int", "fixed", "mask", "mem", "vtype", "vstart", "illegal", "misalign", "pmp", "ecc"]
+NOT_ON_SPIKE = {"ecc", "axihang"}
+
+SEWS = [8, 16, 32, 64]
+LMULS = ["mf8", "mf4", "mf2", "m1", "m2", "m4", "m8"]
+LMUL_REGS = {"mf8": 1, "mf4": 1, "mf2": 1, "m1": 1, "m2": 2, "m4": 4, "m8": 8}
+LMUL_VALUE = {"mf8": 0.125, "mf4": 0.25, "mf2": 0.5, "m1": 1, "m2": 2, "m4": 4, "m8": 8}
+
+
+class Program:
+    def __init__(self, rng, classes, length):
+        self.rng = rng
+        self.classes = classes
+        self.length = length
+        self.lines = []
+        self.labels = 0
+        self.resume = []
+        self.sew = 8
+        self.lmul = "m1"
+        self.vl = 0
+        self.vill = True
+        self.pmp = "pmp" in classes
+        self.uses_ecc = False
+
+    # helpers
+
+    def emit(self, text):
+        self.lines.append("  " + text)
+
+    def label(self, resume=False):
+        self.labels += 1
+        name = f"f{self.labels}"
+        self.lines.append(f"{name}:")
+        if resume:
+            self.resume.append(name)
+        return name
+
+    def vlmax(self):
+        return int(512 * LMUL_VALUE[self.lmul] // self.sew)
+
+    def group(self, scale=1, legal=0.95):
+        regs = max(1, int(LMUL_REGS[self.lmul] * scale))
+        regs = min(regs, 8)
+        if self.rng.random() < legal:
+            return self.rng.randrange(0, 32, regs)
+        return self.rng.randrange(1, 32)
+
+    def mask(self):
+        return ", v0.t" if self.rng.random() < 0.3 else ""
+
+    def dest(self, scale=1, masked=""):
+        for _ in range(8):
+            reg = self.group(scale)
+            if not (masked and reg == 0):
+                return reg
+        return 8
+
+    def offset(self, limit, align):
+        return self.rng.randrange(0, limit // align) * align
+
+    # vtype
+
+    def set_vtype(self, reserved=0.05):
+        rng = self.rng
+        sew = rng.choice(SEWS)
+        lmul = rng.choice(LMULS)
+        tail = rng.choice(["ta", "tu"])
+        mask = rng.choice(["ma", "mu"])
+        vlmax = int(512 * LMUL_VALUE[lmul] // sew)
+        avl = rng.choice([0, 1, 2, max(vlmax - 1, 0), vlmax, vlmax + 1, rng.randrange(0, 600), 1000])
+        form = rng.random()
+        if form < reserved:
+            vtype = rng.choice([0x4 | rng.randrange(0, 4) << 3, 0x20 | rng.randrange(0, 8), 1 << 63, rng.randrange(0, 1 << 11)])
+            self.emit(f"li t0, {avl}")
+            self.emit(f"li t1, {vtype:#x}")
+            self.emit("vsetvl a0, t0, t1")
+            self.vill = True
+            return
+        if form < 0.3 and avl < 32:
+            self.emit(f"vsetivli a0, {avl}, e{sew}, {lmul}, {tail}, {mask}")
+        elif form < 0.4 and not self.vill:
+            # keep the SEW/LMUL ratio, else the change is reserved
+            ratio = LMUL_VALUE[self.lmul] / self.sew
+            same = [name for name in LMULS if LMUL_VALUE[name] / sew == ratio and not (LMUL_VALUE[name] < 1 and sew > 64 * LMUL_VALUE[name])]
+            if same and rng.random() < 0.9:
+                lmul = same[0]
+            self.emit(f"vsetvli x0, x0, e{sew}, {lmul}, {tail}, {mask}")
+        else:
+            self.emit(f"li t0, {avl}")
+            self.emit(f"vsetvli a0, t0, e{sew}, {lmul}, {tail}, {mask}")
+        self.sew, self.lmul = sew, lmul
+        self.vill = LMUL_VALUE[lmul] < 1 and sew > 64 * LMUL_VALUE[lmul]
+
+    # instruction classes
+
+    def gen_int(self):
+        rng = self.rng
+        kind = rng.random()
+        masked = self.mask()
+        if kind < 0.45:
+            op = rng.choice(["vadd", "vsub", "vand", "vor", "vxor", "vsll", "vsrl", "vsra", "vminu", "vmin", "vmaxu", "vmax"])
+            form = rng.choice(["vv", "vx", "vi"])
+            if op in ("vminu", "vmin", "vmaxu", "vmax") and form == "vi":
+                form = "vx"
+            if op == "vsub" and form == "vi":
+                op = "vrsub"
+            vd, vs2 = self.dest(masked=masked), self.group()
+            if form == "vv":
+                self.emit(f"{op}.vv v{vd}, v{vs2}, v{self.group()}{masked}")
+            elif form == "vx":
+                self.emit(f"li t0, {rng.randrange(-(1 << 63), 1 << 63)}")
+                self.emit(f"{op}.vx v{vd}, v{vs2}, t0{masked}")
+            else:
+                imm = rng.randrange(0, 32) if op in ("vsll", "vsrl", "vsra") else rng.randrange(-16, 16)
+                self.emit(f"{op}.vi v{vd}, v{vs2}, {imm}{masked}")
+        elif kind < 0.6:
+            op = rng.choice(["vmseq", "vmsne", "vmsltu", "vmslt", "vmsleu", "vmsle", "vmsgtu", "vmsgt"])
+            form = "vx" if op in ("vmsgtu", "vmsgt") else rng.choice(["vv", "vx"])
+            vd = rng.randrange(0, 32)
+            if form == "vv":
+                self.emit(f"{op}.vv v{vd}, v{self.group()}, v{self.group()}{masked}")
+            else:
+                self.emit(f"li t0, {rng.randrange(-300, 300)}")
+                self.emit(f"{op}.vx v{vd}, v{self.group()}, t0{masked}")
+        elif kind < 0.7:
+            vd = self.dest(masked=", v0.t")
+            choice = rng.randrange(4)
+            if choice == 0:
+                self.emit(f"vmerge.vvm v{vd}, v{self.group()}, v{self.group()}, v0")
+            elif choice == 1:
+                self.emit(f"vmerge.vim v{vd}, v{self.group()}, {rng.randrange(-16, 16)}, v0")
+            elif choice == 2:
+                self.emit(f"vadc.vvm v{vd}, v{self.group()}, v{self.group()}, v0")
+            else:
+                self.emit(f"vmadc.vv v{rng.randrange(0, 32)}, v{self.group()}, v{self.group()}")
+        elif kind < 0.8:
+            choice = rng.randrange(3)
+            if choice == 0:
+                self.emit(f"vmv.v.v v{self.dest()}, v{self.group()}")
+            elif choice == 1:
+                self.emit(f"li t0, {rng.randrange(-(1 << 31), 1 << 31)}")
+                self.emit(f"vmv.v.x v{self.dest()}, t0")
+            else:
+                regs = rng.choice([1, 2, 4, 8])
+                self.emit(f"vmv{regs}r.v v{rng.randrange(0, 32, regs)}, v{rng.randrange(0, 32, regs)}")
+        elif kind < 0.9:
+            op = rng.choice(["vzext.vf2", "vsext.vf2", "vzext.vf4", "vsext.vf4", "vzext.vf8", "vsext.vf8"])
+            self.emit(f"{op} v{self.dest(masked=masked)}, v{self.group()}{masked}")
+        else:
+            op = rng.choice(["vwaddu.vv", "vwadd.vv", "vwsubu.vv", "vwsub.vv", "vwaddu.wv", "vwadd.wv", "vnsrl.wv", "vnsra.wv",
+                             "vnsrl.wi", "vnsra.wi"])
+            if op.startswith("vn"):
+                source = f"v{self.group(2)}"
+                if op.endswith("wi"):
+                    self.emit(f"{op} v{self.dest(masked=masked)}, {source}, {rng.randrange(0, 32)}{masked}")
+                else:
+                    self.emit(f"{op} v{self.dest(masked=masked)}, {source}, v{self.group()}{masked}")
+            else:
+                vs2 = self.group(2) if ".w" in op else self.group()
+                self.emit(f"{op} v{self.dest(2, masked)}, v{vs2}, v{self.group()}{masked}")
+
+    def gen_fixed(self):
+        rng = self.rng
+        masked = self.mask()
+        kind = rng.random()
+        if kind < 0.15:
+            self.emit(f"csrwi vxrm, {rng.randrange(0, 4)}")
+            return
+        if kind < 0.25:
+            self.emit("csrr t2, vxsat" if rng.random() < 0.5 else "csrwi vxsat, 0")
+            return
+        if kind < 0.35:
+            self.emit(f"csrwi vcsr, {rng.randrange(0, 8)}" if rng.random() < 0.5 else "csrr t2, vcsr")
+            return
+        op = rng.choice(["vsaddu", "vsadd", "vssubu", "vssub", "vaaddu", "vaadd", "vasubu", "vasub", "vssrl", "vssra",
+                         "vnclipu", "vnclip"])
+        narrow = op.startswith("vnclip")
+        vs2 = self.group(2) if narrow else self.group()
+        suffix = "w" if narrow else "v"
+        if rng.random() < 0.5:
+            self.emit(f"{op}.{suffix}v v{self.dest(masked=masked)}, v{vs2}, v{self.group()}{masked}")
+        else:
+            self.emit(f"li t0, {rng.randrange(-(1 << 20), 1 << 20)}")
+            self.emit(f"{op}.{suffix}x v{self.dest(masked=masked)}, v{vs2}, t0{masked}")
+
+    def gen_mask(self):
+        rng = self.rng
+        kind = rng.random()
+        if kind < 0.6:
+            op = rng.choice(["vmand", "vmnand", "vmandn", "vmxor", "vmor", "vmnor", "vmorn", "vmxnor"])
+            self.emit(f"{op}.mm v{rng.randrange(0, 32)}, v{rng.randrange(0, 32)}, v{rng.randrange(0, 32)}")
+        elif kind < 0.8:
+            self.emit(f"li t0, {rng.randrange(-4, 4)}")
+            self.emit(f"vmslt.vx v0, v{self.group()}, t0")
+        else:
+            self.emit(f"addi t1, s0, {self.offset(2000, 1)}")
+            self.emit("vlm.v v0, (t1)")
+
+    def mem_address(self, area, limit, align):
+        base = {"load": "s0", "store": "s1", "noaccess": "s2", "readonly": "s3", "ecc": "s4"}[area]
+        self.emit(f"li t1, {self.offset(limit, align)}")
+        self.emit(f"add t1, {base}, t1")
+
+    def gen_mem(self, area=None):
+        rng = self.rng
+        eew = rng.choice(SEWS)
+        masked = self.mask()
+        kind = rng.random()
+        store = kind < 0.45
+        area = area or ("store" if store or rng.random() < 0.3 else "load")
+        if kind < 0.7:
+            self.mem_address(area, 0x3000 if area in ("load", "store") else 0xe00, eew // 8)
+            emul = eew / self.sew * LMUL_VALUE[self.lmul]
+            regs = max(1, int(emul))
+            reg = rng.randrange(0, 32, min(regs, 8))
+            if masked and reg == 0:
+                reg = 8
+            if store:
+                self.emit(f"vse{eew}.v v{reg}, (t1){masked}")
+            else:
+                self.emit(f"vle{eew}.v v{reg}, (t1){masked}")
+        elif kind < 0.8:
+            self.mem_address(area, 0x3000 if area in ("load", "store") else 0xe00, 1)
+            if store:
+                self.emit(f"vsm.v v{rng.randrange(0, 32)}, (t1)")
+            else:
+                self.emit(f"vlm.v v{rng.randrange(0, 32)}, (t1)")
+        else:
+            regs = rng.choice([1, 2, 4, 8])
+            self.mem_address(area, 0x3000 - 512 if area in ("load", "store") else 0xa00, eew // 8)
+            reg = rng.randrange(0, 32, regs)
+            if store:
+                self.emit(f"vs{regs}r.v v{reg}, (t1)")
+            else:
+                self.emit(f"vl{regs}re{eew}.v v{reg}, (t1)")
+
+    def gen_vstart(self):
+        rng = self.rng
+        value = rng.choice([1, 2, self.vl, max(self.vlmax() - 1, 0), rng.randrange(0, 512)])
+        if rng.random() < 0.5:
+            self.emit(f"csrwi vstart, {value % 32}")
+        else:
+            self.emit(f"li t0, {value}")
+            self.emit("csrw vstart, t0")
+        follow = rng.random()
+        if follow < 0.5:
+            self.gen_mem()
+        elif follow < 0.8:
+            self.gen_int()
+        else:
+            self.emit("csrr t2, vstart")
+
+    def gen_illegal(self):
+        rng = self.rng
+        kind = rng.random()
+        if kind < 0.4:
+            # OP-V words with random function fields, reserved ones among them
+            word = (rng.randrange(0, 1 << 25) << 7) | 0x57
+            if (word >> 12) & 7 == 7:
+                word &= ~(7 << 12)
+            self.emit(f".word {word:#010x}")
+        elif kind < 0.6:
+            # misaligned register groups at LMUL 2 and above
+            if LMUL_REGS[self.lmul] > 1:
+                self.emit(f"vadd.vv v{rng.randrange(1, 32, 2)}, v{self.group()}, v{self.group()}")
+            else:
+                self.emit(f"vwadd.vv v{rng.randrange(1, 32, 2)}, v2, v4")
+        elif kind < 0.8:
+            # widening destination overlapping a source
+            vd = self.group(2)
+            self.emit(f"vwaddu.vv v{vd}, v{vd + LMUL_REGS[self.lmul] if vd < 24 else vd}, v{self.group()}")
+        else:
+            # masked op writing v0, or EMUL out of range
+            if rng.random() < 0.5:
+                self.emit(f"vadd.vv v0, v{self.group()}, v{self.group()}, v0.t")
+            else:
+                self.emit("addi t1, s0, 0")
+                self.emit(f"vle64.v v{rng.randrange(0, 32, 8)}, (t1)")
+
+    def gen_misalign(self):
+        rng = self.rng
+        eew = rng.choice([16, 32, 64])
+        self.emit(f"addi t1, {rng.choice(['s0', 's1'])}, {self.offset(0x600, eew // 8) + rng.randrange(1, eew // 8)}")
+        self.label()
+        op = rng.choice(["vle", "vse"])
+        self.emit(f"{op}{eew}.v v{rng.randrange(0, 32, 8)}, (t1){self.mask()}")
+
+    def gen_pmp(self):
+        rng = self.rng
+        area = rng.choice(["noaccess", "readonly"])
+        eew = rng.choice(SEWS)
+        self.mem_address(area, 0xe00, eew // 8)
+        if rng.random() < 0.3:
+            # start below the page so the fault lands on a later element
+            self.emit(f"addi t1, t1, -{rng.randrange(1, 8) * eew // 8}")
+        self.label()
+        op = rng.choice(["vle", "vse"])
+        reg = rng.randrange(8, 32, 8)
+        self.emit(f"{op}{eew}.v v{reg}, (t1){self.mask()}")
+
+    def gen_ecc(self):
+        rng = self.rng
+        self.uses_ecc = True
+        word = self.offset(0xe00, 8)
+        double = rng.random() < 0.7
+        self.emit(f"li t0, {ECC_AREA + word:#x}")
+        self.emit(f"li t1, {TB_CTRL + (0 if double else 8):#x}")
+        self.emit("sd t0, 0(t1)")
+        start = max(0, word - 8 * rng.randrange(0, 8))
+        self.emit(f"li t1, {start}")
+        self.emit("add t1, s4, t1")
+        self.label(resume=True)
+        self.emit(f"vle{rng.choice(SEWS)}.v v{rng.randrange(8, 32, 8)}, (t1){self.mask()}")
+        self.emit(f"li t1, {TB_CTRL + 0x10:#x}")
+        self.emit("sd x0, 0(t1)")
+
+    def gen_mul(self):
+        rng = self.rng
+        masked = self.mask()
+        op = rng.choice(["vmul", "vmulh", "vmulhu", "vmulhsu", "vdivu", "vdiv", "vremu", "vrem", "vmacc", "vnmsac", "vmadd",
+                         "vnmsub", "vsmul", "vwmul", "vwmulu", "vwmaccu"])
+        widen = op.startswith("vw")
+        vd = self.dest(2 if widen else 1, masked)
+        if rng.random() < 0.5:
+            if op in ("vmacc", "vnmsac", "vmadd", "vnmsub", "vwmaccu"):
+                self.emit(f"{op}.vv v{vd}, v{self.group()}, v{self.group()}{masked}")
+            else:
+                self.emit(f"{op}.vv v{vd}, v{self.group()}, v{self.group()}{masked}")
+        else:
+            self.emit(f"li t0, {rng.choice([0, 1, -1, rng.randrange(-(1 << 63), 1 << 63)])}")
+            if op in ("vmacc", "vnmsac", "vmadd", "vnmsub", "vwmaccu"):
+                self.emit(f"{op}.vx v{vd}, t0, v{self.group()}{masked}")
+            else:
+                self.emit(f"{op}.vx v{vd}, v{self.group()}, t0{masked}")
+
+    def gen_fp(self):
+        rng = self.rng
+        masked = self.mask()
+        kind = rng.random()
+        if kind < 0.1:
+            self.emit(f"fsrmi {rng.randrange(0, 5)}")
+            return
+        if kind < 0.2:
+            self.emit("la t1, fp_edges")
+            self.emit(f"fld fa0, {8 * rng.randrange(0, 16)}(t1)")
+            self.emit(f"flw fa1, {4 * rng.randrange(0, 32)}(t1)")
+            return
+        if kind < 0.3:
+            self.emit("la t1, fp_edges")
+            self.emit(f"vle{rng.choice([32, 64])}.v v{self.group()}, (t1)")
+            return
+        op = rng.choice(["vfadd", "vfsub", "vfmul", "vfdiv", "vfmin", "vfmax", "vfsgnj", "vfsgnjn", "vfsgnjx", "vfmacc",
+                         "vfnmsac", "vmfeq", "vmflt", "vmfle"])
+        vd = rng.randrange(0, 32) if op.startswith("vmf") else self.dest(masked=masked)
+        scalar = "fa0" if self.sew == 64 else "fa1"
+        if rng.random() < 0.5:
+            self.emit(f"{op}.vv v{vd}, v{self.group()}, v{self.group()}{masked}")
+        elif op in ("vfmacc", "vfnmsac"):
+            self.emit(f"{op}.vf v{vd}, {scalar}, v{self.group()}{masked}")
+        else:
+            self.emit(f"{op}.vf v{vd}, v{self.group()}, {scalar}{masked}")
+        if rng.random() < 0.2:
+            single = rng.choice(["vfsqrt.v", "vfclass.v", "vfcvt.xu.f.v", "vfcvt.x.f.v", "vfcvt.f.x.v", "vfrec7.v", "vfrsqrt7.v"])
+            self.emit(f"{single} v{self.dest(masked=masked)}, v{self.group()}{masked}")
+        if rng.random() < 0.1:
+            self.emit("frflags t2")
+
+    def gen_perm(self):
+        rng = self.rng
+        masked = self.mask()
+        kind = rng.random()
+        vd = self.dest(masked=masked)
+        if kind < 0.2:
+            op = rng.choice(["vslideup", "vslidedown"])
+            self.emit(f"li t0, {rng.choice([0, 1, 3, self.vlmax(), rng.randrange(0, 600)])}")
+            self.emit(f"{op}.vx v{vd}, v{self.group()}, t0{masked}")
+        elif kind < 0.3:
+            self.emit(f"li t0, {rng.randrange(-1000, 1000)}")
+            self.emit(f"{rng.choice(['vslide1up', 'vslide1down'])}.vx v{vd}, v{self.group()}, t0{masked}")
+        elif kind < 0.45:
+            self.emit(f"vrgather.vv v{vd}, v{self.group()}, v{self.group()}{masked}")
+        elif kind < 0.5:
+            self.emit(f"vcompress.vm v{vd}, v{self.group()}, v{rng.randrange(0, 32)}")
+        elif kind < 0.7:
+            op = rng.choice(["vredsum", "vredand", "vredor", "vredxor", "vredminu", "vredmin", "vredmaxu", "vredmax"])
+            self.emit(f"{op}.vs v{rng.randrange(0, 32)}, v{self.group()}, v{rng.randrange(0, 32)}{masked}")
+        elif kind < 0.8:
+            op = rng.choice(["vcpop.m", "vfirst.m"])
+            self.emit(f"{op} t2, v{rng.randrange(0, 32)}{masked}")
+        elif kind < 0.9:
+            op = rng.choice(["vmsbf.m", "vmsif.m", "vmsof.m"])
+            self.emit(f"{op} v{rng.randrange(1, 32)}, v{rng.randrange(1, 32)}{masked}")
+        else:
+            choice = rng.randrange(4)
+            if choice == 0:
+                self.emit(f"vid.v v{vd}{masked}")
+            elif choice == 1:
+                self.emit(f"viota.m v{vd}, v{rng.randrange(1, 32)}{masked}")
+            elif choice == 2:
+                self.emit(f"vmv.x.s t2, v{rng.randrange(0, 32)}")
+            else:
+                self.emit(f"li t0, {rng.randrange(-(1 << 40), 1 << 40)}")
+                self.emit(f"vmv.s.x v{rng.randrange(0, 32)}, t0")
+
+    def gen_stride(self):
+        rng = self.rng
+        eew = rng.choice(SEWS)
+        stride = rng.choice([0, eew // 8, -(eew // 8), 2 * eew // 8, 24, 40])
+        area = rng.choice(["load", "store"])
+        self.emit(f"li t1, {0x1000 + self.offset(0x1000, eew // 8)}")
+        self.emit(f"add t1, {'s0' if area == 'load' else 's1'}, t1")
+        self.emit(f"li t0, {stride}")
+        reg = rng.randrange(8, 32, 8)
+        if area == "store" and rng.random() < 0.6:
+            self.emit(f"vsse{eew}.v v{reg}, (t1), t0{self.mask()}")
+        else:
+            self.emit(f"vlse{eew}.v v{reg}, (t1), t0{self.mask()}")
+
+    def gen_idx(self):
+        rng = self.rng
+        eew = self.sew
+        index = rng.randrange(16, 32, 8)
+        if rng.random() < 0.2:
+            self.emit(f"vmv.v.i v{index}, 0")
+        else:
+            self.emit(f"vid.v v{index}")
+            self.emit(f"vsll.vi v{index}, v{index}, {[0, 1, 2, 3][SEWS.index(eew)]}")
+            if rng.random() < 0.5:
+                self.emit(f"vrsub.vi v{index}, v{index}, 0")
+                self.emit(f"li t0, {0xff if eew == 8 else 0x7f8}")
+                self.emit(f"vand.vx v{index}, v{index}, t0")
+        self.emit(f"addi t1, {rng.choice(['s0', 's1'])}, 256")
+        op = rng.choice(["vluxei", "vloxei", "vsuxei", "vsoxei"])
+        if op.startswith("vs"):
+            self.emit("addi t1, s1, 256")
+        self.emit(f"{op}{eew}.v v8, (t1), v{index}{self.mask()}")
+
+    def gen_seg(self):
+        rng = self.rng
+        fields = rng.randrange(2, 9)
+        eew = rng.choice(SEWS)
+        store = rng.random() < 0.5
+        self.mem_address("store" if store else "load", 0x2000, eew // 8)
+        reg = rng.randrange(0, 32 - fields)
+        op = "vsseg" if store else "vlseg"
+        self.emit(f"{op}{fields}e{eew}.v v{reg}, (t1){self.mask()}")
+
+    def gen_fof(self):
+        rng = self.rng
+        eew = rng.choice(SEWS)
+        before = rng.choice([0, 1, 5, 40]) * eew // 8
+        self.emit(f"li t1, {NOACCESS_PAGE - before:#x}")
+        self.label()
+        self.emit(f"vle{eew}ff.v v{rng.randrange(8, 32, 8)}, (t1){self.mask()}")
+        self.emit("csrr t2, vl")
+
+    def gen_axi(self):
+        rng = self.rng
+        eew = rng.choice(SEWS)
+        target = rng.choice(["s5", "s5", "s6", "s7"])
+        store = rng.random() < 0.5
+        self.emit(f"li t1, {self.offset(0x800, eew // 8)}")
+        self.emit(f"add t1, {target}, t1")
+        if target != "s5":
+            self.label()
+        kind = rng.random()
+        reg = rng.randrange(8, 32, 8)
+        if kind < 0.6:
+            self.emit(f"{'vse' if store else 'vle'}{eew}.v v{reg}, (t1){self.mask()}")
+        else:
+            self.emit(f"li t0, {rng.choice([eew // 8, 3 * eew // 8, 0])}")
+            self.emit(f"{'vsse' if store else 'vlse'}{eew}.v v{reg}, (t1), t0{self.mask()}")
+
+    def gen_axihang(self):
+        self.emit(f"li t1, {L2_HANG:#x}")
+        self.label()
+        self.emit(f"vle64.v v8, (t1)")
+
+    # program
+
+    def body(self):
+        rng = self.rng
+        weights = {name: 1.0 for name in self.classes}
+        weights.update({c: w for c, w in {"int": 4, "mem": 3, "vtype": 1.5, "fixed": 2, "mask": 1.5, "illegal": 0.5,
+                                            "misalign": 0.4, "pmp": 0.6, "ecc": 0.4, "axihang": 0.05}.items()
+                        if c in self.classes})
+        names = list(weights)
+        self.set_vtype(reserved=0)
+        for _ in range(self.length):
+            choice = rng.choices(names, [weights[n] for n in names])[0]
+            if choice == "vtype" or (self.vill and rng.random() < 0.7):
+                self.set_vtype()
+                if choice == "vtype":
+                    continue
+            getattr(self, "gen_" + choice)()
+
+    def render(self, seed):
+        out = []
+        emit = out.append
+        emit(f"# seed {seed} classes {','.join(self.classes)} length {self.length}")
+        emit("  .section .text.init")
+        emit("  .globl _start")
+        emit("_start:")
+        emit("  la t0, trap_handler")
+        emit("  csrw mtvec, t0")
+        emit("  li t0, 0x6600")
+        emit("  csrs mstatus, t0")
+        emit("  csrwi fcsr, 0")
+        for reg in range(1, 32):
+            if reg not in (5,):
+                emit(f"  li x{reg}, 0")
+        if self.pmp:
+            # region 0 no access, region 1 read only, region 7 the rest; the body runs in U mode
+            emit(f"  li t0, {(NOACCESS_PAGE >> 2) | 0x1ff:#x}")
+            emit("  csrw pmpaddr0, t0")
+            emit(f"  li t0, {(READONLY_PAGE >> 2) | 0x1ff:#x}")
+            emit("  csrw pmpaddr1, t0")
+            emit("  li t0, -1")
+            emit("  csrw pmpaddr7, t0")
+            emit("  li t0, 0x1f00000000001918")
+            emit("  csrw pmpcfg0, t0")
+            emit("  li t0, 0x1800")
+            emit("  csrc mstatus, t0")
+            emit("  la t0, body")
+            emit("  csrw mepc, t0")
+            emit("  mret")
+        emit("body:")
+        emit(f"  li s0, {LOAD_AREA:#x}")
+        emit(f"  li s1, {STORE_AREA:#x}")
+        emit(f"  li s2, {NOACCESS_PAGE:#x}")
+        emit(f"  li s3, {READONLY_PAGE:#x}")
+        emit(f"  li s4, {ECC_AREA:#x}")
+        emit(f"  li s5, {L2_OKAY:#x}")
+        emit(f"  li s6, {L2_SLVERR:#x}")
+        emit(f"  li s7, {L2_DECERR:#x}")
+        out.extend(self.lines)
+        emit("  li t0, 1")
+        emit("  la t1, tohost")
+        emit("  sd t0, 0(t1)")
+        emit("1:")
+        emit("  j 1b")
+        emit("")
+        emit("trap_handler:")
+        emit("  csrr t0, mcause")
+        emit("  csrr t1, mepc")
+        emit("  csrr t2, vstart")
+        emit("  la t3, fault_count")
+        emit("  ld t4, 0(t3)")
+        emit("  addi t4, t4, 1")
+        emit("  sd t4, 0(t3)")
+        emit("  andi t4, t4, 63")
+        emit("  slli t4, t4, 4")
+        emit("  la t3, fault_log")
+        emit("  add t3, t3, t4")
+        emit("  sd t0, 0(t3)")
+        emit("  sd t2, 8(t3)")
+        emit("  la t3, resume_table")
+        emit("2:")
+        emit("  ld t4, 0(t3)")
+        emit("  beqz t4, 3f")
+        emit("  beq t4, t1, 4f")
+        emit("  addi t3, t3, 8")
+        emit("  j 2b")
+        emit("4:")
+        emit("  li t4, 2")
+        emit("  bne t0, t4, 5f")
+        emit("3:")
+        emit("  csrwi vstart, 0")
+        emit("  addi t1, t1, 4")
+        emit("  csrw mepc, t1")
+        emit("  mret")
+        emit("5:")
+        emit("  li t4, 1")
+        emit("  sd t4, 0(t3)")
+        emit(f"  li t4, {TB_CTRL + 0x10:#x}")
+        emit("  sd x0, 0(t4)")
+        emit("  mret")
+        emit("")
+        emit("  .section .tohost, \"aw\"")
+        emit("  .align 6")
+        emit("  .globl tohost")
+        emit("tohost: .dword 0")
+        emit("  .align 6")
+        emit("  .globl fromhost")
+        emit("fromhost: .dword 0")
+        emit("")
+        emit("  .data")
+        emit("  .align 3")
+        emit("resume_table:")
+        for name in self.resume:
+            emit(f"  .dword {name}")
+        emit("  .dword 0")
+        emit("fault_count: .dword 0")
+        emit("fault_log: .space 1024")
+        emit("fp_edges:")
+        edges = [0x7ff8000000000000, 0x7ff4000000000001, 0xfff0000000000000, 0x7ff0000000000000, 0x8000000000000000, 0,
+                 0x0000000000000001, 0x000fffffffffffff, 0x0010000000000000, 0x7fefffffffffffff, 0x3ff0000000000000,
+                 0xbff8000000000000, 0x7fc000007f800001, 0x80000001007fffff, 0xff80000000800000, 0x3f8000007f7fffff]
+        for value in edges:
+            emit(f"  .dword {value:#018x}")
+        emit("")
+        emit("  .section .l2data, \"aw\"")
+        for _ in range(64):
+            emit("  .dword " + ", ".join(f"{self.rng.getrandbits(64):#x}" for _ in range(8)))
+        emit("")
+        emit("  .section .tcm, \"aw\"")
+        for _ in range(0xC000 // 64):
+            emit("  .dword " + ", ".join(f"{self.rng.getrandbits(64):#x}" for _ in range(8)))
+        emit("")
+        emit("  .section .tbcfg")
+        emit(f"  .ascii \"region {L2_SLVERR:#x} 0x1000000 slverr\\n\"")
+        emit(f"  .ascii \"region {L2_DECERR:#x} 0x1000000 decerr\\n\"")
+        emit(f"  .ascii \"region {L2_HANG:#x} 0x1000000 hang\\n\"")
+        emit("")
+        return "\n".join(out)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--classes", default=",".join(BUILT_CLASSES))
+    parser.add_argument("--length", type=int, default=200)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    classes = [c for c in args.classes.split(",") if c]
+    unknown = [c for c in classes if c not in ALL_CLASSES]
+    if unknown:
+        sys.exit(f"unknown classes: {', '.join(unknown)}")
+    program = Program(random.Random(args.seed), classes, args.length)
+    program.body()
+    with open(args.out, "w") as handle:
+        handle.write(program.render(args.seed))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,352 @@
+#!/usr/bin/env python3
+"""Builds and runs the top-level test programs, and compares them with Spike when asked."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+
+SPIKE_MEMORY = "-m0x3000000:0x1000,0x10000000:0x20000,0x80000000:0x1000000"
+SPIKE_ISA = "--isa=rv64gcv_zvl512b"
+NOT_ON_SPIKE = {"ecc", "axihang", "axierr"}
+VECTOR_CSRS = {0x008, 0x009, 0x00A, 0x00F, 0xC20, 0xC21, 0xC22}
+SPIKE_CAUSES = {
+    "trap_illegal_instruction": 2,
+    "trap_load_address_misaligned": 4,
+    "trap_load_access_fault": 5,
+    "trap_store_address_misaligned": 6,
+    "trap_store_access_fault": 7,
+}
+
+
+class Test:
+    def __init__(self, name, source, classes, harness_args, seed=None, length=None, then=None):
+        self.name = name
+        self.source = source
+        self.classes = classes
+        self.harness_args = harness_args
+        self.seed = seed
+        self.length = length
+        self.then = then
+        self.elf = None
+        self.then_elf = None
+
+
+def read_tests(cases):
+    tests = []
+    for entry in sorted(os.listdir(cases)):
+        if not entry.endswith(".S"):
+            continue
+        path = os.path.join(cases, entry)
+        classes, harness_args, then, run = [], [], None, True
+        with open(path) as handle:
+            for line in handle:
+                if not line.startswith("#"):
+                    break
+                match = re.match(r"#\s*(\w+):\s*(.*)", line)
+                if not match:
+                    continue
+                key, value = match.group(1), match.group(2).strip()
+                if key == "classes":
+                    classes = [c for c in value.split(",") if c]
+                elif key == "harness":
+                    harness_args = shlex.split(value)
+                elif key == "then":
+                    then = os.path.join(cases, value)
+                elif key == "standalone" and value == "no":
+                    run = False
+        if run:
+            tests.append(Test(entry[:-2], path, classes, harness_args, then=then))
+    seeds = os.path.join(cases, "seeds.txt")
+    if os.path.exists(seeds):
+        with open(seeds) as handle:
+            for line in handle:
+                words = line.split("#")[0].split()
+                if not words:
+                    continue
+                fields = dict(word.split("=", 1) for word in words[1:] if "=" in word)
+                classes = fields.get("classes", "").split(",")
+                harness_args = shlex.split(fields.get("harness", "").replace(":", " "))
+                tests.append(Test(words[0], None, classes, harness_args, int(fields["seed"]), int(fields.get("length", 200))))
+    return tests
+
+
+def run(command, **kwargs):
+    return subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, **kwargs)
+
+
+def build(test, args):
+    source = test.source
+    if source is None:
+        source = os.path.join(args.build, test.name + ".S")
+        result = run([sys.executable, args.gen, "--seed", str(test.seed), "--classes", ",".join(test.classes),
+                      "--length", str(test.length), "--out", source])
+        if result.returncode:
+            return result.stdout
+    test.elf = os.path.join(args.build, test.name + ".elf")
+    flags = ["-march=rv64imfdv_zicsr", "-mabi=lp64d", "-nostdlib", "-nostartfiles", "-T", args.ld]
+    result = run([args.cc] + flags + [source, "-o", test.elf])
+    if result.returncode:
+        return result.stdout
+    if test.then:
+        test.then_elf = os.path.join(args.build, test.name + ".then.elf")
+        result = run([args.cc] + flags + ["-Wl,--defsym=ram_base=0x80100000", "-Wl,--defsym=tcm_base=0x1001c000",
+                                          "-Wl,--defsym=l2_base=0x80180000", test.then, "-o", test.then_elf])
+        if result.returncode:
+            return result.stdout
+    return None
+
+
+# spike comparison
+
+def is_vector(insn):
+    opcode = insn & 0x7F
+    width = (insn >> 12) & 7
+    if opcode == 0x57:
+        return True
+    if opcode in (0x07, 0x27):
+        return width == 0 or width >= 5
+    if opcode == 0x73 and width & 3:
+        return (insn >> 20) in VECTOR_CSRS
+    return False
+
+
+def spike_records(log_path):
+    records = []
+    pending = None
+    vstart = 0
+    commit = re.compile(r"core\s+\d+: \d (0x[0-9a-f]+) \((0x[0-9a-f]+)\)(.*)")
+    fetch = re.compile(r"core\s+\d+: (0x[0-9a-f]+) \((0x[0-9a-f]+)\)")
+    with open(log_path) as handle:
+        for line in handle:
+            match = commit.match(line)
+            if match:
+                pc, insn = int(match.group(1), 16), int(match.group(2), 16)
+                if is_vector(insn):
+                    records.append(["C", pc, insn, parse_spike_writes(match.group(3)), vstart])
+                written = re.search(r"c8_vstart (0x[0-9a-f]+)", match.group(3))
+                if written:
+                    vstart = int(written.group(1), 16)
+                pending = None
+                continue
+            match = fetch.match(line)
+            if match:
+                pending = (int(match.group(1), 16), int(match.group(2), 16))
+                continue
+            if "exception" in line:
+                name = line.split("exception")[1].split(",")[0].strip()
+                epc = int(line.split("epc")[1].split()[0], 16)
+                # a faulting vector memory access first logs its vstart write, then the exception
+                if records and records[-1][0] == "C" and records[-1][1] == epc:
+                    records[-1][0] = "T"
+                    records[-1][3] = {"cause": SPIKE_CAUSES.get(name, -1)}
+                elif pending and pending[0] == epc and is_vector(pending[1]):
+                    records.append(["T", pending[0], pending[1], {"cause": SPIKE_CAUSES.get(name, -1)}, vstart])
+                pending = None
+                continue
+            if "tval" in line and records and records[-1][0] == "T":
+                records[-1][3]["tval"] = int(line.split("tval")[1].split()[0], 16)
+    return [tuple(record) for record in records]
+
+
+def spike_deviation(mine, reference):
+    """Spike traps whole-register moves while vill is set; the V specification exempts them from vtype."""
+    if reference[0] != "T" or mine[0] != "C" or reference[3].get("cause") != 2:
+        return False
+    insn = reference[2]
+    return (insn & 0x7F) == 0x57 and (insn >> 26) == 0x27 and (insn >> 12) & 7 == 3
+
+
+def byte_writes(addr, size, value):
+    return [(addr + i, (value >> (8 * i)) & 0xFF) for i in range(size)]
+
+
+def parse_spike_writes(text):
+    words = text.split()
+    writes = {"v": {}, "x": None, "mem": []}
+    hex_word = re.compile(r"0x[0-9a-f]+")
+    i = 0
+    while i < len(words):
+        word = words[i]
+        if re.fullmatch(r"[vxf]\d+", word) and i + 1 < len(words):
+            if word[0] == "v":
+                writes["v"][int(word[1:])] = int(words[i + 1], 16)
+            else:
+                writes["x"] = (word[0], int(word[1:]), int(words[i + 1], 16))
+            i += 2
+        elif word == "mem" and i + 1 < len(words):
+            # a store carries its data after the address, a load only the address
+            if i + 2 < len(words) and hex_word.fullmatch(words[i + 2]):
+                size = max(1, (len(words[i + 2]) - 2) // 2)
+                writes["mem"].extend(byte_writes(int(words[i + 1], 16), size, int(words[i + 2], 16)))
+                i += 3
+            else:
+                i += 2
+        else:
+            i += 1
+    return writes
+
+
+def harness_records(log_path):
+    records = []
+    with open(log_path) as handle:
+        for line in handle:
+            words = line.split()
+            if not words:
+                continue
+            if words[0] == "C":
+                pc, insn = int(words[1], 16), int(words[2], 16)
+                if len(words) > 3 and words[3] == "T":
+                    records.append(("T", pc, insn, {"cause": int(words[4]), "tval": int(words[6], 16)}))
+                else:
+                    writes = {"v": {}, "x": None, "mem": []}
+                    if len(words) > 3 and words[3] == "R":
+                        kind = "x" if words[4] == "1" else "f"
+                        writes["x"] = (kind, int(words[5]), int(words[6], 16))
+                    records.append(("C", pc, insn, writes))
+            elif words[0] == "V" and records:
+                records[-1][3]["v"][int(words[1])] = int(words[2], 16)
+            elif words[0] == "M" and records:
+                records[-1][3]["mem"].extend(byte_writes(int(words[1], 16), int(words[2]), int(words[3], 16)))
+    return records
+
+
+def compare_with_spike(harness_log, spike_log):
+    ours, theirs = harness_records(harness_log), spike_records(spike_log)
+    if not ours:
+        return "harness log holds no vector instruction"
+    position = 0
+    for index, mine in enumerate(ours):
+        if position >= len(theirs):
+            return f"harness logged {len(ours)} vector instructions, spike {index}"
+        reference = theirs[position]
+        where = f"vector instruction {index} pc {mine[1]:#x} insn {mine[2]:08x}"
+        if mine[1:3] == reference[1:3] and spike_deviation(mine, reference):
+            # the states part here, so the comparison ends at this instruction
+            return None
+
+        position += 1
+        if mine[:3] != reference[:3]:
+            return f"{where}: spike has {reference[0]} pc {reference[1]:#x} insn {reference[2]:08x}, harness {mine[0]}"
+        if mine[0] == "T":
+            if mine[3]["cause"] != reference[3]["cause"] or mine[3].get("tval") != reference[3].get("tval", mine[3].get("tval")):
+                return f"{where}: trap {mine[3]} differs from spike {reference[3]}"
+            continue
+        mine_writes, spike_writes = mine[3], reference[3]
+        if mine_writes["v"] != spike_writes["v"]:
+            return f"{where}: vector register writes differ (harness {sorted(mine_writes['v'])}, spike {sorted(spike_writes['v'])})"
+        if spike_writes["x"] and mine_writes["x"] != spike_writes["x"] and spike_writes["x"][1] != 0:
+            return f"{where}: scalar result {mine_writes['x']} differs from spike {spike_writes['x']}"
+        if mine_writes["mem"] != spike_writes["mem"]:
+            first = next((i for i, (a, b) in enumerate(zip(mine_writes["mem"], spike_writes["mem"])) if a != b), None)
+            detail = "" if first is None else f", first {mine_writes['mem'][first]} against {spike_writes['mem'][first]}"
+            return f"{where}: memory writes differ (harness {len(mine_writes['mem'])} bytes, spike {len(spike_writes['mem'])}{detail})"
+    if position != len(theirs):
+        return f"harness logged {len(ours)} vector instructions, spike {len(theirs)}"
+    return None
+
+
+def spike_dtb(args, elf):
+    dtb = os.path.join(args.build, "spike.dtb")
+    if os.path.exists(dtb):
+        return dtb, None
+    # the default platform puts a UART on the TCM base, so the device tree is rebuilt without it
+    result = run([args.spike, SPIKE_ISA, "-m0x80000000:0x1000000", "--dump-dts", elf])
+    if result.returncode or "/dts-v1/" not in result.stdout:
+        return None, "spike cannot dump its device tree: " + result.stdout[-300:]
+    text = re.sub(r"\n\t\tns16550@[0-9a-f]+ \{.*?\n\t\t\};", "", result.stdout, flags=re.S)
+    text = re.sub(r"\s*stdout-path = [^;]*;", "", text)
+    dts = os.path.join(args.build, "spike.dts")
+    with open(dts, "w") as handle:
+        handle.write(text)
+    result = run(["dtc", "-q", "-I", "dts", "-O", "dtb", "-o", dtb, dts])
+    if result.returncode:
+        return None, "dtc failed: " + result.stdout[-300:]
+    return dtb, None
+
+
+def execute(test, args):
+    error = build(test, args)
+    if error:
+        return False, "build failed: " + error.strip().splitlines()[-1] if error.strip() else "build failed"
+    log_file = os.path.join(args.build, test.name + ".log")
+    trace = os.path.join(args.build, test.name + ".trace")
+    command = [args.bin, "--elf", test.elf, "--seed", str(test.seed or 1), "--log", trace] + test.harness_args
+    if test.then_elf:
+        command += ["--then", test.then_elf]
+    try:
+        result = run(command, timeout=args.timeout)
+        output = result.stdout
+        passed = result.returncode == 0
+    except subprocess.TimeoutExpired:
+        output, passed = f"timed out after {args.timeout} s", False
+    with open(log_file, "w") as handle:
+        handle.write(output)
+    summary = [line for line in output.splitlines() if "FAIL" in line][:3] or output.strip().splitlines()[-1:]
+    if not args.spike:
+        return passed, "; ".join(summary)
+    if set(test.classes) & NOT_ON_SPIKE or test.then:
+        return passed, "; ".join(summary + ["spike not run for this program"])
+    dtb, error = spike_dtb(args, test.elf)
+    if error:
+        return False, error
+    spike_log = os.path.join(args.build, test.name + ".spike")
+    try:
+        result = run([args.spike, SPIKE_ISA, "--dtb=" + dtb, SPIKE_MEMORY, "--instructions=5000000", "--log-commits", "-l",
+                      "--log=" + spike_log, test.elf], timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        return False, "spike timed out"
+    if result.returncode:
+        return False, "spike failed: " + result.stdout[-200:]
+    mismatch = compare_with_spike(trace, spike_log)
+    if mismatch:
+        return False, "; ".join(([] if passed else summary) + ["spike: " + mismatch])
+    return passed, "; ".join(summary)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--bin", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--cases", required=True)
+    parser.add_argument("--gen", required=True)
+    parser.add_argument("--ld", required=True)
+    parser.add_argument("--cc", default="riscv64-unknown-elf-gcc")
+    parser.add_argument("--classes", default="")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--spike")
+    parser.add_argument("--only")
+    args = parser.parse_args()
+    os.makedirs(args.build, exist_ok=True)
+
+    allowed = set(c for c in args.classes.split(",") if c)
+    tests = []
+    for test in read_tests(args.cases):
+        if args.only and not re.search(args.only, test.name):
+            continue
+        if allowed and not set(test.classes) <= allowed:
+            continue
+        tests.append(test)
+
+    passed = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(execute, test, args): test for test in tests}
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            try:
+                ok, detail = future.result()
+            except Exception as error:  # a crash of the runner itself is a failure of that test
+                ok, detail = False, f"runner error: {error}"
+            print(f"{'PASS' if ok else 'FAIL'} {test.name}: {detail}", flush=True)
+            passed += ok
+            failed += not ok
+    print(f"{passed} passed, {failed} failed")
+    sys.exit(1 if failed or not tests else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,13 @@
+#pragma once
+
+#include <cstdint>
+
+namespace tb {
+
+// bit flips applied to TCM macro reads through the error-injection hook
+void ecc_inject(uint64_t tcm_offset, bool double_bit);
+void ecc_clear();
+bool ecc_double_at(uint64_t tcm_offset);
+uint64_t ecc_reads();
+
+}  // namespace tb

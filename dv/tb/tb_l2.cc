@@ -1,0 +1,240 @@
+#include "tb_l2.h"
+
+namespace tb {
+
+namespace {
+
+constexpr int RESP_OKAY = 0;
+constexpr int RESP_SLVERR = 2;
+constexpr int RESP_DECERR = 3;
+
+void set_wide(VlWide<4>& wide, const uint8_t* bytes) {
+  for (int word = 0; word < 4; word++) {
+    uint32_t value = 0;
+    for (int i = 0; i < 4; i++) value |= uint32_t(bytes[word * 4 + i]) << (8 * i);
+    wide[word] = value;
+  }
+}
+
+uint8_t wide_byte(const VlWide<4>& wide, int index) { return uint8_t(wide[index / 4] >> (8 * (index % 4))); }
+
+}  // namespace
+
+L2Kind L2Model::kind_at(uint64_t addr) const {
+  for (auto& region : regions_)
+    if (addr >= region.base && addr < region.base + region.size) return region.kind;
+  return L2Kind::kOkay;
+}
+
+int L2Model::resp_of(uint64_t addr) const {
+  switch (kind_at(addr)) {
+    case L2Kind::kSlverr: return RESP_SLVERR;
+    case L2Kind::kDecerr: return RESP_DECERR;
+    default: return RESP_OKAY;
+  }
+}
+
+uint64_t L2Model::beat_addr(const Burst& burst, unsigned beat) {
+  uint64_t bytes = 1ull << burst.size;
+  if (burst.burst == 0) return burst.addr;
+  uint64_t aligned = burst.addr & ~(bytes - 1);
+  return beat == 0 ? burst.addr : aligned + beat * bytes;
+}
+
+void L2Model::reset() {
+  reads_.clear();
+  writes_.clear();
+  ar_pending_ = aw_pending_ = w_pending_ = false;
+  r_valid_ = b_valid_ = false;
+}
+
+void L2Model::check_request(const char* channel, uint64_t addr, unsigned len, unsigned size, unsigned burst) {
+  if (size > 4) fail("axi %s: size %u wider than the 128-bit bus", channel, size);
+  if (burst != 1 && !(burst == 0 && len == 0)) fail("axi %s: burst type %u with len %u", channel, burst, len);
+  uint64_t bytes = 1ull << size;
+  uint64_t last = (addr & ~(bytes - 1)) + uint64_t(len) * bytes + bytes - 1;
+  if ((addr >> 12) != (last >> 12)) fail("axi %s: burst at %#llx len %u crosses 4 KiB", channel, (unsigned long long)addr, len);
+  if (addr >> 40) fail("axi %s: address %#llx above PA_WIDTH", channel, (unsigned long long)addr);
+  if (in_tcm(addr)) fail("axi %s: address %#llx is inside the TCM", channel, (unsigned long long)addr);
+}
+
+void L2Model::drive(Valy_vpu* top, bool in_reset) {
+  if (in_reset) {
+    top->i_maxi_arready = 0;
+    top->i_maxi_awready = 0;
+    top->i_maxi_wready = 0;
+    top->i_maxi_rvalid = 0;
+    top->i_maxi_bvalid = 0;
+    return;
+  }
+
+  ar_ready_ = rng_.chance(settings.ready_probability);
+  aw_ready_ = rng_.chance(settings.ready_probability);
+
+  // data only for an accepted address
+  w_ready_ = false;
+  for (auto& burst : writes_) {
+    if (burst.data_done) continue;
+    bool stuck = kind_at(burst.addr) == L2Kind::kHangData && burst.beat >= 2;
+    w_ready_ = !stuck && rng_.chance(settings.ready_probability);
+    break;
+  }
+  top->i_maxi_arready = ar_ready_;
+  top->i_maxi_awready = aw_ready_;
+  top->i_maxi_wready = w_ready_;
+
+  // read data, held until taken
+  if (!r_valid_ && !reads_.empty()) {
+    Burst& burst = reads_.front();
+    L2Kind kind = kind_at(burst.addr);
+    bool hung = kind == L2Kind::kHang || kind == L2Kind::kHangData;
+    r_valid_ = !hung && burst.due <= cycle && rng_.chance(settings.valid_probability);
+  }
+  top->i_maxi_rvalid = r_valid_;
+  if (r_valid_) {
+    Burst& burst = reads_.front();
+    uint64_t addr = beat_addr(burst, burst.beat);
+    uint8_t bytes[16];
+    for (int i = 0; i < 16; i++) bytes[i] = memory_.read8((addr & ~15ull) + i);
+    set_wide(top->i_maxi_rdata, bytes);
+    top->i_maxi_rid = burst.id;
+    top->i_maxi_rresp = resp_of(addr);
+    top->i_maxi_rlast = burst.beat == burst.len;
+  } else {
+    top->i_maxi_rid = rng_.next() & 15;
+    top->i_maxi_rresp = rng_.next() & 3;
+    top->i_maxi_rlast = rng_.next() & 1;
+  }
+
+  // write response, held until taken
+  if (!b_valid_ && !writes_.empty()) {
+    Burst& burst = writes_.front();
+    L2Kind kind = kind_at(burst.addr);
+    bool hung = kind == L2Kind::kHang || kind == L2Kind::kHangData;
+    b_valid_ = !hung && burst.data_done && burst.due <= cycle && rng_.chance(settings.valid_probability);
+  }
+  top->i_maxi_bvalid = b_valid_;
+  top->i_maxi_bid = b_valid_ ? writes_.front().id : rng_.next() & 15;
+  top->i_maxi_bresp = b_valid_ ? writes_.front().resp : rng_.next() & 3;
+}
+
+void L2Model::sample(Valy_vpu* top, bool in_reset) {
+  if (in_reset) {
+    if (!reset_settled) return;
+    if (top->o_maxi_arvalid || top->o_maxi_awvalid || top->o_maxi_wvalid) fail("axi manager valid asserted during reset");
+    if (top->o_maxi_rready || top->o_maxi_bready) fail("axi manager ready asserted during reset");
+    return;
+  }
+
+  // payload held while valid waits
+  uint64_t ar_now[4] = {top->o_maxi_araddr, top->o_maxi_arlen, top->o_maxi_arsize,
+                        uint64_t(top->o_maxi_arburst) | uint64_t(top->o_maxi_arid) << 8};
+  uint64_t aw_now[4] = {top->o_maxi_awaddr, top->o_maxi_awlen, top->o_maxi_awsize,
+                        uint64_t(top->o_maxi_awburst) | uint64_t(top->o_maxi_awid) << 8};
+  uint32_t w_now[9];
+  for (int i = 0; i < 4; i++) w_now[i] = top->o_maxi_wdata[i];
+  w_now[4] = top->o_maxi_wstrb;
+  w_now[5] = top->o_maxi_wlast;
+  for (int i = 6; i < 9; i++) w_now[i] = 0;
+  if (ar_pending_ && (!top->o_maxi_arvalid || std::memcmp(ar_now, ar_seen_, sizeof ar_now)))
+    fail("axi AR dropped or changed before ARREADY");
+  if (aw_pending_ && (!top->o_maxi_awvalid || std::memcmp(aw_now, aw_seen_, sizeof aw_now)))
+    fail("axi AW dropped or changed before AWREADY");
+  if (w_pending_ && (!top->o_maxi_wvalid || std::memcmp(w_now, w_seen_, sizeof w_now)))
+    fail("axi W dropped or changed before WREADY");
+  ar_pending_ = top->o_maxi_arvalid && !ar_ready_;
+  aw_pending_ = top->o_maxi_awvalid && !aw_ready_;
+  w_pending_ = top->o_maxi_wvalid && !w_ready_;
+  std::memcpy(ar_seen_, ar_now, sizeof ar_now);
+  std::memcpy(aw_seen_, aw_now, sizeof aw_now);
+  std::memcpy(w_seen_, w_now, sizeof w_now);
+
+  // read address
+  if (top->o_maxi_arvalid && ar_ready_) {
+    Burst burst;
+    burst.addr = top->o_maxi_araddr;
+    burst.len = top->o_maxi_arlen;
+    burst.size = top->o_maxi_arsize;
+    burst.burst = top->o_maxi_arburst;
+    burst.id = top->o_maxi_arid;
+    burst.due = cycle + rng_.range(settings.latency_min, settings.latency_max);
+    check_request("AR", burst.addr, burst.len, burst.size, burst.burst);
+    reads_.push_back(burst);
+    if (reads_.size() > max_reads) max_reads = reads_.size();
+    if (reads_.size() > MAXI_OUTSTANDING) fail("axi: %zu reads in flight", reads_.size());
+  }
+
+  // write address
+  if (top->o_maxi_awvalid && aw_ready_) {
+    Burst burst;
+    burst.addr = top->o_maxi_awaddr;
+    burst.len = top->o_maxi_awlen;
+    burst.size = top->o_maxi_awsize;
+    burst.burst = top->o_maxi_awburst;
+    burst.id = top->o_maxi_awid;
+    check_request("AW", burst.addr, burst.len, burst.size, burst.burst);
+    writes_.push_back(burst);
+    if (writes_.size() > max_writes) max_writes = writes_.size();
+    if (writes_.size() > MAXI_OUTSTANDING) fail("axi: %zu writes in flight", writes_.size());
+  }
+
+  // write data
+  if (top->o_maxi_wvalid && w_ready_) {
+    Burst* target = nullptr;
+    for (auto& burst : writes_)
+      if (!burst.data_done) {
+        target = &burst;
+        break;
+      }
+    if (!target) {
+      fail("axi W beat without a write address");
+    } else {
+      uint64_t addr = beat_addr(*target, target->beat);
+      unsigned bytes = 1u << target->size;
+      unsigned low = addr & 15 & ~(bytes - 1);
+      unsigned first = addr & 15;
+      uint32_t strb = top->o_maxi_wstrb;
+      for (unsigned lane = 0; lane < 16; lane++)
+        if ((strb >> lane & 1) && (lane < first || lane >= low + bytes))
+          fail("axi W strobe lane %u outside the beat at %#llx size %u", lane, (unsigned long long)addr, target->size);
+      bool last = target->beat == target->len;
+      if (bool(top->o_maxi_wlast) != last) fail("axi WLAST %d on beat %u of len %u", top->o_maxi_wlast, target->beat, target->len);
+      int resp = resp_of(addr);
+      if (resp > target->resp) target->resp = resp;
+      if (resp == RESP_OKAY) {
+        for (unsigned lane = 0; lane < 16; lane++)
+          if (strb >> lane & 1) {
+            uint64_t byte_addr = (addr & ~15ull) + lane;
+            uint8_t value = wide_byte(top->o_maxi_wdata, lane);
+            memory_.write8(byte_addr, value);
+            written.push_back({byte_addr, value});
+          }
+      }
+      beats_written++;
+      target->beat++;
+      if (last) {
+        target->data_done = true;
+        target->due = cycle + rng_.range(settings.latency_min, settings.latency_max);
+      }
+    }
+  }
+
+  // read data taken
+  if (r_valid_ && top->o_maxi_rready) {
+    Burst& burst = reads_.front();
+    beats_read++;
+    if (burst.beat == burst.len)
+      reads_.pop_front();
+    else
+      burst.beat++;
+    r_valid_ = false;
+  }
+
+  // write response taken
+  if (b_valid_ && top->o_maxi_bready) {
+    writes_.pop_front();
+    b_valid_ = false;
+  }
+}
+
+}  // namespace tb

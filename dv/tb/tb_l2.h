@@ -1,0 +1,78 @@
+#pragma once
+
+#include <deque>
+
+#include "Valy_vpu.h"
+#include "tb_util.h"
+
+namespace tb {
+
+enum class L2Kind { kOkay, kSlverr, kDecerr, kHang, kHangData };
+
+struct L2Region {
+  uint64_t base;
+  uint64_t size;
+  L2Kind kind;
+};
+
+struct L2Settings {
+  unsigned latency_min = 2;
+  unsigned latency_max = 12;
+  double ready_probability = 0.7;
+  double valid_probability = 0.8;
+};
+
+// memory behind the AXI manager, with per-range errors and hangs
+class L2Model {
+ public:
+  L2Model(SparseMemory& memory, Rng& rng) : memory_(memory), rng_(rng) {}
+
+  void add_region(const L2Region& region) { regions_.push_back(region); }
+  L2Kind kind_at(uint64_t addr) const;
+  L2Settings settings;
+
+  void reset();
+  void drive(Valy_vpu* top, bool in_reset);
+  void sample(Valy_vpu* top, bool in_reset);
+
+  struct WriteByte {
+    uint64_t addr;
+    uint8_t data;
+  };
+  // bytes written with an OKAY response, in bus order, consumed by the harness checker
+  std::deque<WriteByte> written;
+  unsigned max_reads = 0;
+  unsigned max_writes = 0;
+  uint64_t beats_read = 0;
+  uint64_t beats_written = 0;
+  bool idle() const { return reads_.empty() && writes_.empty(); }
+
+ private:
+  struct Burst {
+    uint64_t addr;
+    unsigned len;
+    unsigned size;
+    unsigned burst;
+    unsigned id;
+    unsigned beat = 0;
+    uint64_t due = 0;
+    int resp = 0;
+    bool data_done = false;
+  };
+  static uint64_t beat_addr(const Burst& burst, unsigned beat);
+  void check_request(const char* channel, uint64_t addr, unsigned len, unsigned size, unsigned burst);
+  int resp_of(uint64_t addr) const;
+
+  SparseMemory& memory_;
+  Rng& rng_;
+  std::vector<L2Region> regions_;
+  std::deque<Burst> reads_;
+  std::deque<Burst> writes_;       // address accepted, data or response pending
+  bool ar_ready_ = false, aw_ready_ = false, w_ready_ = false;
+  bool r_valid_ = false, b_valid_ = false;
+  bool ar_pending_ = false, aw_pending_ = false, w_pending_ = false;
+  uint64_t ar_seen_[4] = {}, aw_seen_[4] = {};
+  uint32_t w_seen_[9] = {};
+};
+
+}  // namespace tb

@@ -1,0 +1,379 @@
+#include <cstdlib>
+#include <memory>
+#include <sstream>
+
+#include "Valy_vpu.h"
+#include "tb_core.h"
+#include "tb_ecc.h"
+#include "tb_elf.h"
+#include "tb_l2.h"
+#include "tb_sub.h"
+#include "verilated.h"
+
+using namespace tb;
+
+namespace {
+
+struct Options {
+  std::string elf;
+  std::string then_elf;
+  uint64_t reset_at = 0;
+  uint64_t seed = 1;
+  uint64_t max_cycles = 400000;
+  uint64_t stall_cycles = 20000;
+  std::string log;
+  bool traffic = true;
+  bool quiet_bus = false;
+};
+
+struct ProgramConfig {
+  std::vector<L2Region> regions;
+  std::vector<std::pair<uint64_t, uint64_t>> checks;
+  std::vector<std::pair<uint64_t, uint64_t>> fault_checks;
+  uint64_t max_cycles = 0;
+  int traffic = -1;
+  int latency_min = -1, latency_max = -1;
+};
+
+ProgramConfig parse_config(const ElfImage& image) {
+  ProgramConfig config;
+  auto it = image.sections.find(".tbcfg");
+  if (it == image.sections.end()) return config;
+  std::istringstream text(it->second);
+  std::string line;
+  while (std::getline(text, line)) {
+    std::istringstream words(line);
+    std::string key;
+    words >> key;
+    if (key == "region") {
+      std::string base, size, kind;
+      words >> base >> size >> kind;
+      L2Kind value = kind == "slverr" ? L2Kind::kSlverr : kind == "decerr" ? L2Kind::kDecerr
+                     : kind == "hang" ? L2Kind::kHang : kind == "hangdata" ? L2Kind::kHangData : L2Kind::kOkay;
+      config.regions.push_back({std::stoull(base, nullptr, 0), std::stoull(size, nullptr, 0), value});
+    } else if (key == "check") {
+      std::string base, size;
+      words >> base >> size;
+      config.checks.push_back({std::stoull(base, nullptr, 0), std::stoull(size, nullptr, 0)});
+    } else if (key == "fault_check") {
+      std::string base, size;
+      words >> base >> size;
+      config.fault_checks.push_back({std::stoull(base, nullptr, 0), std::stoull(size, nullptr, 0)});
+    } else if (key == "max_cycles") {
+      words >> config.max_cycles;
+    } else if (key == "traffic") {
+      words >> config.traffic;
+    } else if (key == "latency") {
+      words >> config.latency_min >> config.latency_max;
+    }
+  }
+  return config;
+}
+
+// APB manager: one transfer at a time
+class Apb {
+ public:
+  explicit Apb(Rng& rng) : rng_(rng) {}
+  void read(uint32_t addr, uint32_t expected) {
+    queue_.push_back({addr, expected});
+  }
+  void reset() {
+    active_ = false;
+    queue_.clear();
+  }
+  void drive(Valy_vpu* top, bool in_reset) {
+    if (!in_reset && !active_ && !queue_.empty()) {
+      current_ = queue_.front();
+      queue_.pop_front();
+      active_ = true;
+      access_ = false;
+      started_ = cycle;
+    }
+    top->i_apb_psel = active_ && !in_reset;
+    top->i_apb_penable = active_ && access_ && !in_reset;
+    top->i_apb_pwrite = 0;
+    top->i_apb_paddr = active_ ? current_.addr : rng_.next() & 0xfff;
+    top->i_apb_pwdata = uint32_t(rng_.next());
+    top->i_apb_pstrb = 0;
+    top->i_apb_pprot = 0;
+  }
+  void sample(Valy_vpu* top, bool in_reset) {
+    if (in_reset) {
+      if (reset_settled && top->o_apb_pready) fail("APB PREADY asserted during reset");
+      return;
+    }
+    if (!active_) return;
+    if (!access_) {
+      access_ = true;
+      return;
+    }
+    if (top->o_apb_pready) {
+      if (top->o_apb_pslverr) fail("APB read %03x: PSLVERR", current_.addr);
+      if (top->o_apb_prdata != current_.expected)
+        fail("APB read %03x: %08x, expected %08x", current_.addr, top->o_apb_prdata, current_.expected);
+      active_ = false;
+      done++;
+    } else if (cycle - started_ > 1000) {
+      fail("APB read %03x: no PREADY in 1000 cycles", current_.addr);
+      active_ = false;
+    }
+  }
+  uint64_t done = 0;
+  bool idle() const { return !active_ && queue_.empty(); }
+
+ private:
+  struct Transfer {
+    uint32_t addr;
+    uint32_t expected;
+  };
+  Rng& rng_;
+  std::deque<Transfer> queue_;
+  Transfer current_{};
+  bool active_ = false, access_ = false;
+  uint64_t started_ = 0;
+};
+
+void usage() {
+  std::printf(
+      "usage: Valy_vpu --elf PROGRAM [--then PROGRAM --reset-at CYCLE] [--seed N] [--max-cycles N]\n"
+      "                [--stall-cycles N] [--log FILE] [--no-traffic] [--verbose]\n");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Options options;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    auto value = [&]() -> std::string {
+      if (i + 1 >= argc) {
+        usage();
+        std::exit(2);
+      }
+      return argv[++i];
+    };
+    if (arg == "--elf") options.elf = value();
+    else if (arg == "--then") options.then_elf = value();
+    else if (arg == "--reset-at") options.reset_at = std::stoull(value(), nullptr, 0);
+    else if (arg == "--seed") options.seed = std::stoull(value(), nullptr, 0);
+    else if (arg == "--max-cycles") options.max_cycles = std::stoull(value(), nullptr, 0);
+    else if (arg == "--stall-cycles") options.stall_cycles = std::stoull(value(), nullptr, 0);
+    else if (arg == "--log") options.log = value();
+    else if (arg == "--no-traffic") options.traffic = false;
+    else if (arg == "--verbose") verbose = true;
+    else if (arg[0] == '+') continue;
+    else {
+      usage();
+      return 2;
+    }
+  }
+  if (options.elf.empty() || (!options.then_elf.empty() && !options.reset_at)) {
+    usage();
+    return 2;
+  }
+
+  auto context = std::make_unique<VerilatedContext>();
+  context->randReset(2);
+  context->randSeed(int(options.seed & 0x7fffffff));
+  context->commandArgs(argc, argv);
+  auto top = std::make_unique<Valy_vpu>(context.get(), "top");
+  Rng rng(options.seed * 0x9e3779b97f4a7c15ull + 1);
+
+  // programs
+  ElfImage first, second;
+  std::string error;
+  if (!first.load(options.elf, error) || (!options.then_elf.empty() && !second.load(options.then_elf, error))) {
+    std::printf("FAIL: %s\n", error.c_str());
+    return 1;
+  }
+  ProgramConfig config = parse_config(first);
+  ProgramConfig second_config = options.then_elf.empty() ? ProgramConfig() : parse_config(second);
+  if (config.max_cycles) options.max_cycles = config.max_cycles;
+
+  SparseMemory memory;
+  SparseMemory core_image;
+  std::vector<uint8_t> tcm_image(TCM_SIZE, 0);
+  std::vector<std::pair<uint64_t, uint64_t>> image_ranges = {{TCM_BASE, TCM_SIZE}};
+  for (ElfImage* image : {&first, &second})
+    for (auto& segment : image->segments) {
+      for (uint64_t i = 0; i < segment.bytes.size(); i++) {
+        uint64_t addr = segment.addr + i;
+        core_image.write8(addr, segment.bytes[i]);
+        if (in_tcm(addr))
+          tcm_image[addr - TCM_BASE] = segment.bytes[i];
+        else
+          memory.write8(addr, segment.bytes[i]);
+      }
+      if (!in_tcm(segment.addr)) image_ranges.push_back({segment.addr, segment.bytes.size()});
+    }
+
+  // models
+  L2Model l2(memory, rng);
+  SubDriver sub(rng);
+  Reference reference;
+  Apb apb(rng);
+  Core core(memory, sub, l2, reference, rng);
+  reference.config.tcm_base = TCM_BASE;
+  for (auto& region : config.regions) {
+    l2.add_region(region);
+    aly::RegionKind kind = region.kind == L2Kind::kSlverr ? aly::RegionKind::kAxiSlverr
+                           : region.kind == L2Kind::kDecerr ? aly::RegionKind::kAxiDecerr
+                           : region.kind == L2Kind::kOkay ? aly::RegionKind::kAxiOkay : aly::RegionKind::kAxiHang;
+    reference.config.regions.push_back({region.base, region.size, kind});
+  }
+  if (config.latency_min >= 0) {
+    l2.settings.latency_min = config.latency_min;
+    l2.settings.latency_max = config.latency_max;
+  }
+  sub.traffic = options.traffic && config.traffic != 0;
+  core.check_ranges = config.checks;
+  if (core.check_ranges.empty()) core.check_ranges = {{TCM_BASE, 0x18000}, {TCM_BASE + 0x1C000, 0x3800}};
+  if (!config.fault_checks.empty()) core.fault_ranges = config.fault_checks;
+  core.image_ranges = image_ranges;
+  core.initial = core_image;
+  FILE* log = nullptr;
+  if (!options.log.empty()) {
+    log = std::fopen(options.log.c_str(), "w");
+    core.log = log;
+  }
+
+  // TCM contents through the subordinate port, so every word has valid check bits
+  bool preload_done = false;
+  auto queue_preload = [&]() {
+    for (uint64_t offset = 0; offset < TCM_SIZE; offset += 256) {
+      SubTransfer transfer;
+      transfer.write = true;
+      transfer.addr = TCM_BASE + offset;
+      transfer.beats = 32;
+      for (unsigned beat = 0; beat < 32; beat++) {
+        uint64_t word = 0;
+        for (unsigned i = 0; i < 8; i++) word |= uint64_t(tcm_image[offset + beat * 8 + i]) << (8 * i);
+        transfer.data.push_back(word);
+        transfer.strb.push_back(0xff);
+      }
+      transfer.expect = {0};
+      if (offset + 256 == TCM_SIZE)
+        transfer.done = [&](const SubTransfer&, const std::vector<uint64_t>&, const std::vector<int>&) { preload_done = true; };
+      sub.push(std::move(transfer));
+    }
+  };
+
+  bool started = false;
+  uint64_t start_cycle = 0;
+  bool second_started = false;
+  uint64_t reset_left = rng.range(5, 12);
+  uint64_t reset_edges = 0;
+  bool irq_last = false;
+  uint64_t irq_edges = 0;
+  queue_preload();
+  apb.read(0x000, 0x414C5901);
+
+  while (true) {
+    bool in_reset = reset_left > 0;
+    top->i_rst_n = !in_reset;
+
+    // inputs for this cycle
+    core.drive(top.get(), in_reset);
+    l2.drive(top.get(), in_reset);
+    sub.drive(top.get(), in_reset);
+    apb.drive(top.get(), in_reset);
+    top->i_clk = 0;
+    top->eval();
+    core.settle(top.get());
+    context->timeInc(1);
+
+    // transfers of this cycle; outputs are checked for reset values from the first clock edge in reset
+    reset_settled = reset_edges > 0;
+    core.sample(top.get(), in_reset);
+    l2.sample(top.get(), in_reset);
+    sub.sample(top.get(), in_reset);
+    apb.sample(top.get(), in_reset);
+    if (top->o_irq_error && !irq_last) irq_edges++;
+    irq_last = top->o_irq_error;
+
+    top->i_clk = 1;
+    top->eval();
+    context->timeInc(1);
+    core.step(in_reset);
+
+    // the last reset cycle: the second program's first instruction is offered in the first cycle after reset
+    if (in_reset && reset_left == 1 && started && !second_started && !options.then_elf.empty()) {
+      second_started = true;
+      core.start(second, false);
+      if (!second_config.checks.empty()) core.check_ranges = second_config.checks;
+      core.prime();
+      apb.read(0x000, 0x414C5901);
+      SubTransfer probe;
+      probe.addr = TCM_BASE + 0x1C000;
+      probe.data = {0};
+      probe.strb = {0};
+      probe.expect = {0};
+      sub.push(probe);
+    }
+    reset_edges = in_reset ? reset_edges + 1 : 0;
+    if (reset_left) reset_left--;
+    cycle++;
+
+    if (!started && preload_done && sub.idle()) {
+      started = true;
+      start_cycle = cycle;
+      core.start(first);
+      note("program start");
+    }
+
+    // reset under traffic, with the bus models reset together with the design
+    if (options.reset_at && started && cycle == start_cycle + options.reset_at) {
+      reset_left = rng.range(3, 10);
+      l2.reset();
+      sub.reset();
+      apb.reset();
+      core.vpu_reset();
+      reference.reset();
+      ecc_clear();
+      reference.clear_ecc_errors();
+      for (uint64_t page : memory.page_numbers())
+        for (uint64_t addr = page * SparseMemory::PAGE; addr < (page + 1) * SparseMemory::PAGE; addr++)
+          reference.write8(addr, memory.read8(addr));
+      note("reset asserted for %llu cycles", (unsigned long long)reset_left);
+    }
+
+    bool waiting_for_second = !options.then_elf.empty() && !second_started;
+    if (core.done() && !waiting_for_second && apb.idle()) break;
+    if (core.done() && waiting_for_second) {
+      fail("first program ended before the reset point");
+      break;
+    }
+    if (sub.hung) {
+      fail("watchdog: subordinate port hung");
+      break;
+    }
+    if (cycle >= options.max_cycles) {
+      fail("watchdog: %llu cycles reached", (unsigned long long)options.max_cycles);
+      break;
+    }
+    if (started && core.waiting_on_vpu() && cycle - core.last_progress() > options.stall_cycles) {
+      fail("watchdog: no coprocessor transfer for %llu cycles", (unsigned long long)options.stall_cycles);
+      break;
+    }
+  }
+
+  if (core.done() && core.exit_code() != 1)
+    fail("program reported failure code %llu", (unsigned long long)(core.exit_code() >> 1));
+  if (!Reference::linked()) fail("reference model not linked");
+  if (apb.done == 0) fail("no APB transfer completed");
+
+  top->final();
+  if (log) std::fclose(log);
+  std::printf(
+      "cycles %llu, instructions %llu, vector issued %llu (killed on purpose %llu, re-issued after kill %llu), results %llu, "
+      "traps %llu, dumps %llu, axi max reads %u writes %u, subordinate transfers %llu worst %llu cycles, "
+      "ecc reads %llu, irq edges %llu, worst exception result latency %llu cycles\n",
+      (unsigned long long)cycle, (unsigned long long)core.instructions, (unsigned long long)core.vector_issued,
+      (unsigned long long)core.junk_issued, (unsigned long long)core.rekills, (unsigned long long)core.results,
+      (unsigned long long)core.traps, (unsigned long long)core.dumps, l2.max_reads, l2.max_writes,
+      (unsigned long long)sub.transfers_done, (unsigned long long)sub.worst_wait, (unsigned long long)ecc_reads(),
+      (unsigned long long)irq_edges, (unsigned long long)core.fault_latency_worst);
+  int failures = failure_count();
+  std::printf("%s %s (%d failure%s)\n", failures ? "FAIL" : "PASS", options.elf.c_str(), failures, failures == 1 ? "" : "s");
+  return failures ? 1 : 0;
+}

@@ -1,0 +1,97 @@
+#include "tb_ref.h"
+
+namespace tb {
+
+#ifdef ALY_NO_MODEL
+
+namespace {
+uint8_t zero_register[64] = {};
+}
+
+Reference::~Reference() {}
+bool Reference::linked() { return false; }
+void Reference::start(const aly::ModelConfig& settings, const SparseMemory&, const std::vector<std::pair<uint64_t, uint64_t>>&) {
+  config = settings;
+  started_ = true;
+}
+aly::Result Reference::execute(const aly::Issue&) {
+  vreg_writes.clear();
+  mem_writes.clear();
+  return aly::Result();
+}
+void Reference::reset() {}
+const uint8_t* Reference::vreg(int) const { return zero_register; }
+uint64_t Reference::vl() const { return 0; }
+uint64_t Reference::vtype() const { return 0; }
+uint64_t Reference::vstart() const { return 0; }
+uint8_t Reference::vxrm() const { return 0; }
+bool Reference::vxsat() const { return false; }
+uint8_t Reference::read8(uint64_t addr) const { return pending_.read8(addr); }
+void Reference::write8(uint64_t addr, uint8_t value) { pending_.write8(addr, value); }
+void Reference::inject_ecc_error(uint64_t) {}
+void Reference::clear_ecc_errors() {}
+
+#else
+
+Reference::~Reference() { delete model_; }
+bool Reference::linked() { return true; }
+
+void Reference::start(const aly::ModelConfig& settings, const SparseMemory& image,
+                      const std::vector<std::pair<uint64_t, uint64_t>>& ranges) {
+  config = settings;
+  delete model_;
+  model_ = new aly::Model(config);
+  for (auto& range : ranges)
+    for (uint64_t addr = range.first; addr < range.first + range.second; addr++) model_->write8(addr, image.read8(addr));
+  for (uint64_t page : pending_.page_numbers())
+    for (uint64_t addr = page * SparseMemory::PAGE; addr < (page + 1) * SparseMemory::PAGE; addr++)
+      model_->write8(addr, pending_.read8(addr));
+  for (uint64_t addr : pending_ecc_) model_->inject_ecc_error(addr);
+  aly::Observer observer;
+  observer.on_vreg_write = [this](int index, const uint8_t* bytes) {
+    VregWrite write;
+    write.index = index;
+    std::memcpy(write.bytes, bytes, 64);
+    vreg_writes.push_back(write);
+  };
+  observer.on_mem_write = [this](uint64_t addr, unsigned size, uint64_t data) { mem_writes.push_back({addr, size, data}); };
+  model_->set_observer(observer);
+  started_ = true;
+}
+
+aly::Result Reference::execute(const aly::Issue& issue) {
+  vreg_writes.clear();
+  mem_writes.clear();
+  return model_->execute(issue);
+}
+
+void Reference::reset() {
+  if (model_) model_->reset();
+}
+const uint8_t* Reference::vreg(int index) const { return model_->vreg(index); }
+uint64_t Reference::vl() const { return model_->vl(); }
+uint64_t Reference::vtype() const { return model_->vtype(); }
+uint64_t Reference::vstart() const { return model_->vstart(); }
+uint8_t Reference::vxrm() const { return model_->vxrm(); }
+bool Reference::vxsat() const { return model_->vxsat(); }
+uint8_t Reference::read8(uint64_t addr) const { return model_ ? model_->read8(addr) : pending_.read8(addr); }
+void Reference::write8(uint64_t addr, uint8_t value) {
+  if (model_)
+    model_->write8(addr, value);
+  else
+    pending_.write8(addr, value);
+}
+void Reference::inject_ecc_error(uint64_t addr) {
+  if (model_)
+    model_->inject_ecc_error(addr);
+  else
+    pending_ecc_.push_back(addr);
+}
+void Reference::clear_ecc_errors() {
+  pending_ecc_.clear();
+  if (model_) model_->clear_ecc_errors();
+}
+
+#endif
+
+}  // namespace tb

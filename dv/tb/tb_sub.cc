@@ -1,0 +1,176 @@
+#include "tb_sub.h"
+
+namespace tb {
+
+void SubDriver::reset() {
+  if (active_ && current_.write) {
+    // a write cut by reset leaves its bytes unknown
+    for (unsigned beat = 0; beat < current_.beats; beat++)
+      for (unsigned i = 0; i < 8; i++) known_.write8((current_.addr & ~7ull) + beat * 8 + i, 0);
+  }
+  active_ = false;
+  queue_.clear();
+}
+
+void SubDriver::start_traffic() {
+  SubTransfer transfer;
+  if (rng_.chance(0.06)) {
+    // probe outside the TCM
+    transfer.write = rng_.chance(0.5);
+    transfer.addr = rng_.chance(0.5) ? TCM_BASE + TCM_SIZE + (rng_.range(0, 0xfff) & ~7ull) : TCM_BASE - 8 * rng_.range(1, 64);
+    transfer.beats = 1;
+    transfer.data = {rng_.next()};
+    transfer.strb = {0xff};
+    transfer.expect.assign(1, 3);
+  } else {
+    transfer.write = rng_.chance(0.5);
+    transfer.beats = rng_.range(1, 8);
+    uint64_t offset = rng_.range(0, scratch_size / 8 - transfer.beats) * 8;
+    uint64_t page_end = ((scratch_base + offset) | 0xfff) + 1;
+    if (scratch_base + offset + transfer.beats * 8 > page_end) transfer.beats = (page_end - scratch_base - offset) / 8;
+    transfer.addr = scratch_base + offset;
+    for (unsigned beat = 0; beat < transfer.beats; beat++) {
+      transfer.data.push_back(rng_.next());
+      transfer.strb.push_back(rng_.chance(0.7) ? 0xff : uint8_t(rng_.next()));
+      transfer.expect.push_back(0);
+    }
+    if (transfer.write) {
+      transfer.done = [this](const SubTransfer& t, const std::vector<uint64_t>&, const std::vector<int>& resp) {
+        if (resp.empty() || resp[0] != 0) return;
+        for (unsigned beat = 0; beat < t.beats; beat++)
+          for (unsigned i = 0; i < 8; i++)
+            if (t.strb[beat] >> i & 1) {
+              scratch_.write8(t.addr + beat * 8 + i, uint8_t(t.data[beat] >> (8 * i)));
+              known_.write8(t.addr + beat * 8 + i, 1);
+            }
+      };
+    } else {
+      transfer.done = [this](const SubTransfer& t, const std::vector<uint64_t>& data, const std::vector<int>&) {
+        for (unsigned beat = 0; beat < t.beats && beat < data.size(); beat++)
+          for (unsigned i = 0; i < 8; i++) {
+            uint64_t addr = t.addr + beat * 8 + i;
+            if (!known_.read8(addr)) continue;
+            uint8_t got = uint8_t(data[beat] >> (8 * i));
+            if (got != scratch_.read8(addr)) {
+              fail("subordinate read %#llx: %02x, expected %02x", (unsigned long long)addr, got, scratch_.read8(addr));
+              return;
+            }
+          }
+      };
+    }
+  }
+  queue_.push_back(std::move(transfer));
+}
+
+void SubDriver::drive(Valy_vpu* top, bool in_reset) {
+  if (in_reset) {
+    top->i_saxi_awvalid = 0;
+    top->i_saxi_wvalid = 0;
+    top->i_saxi_arvalid = 0;
+    top->i_saxi_bready = 0;
+    top->i_saxi_rready = 0;
+    b_ready_ = r_ready_ = false;
+    return;
+  }
+  if (!active_ && queue_.empty() && traffic && !hung && rng_.chance(traffic_probability)) start_traffic();
+  if (!active_ && !queue_.empty() && !hung) {
+    current_ = std::move(queue_.front());
+    queue_.pop_front();
+    active_ = true;
+    addr_done_ = false;
+    beat_ = 0;
+    rdata_.clear();
+    resp_.clear();
+    id_ = rng_.next() & 0xff;
+    started_ = last_progress_ = cycle;
+  }
+
+  bool write = active_ && current_.write;
+  bool read = active_ && !current_.write;
+  top->i_saxi_awvalid = write && !addr_done_;
+  top->i_saxi_awid = id_;
+  top->i_saxi_awaddr = current_.addr;
+  top->i_saxi_awlen = current_.beats - 1;
+  top->i_saxi_awsize = current_.size;
+  top->i_saxi_awburst = 1;
+  top->i_saxi_wvalid = write && addr_done_ && beat_ < current_.beats;
+  top->i_saxi_wdata = write && beat_ < current_.beats ? current_.data[beat_] : rng_.next();
+  top->i_saxi_wstrb = write && beat_ < current_.beats ? current_.strb[beat_] : uint8_t(rng_.next());
+  top->i_saxi_wlast = write && beat_ + 1 == current_.beats;
+  top->i_saxi_arvalid = read && !addr_done_;
+  top->i_saxi_arid = id_;
+  top->i_saxi_araddr = current_.addr;
+  top->i_saxi_arlen = current_.beats - 1;
+  top->i_saxi_arsize = current_.size;
+  top->i_saxi_arburst = 1;
+  b_ready_ = rng_.chance(ready_probability);
+  r_ready_ = rng_.chance(ready_probability);
+  top->i_saxi_bready = b_ready_;
+  top->i_saxi_rready = r_ready_;
+}
+
+void SubDriver::sample(Valy_vpu* top, bool in_reset) {
+  if (in_reset) {
+    if (!reset_settled) return;
+    if (top->o_saxi_awready || top->o_saxi_wready || top->o_saxi_arready) fail("subordinate ready asserted during reset");
+    if (top->o_saxi_bvalid || top->o_saxi_rvalid) fail("subordinate valid asserted during reset");
+    return;
+  }
+  bool finished = false;
+  if (active_ && current_.write) {
+    if (!addr_done_ && top->o_saxi_awready) {
+      addr_done_ = true;
+      last_progress_ = cycle;
+    } else if (addr_done_ && beat_ < current_.beats && top->o_saxi_wready) {
+      beat_++;
+      last_progress_ = cycle;
+    }
+    if (top->o_saxi_bvalid && b_ready_) {
+      if (beat_ < current_.beats) fail("subordinate B before the last W beat");
+      if (top->o_saxi_bid != id_) fail("subordinate BID %02x, expected %02x", top->o_saxi_bid, id_);
+      resp_.push_back(top->o_saxi_bresp);
+      finished = true;
+    }
+  } else if (top->o_saxi_bvalid && b_ready_) {
+    fail("subordinate B without a write");
+  }
+  if (active_ && !current_.write) {
+    if (!addr_done_ && top->o_saxi_arready) {
+      addr_done_ = true;
+      last_progress_ = cycle;
+    }
+    if (top->o_saxi_rvalid && r_ready_) {
+      if (!addr_done_) fail("subordinate R before AR");
+      if (top->o_saxi_rid != id_) fail("subordinate RID %02x, expected %02x", top->o_saxi_rid, id_);
+      rdata_.push_back(top->o_saxi_rdata);
+      resp_.push_back(top->o_saxi_rresp);
+      bool last = rdata_.size() == current_.beats;
+      if (bool(top->o_saxi_rlast) != last) fail("subordinate RLAST %d on beat %zu of %u", top->o_saxi_rlast, rdata_.size(), current_.beats);
+      last_progress_ = cycle;
+      finished = last;
+    }
+  } else if (top->o_saxi_rvalid && r_ready_) {
+    fail("subordinate R without a read");
+  }
+
+  if (finished) {
+    for (size_t i = 0; i < resp_.size() && i < current_.expect.size(); i++)
+      if (current_.expect[i] >= 0 && resp_[i] != current_.expect[i]) {
+        fail("subordinate %s %#llx beat %zu: resp %d, expected %d", current_.write ? "write" : "read",
+             (unsigned long long)current_.addr, i, resp_[i], current_.expect[i]);
+        break;
+      }
+    uint64_t wait = cycle - started_;
+    if (wait > worst_wait) worst_wait = wait;
+    transfers_done++;
+    active_ = false;
+    if (current_.done) current_.done(current_, rdata_, resp_);
+  } else if (active_ && cycle - last_progress_ > timeout) {
+    fail("subordinate port: %s at %#llx made no progress for %llu cycles", current_.write ? "write" : "read",
+         (unsigned long long)current_.addr, (unsigned long long)timeout);
+    hung = true;
+    active_ = false;
+  }
+}
+
+}  // namespace tb

@@ -1,0 +1,71 @@
+#pragma once
+
+#include <deque>
+#include <functional>
+
+#include "Valy_vpu.h"
+#include "tb_util.h"
+
+namespace tb {
+
+// one transaction on the AXI subordinate port of the TCM
+struct SubTransfer {
+  bool write = false;
+  uint64_t addr = 0;
+  unsigned beats = 1;
+  unsigned size = 3;
+  std::vector<uint64_t> data;           // one per beat, in the 64-bit lane
+  std::vector<uint8_t> strb;            // one per beat
+  std::vector<int> expect;              // expected response per beat (write: first entry), -1 not checked
+  std::function<void(const SubTransfer&, const std::vector<uint64_t>&, const std::vector<int>&)> done;
+};
+
+// AXI manager driving the subordinate port: harness loads and dumps, scalar core accesses to the TCM and
+// random DMA traffic into a scratch range that the programs leave alone
+class SubDriver {
+ public:
+  explicit SubDriver(Rng& rng) : rng_(rng) {}
+
+  void push(SubTransfer transfer, bool urgent = false) {
+    if (urgent)
+      queue_.push_front(std::move(transfer));
+    else
+      queue_.push_back(std::move(transfer));
+  }
+  bool idle() const { return queue_.empty() && !active_; }
+  void reset();
+  void drive(Valy_vpu* top, bool in_reset);
+  void sample(Valy_vpu* top, bool in_reset);
+
+  // random traffic
+  bool traffic = false;
+  double traffic_probability = 0.02;
+  uint64_t scratch_base = TCM_BASE + 0x18000;
+  uint64_t scratch_size = 0x4000;
+  double ready_probability = 0.8;
+  uint64_t timeout = 4000;
+  uint64_t transfers_done = 0;
+  uint64_t worst_wait = 0;
+  bool hung = false;
+
+ private:
+  void start_traffic();
+
+  Rng& rng_;
+  std::deque<SubTransfer> queue_;
+  bool active_ = false;
+  SubTransfer current_;
+  unsigned id_ = 0;
+  bool addr_done_ = false;
+  unsigned beat_ = 0;
+  std::vector<uint64_t> rdata_;
+  std::vector<int> resp_;
+  uint64_t started_ = 0;
+  uint64_t last_progress_ = 0;
+  bool r_ready_ = false, b_ready_ = false;
+  SparseMemory scratch_;
+  SparseMemory known_;
+  bool traffic_write_pending_ = false;
+};
+
+}  // namespace tb
