@@ -1,0 +1,185 @@
+module aly_alu_cluster
+  import aly_pkg::*;
+(
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_valid,
+    // the op record also carries fields for the other units
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  eg_op_t             i_op,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic    [EG_W-1:0] i_rd_data[VRF_RD_PORTS],
+    output vrf_wr_t            o_wr
+);
+
+  alu_op_e                        func;
+  logic                           widen_a;
+  logic                           wide;
+  sew_e                           width;
+  logic      [               1:0] a_spread;
+  logic      [        LANE_W-1:0] scalar_bcast;
+  logic      [MAX_ELEMS_LANE-1:0] lane_en      [LANES];
+  logic      [MAX_ELEMS_LANE-1:0] lane_mask    [LANES];
+
+  logic                           op_valid_r;
+  logic                           op_wr_r;
+  alu_op_e                        func_r;
+  sew_e                           width_r;
+  vxrm_e                          vxrm_r;
+  logic                           vm_r;
+  logic      [               1:0] a_spread_r;
+  logic                           b_narrow_r;
+  logic      [        LANE_W-1:0] scalar_r;
+  opnd_sel_t                      opa_r;
+  opnd_sel_t                      opb_r;
+  logic      [MAX_ELEMS_LANE-1:0] lane_en_r    [LANES];
+  logic      [MAX_ELEMS_LANE-1:0] lane_mask_r  [LANES];
+  logic      [  MAX_ELEMS_EG-1:0] elem_en_r;
+  logic      [         TAG_W-1:0] tag_r;
+  vrf_dst_t                       dst_r;
+  logic                           last_r;
+
+  logic      [          EG_W-1:0] opnd_a;
+  logic      [          EG_W-1:0] opnd_b;
+  logic      [          EG_W-1:0] result;
+  logic      [         LANES-1:0] lane_vxsat;
+  vrf_wr_t                        wr_nxt;
+  vrf_wr_t                        wr_r;
+
+  // op width, spreads, scalar and lane enables
+  always_comb begin
+    func = alu_op_e'(i_op.func);
+    widen_a = func inside {ALU_WADDU, ALU_WADD, ALU_WSUBU, ALU_WSUB};
+    wide = widen_a || (func inside {ALU_WADDU_W, ALU_WADD_W, ALU_WSUBU_W, ALU_WSUB_W,
+                                    ALU_NSRL, ALU_NSRA, ALU_NCLIPU, ALU_NCLIP});
+    if (widen_a) begin
+      a_spread = 2'd1;
+    end else if (func inside {ALU_ZEXT, ALU_SEXT}) begin
+      a_spread = i_op.ext_log2;
+    end else begin
+      a_spread = 2'd0;
+    end
+    width = (wide && (i_op.sew != SEW64)) ? sew_e'(2'(i_op.sew) + 2'd1) : i_op.sew;
+
+    unique case (i_op.sew)
+      SEW8:  scalar_bcast = {8{i_op.scalar[7:0]}};
+      SEW16: scalar_bcast = {4{i_op.scalar[15:0]}};
+      SEW32: scalar_bcast = {2{i_op.scalar[31:0]}};
+      SEW64: scalar_bcast = i_op.scalar;
+    endcase
+
+    for (int unsigned l = 0; l < LANES; l++) begin
+      lane_en[l]   = '0;
+      lane_mask[l] = '0;
+      for (int unsigned s = 0; s < 4; s++) begin
+        if (width == sew_e'(s)) begin
+          for (int unsigned j = 0; j < (MAX_ELEMS_LANE >> s); j++) begin
+            lane_en[l][j]   = i_op.elem_en[l*(MAX_ELEMS_LANE>>s)+j];
+            lane_mask[l][j] = i_op.mask_bits[l*(MAX_ELEMS_LANE>>s)+j];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      op_valid_r <= 1'b0;
+      op_wr_r <= 1'b0;
+    end else begin
+      op_valid_r <= i_valid;
+      op_wr_r <= i_valid && i_op.wr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      func_r <= func;
+      width_r <= width;
+      vxrm_r <= vxrm_e'(i_op.vxrm);
+      vm_r <= i_op.vm;
+      a_spread_r <= a_spread;
+      b_narrow_r <= wide;
+      scalar_r <= scalar_bcast;
+      opa_r <= i_op.opa;
+      opb_r <= i_op.opb;
+      lane_en_r <= lane_en;
+      lane_mask_r <= lane_mask;
+      elem_en_r <= i_op.elem_en;
+      tag_r <= i_op.tag;
+      dst_r <= i_op.dst;
+      last_r <= i_op.last;
+    end
+  end
+
+  // operand pick, the scalar stands in for vs1
+  always_comb begin
+    opnd_a = '0;
+    opnd_b = {LANES{scalar_r}};
+    for (int unsigned p = 0; p < VRF_RD_PORTS; p++) begin
+      if (opa_r.valid && (opa_r.port == 2'(p))) begin
+        opnd_a = i_rd_data[p];
+      end
+      if (opb_r.valid && (opb_r.port == 2'(p))) begin
+        opnd_b = i_rd_data[p];
+      end
+    end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    aly_alu u_alu (
+        .i_func     (func_r),
+        .i_sew      (width_r),
+        .i_vxrm     (vxrm_r),
+        .i_vm       (vm_r),
+        .i_a_spread (a_spread_r),
+        .i_b_narrow (b_narrow_r),
+        .i_a        (opnd_a[l*LANE_W+:LANE_W]),
+        .i_b        (opnd_b[l*LANE_W+:LANE_W]),
+        .i_elem_en  (lane_en_r[l]),
+        .i_mask_bits(lane_mask_r[l]),
+        .o_result   (result[l*LANE_W+:LANE_W]),
+        .o_vxsat    (lane_vxsat[l])
+    );
+  end
+
+  // write request, all zero when idle so port 0 can OR the fixed pipes
+  always_comb begin
+    wr_nxt = '0;
+    if (op_wr_r) begin
+      wr_nxt.valid = 1'b1;
+      wr_nxt.tag = tag_r;
+      wr_nxt.dst = dst_r;
+      wr_nxt.sew = width_r;
+      wr_nxt.elem_en = elem_en_r;
+      wr_nxt.data = result;
+      wr_nxt.last = last_r;
+      wr_nxt.vxsat = |lane_vxsat;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_r <= '0;
+    end else begin
+      wr_r <= wr_nxt;
+    end
+  end
+
+  assign o_wr = wr_r;
+
+  a_issue_unit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_op.unit == U_ALU));
+  a_opnd_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> (!i_op.opa.valid || (i_op.opa.port < 2'(VRF_RD_PORTS)))
+                  && (!i_op.opb.valid || (i_op.opb.port < 2'(VRF_RD_PORTS))));
+  a_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_valid && i_op.wr) |-> ##LAT_ALU o_wr.valid);
+  a_no_spurious_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr.valid |-> $past(op_valid_r));
+  a_idle_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_wr.valid |-> (o_wr == '0));
+
+endmodule

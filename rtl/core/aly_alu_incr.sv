@@ -1,0 +1,43 @@
+module aly_alu_incr
+  import aly_pkg::*;
+(
+    input  sew_e                      i_sew,
+    input  logic [        LANE_W-1:0] i_x,
+    input  logic [MAX_ELEMS_LANE-1:0] i_inc,
+    output logic [        LANE_W-1:0] o_sum
+);
+
+  localparam int unsigned ELEM_IDX_W = $clog2(MAX_ELEMS_LANE);
+  localparam int unsigned BYTES = LANE_W / 8;
+  localparam int unsigned SLICE_W = 9;
+  localparam int unsigned WIDE_W = BYTES * SLICE_W;
+
+  function automatic logic [ELEM_IDX_W-1:0] byte_elem(int unsigned byte_index, sew_e sew);
+    return ELEM_IDX_W'(byte_index >> sew);
+  endfunction
+
+  logic [WIDE_W-1:0] x_wide;
+  logic [WIDE_W-1:0] inc_wide;
+  logic [WIDE_W-1:0] sum_wide;
+
+  // gap bits as in the adder, with the increment as the element carry
+  always_comb begin
+    for (int unsigned b = 0; b < BYTES; b++) begin
+      logic start;
+      start = (b & ((1 << i_sew) - 1)) == 0;
+      x_wide[b*SLICE_W] = start ? i_inc[byte_elem(b, i_sew)] : 1'b1;
+      inc_wide[b*SLICE_W] = start ? i_inc[byte_elem(b, i_sew)] : 1'b0;
+      x_wide[b*SLICE_W+1+:8] = i_x[b*8+:8];
+      inc_wide[b*SLICE_W+1+:8] = '0;
+    end
+  end
+
+  assign sum_wide = x_wide + inc_wide;
+
+  always_comb begin
+    for (int unsigned b = 0; b < BYTES; b++) begin
+      o_sum[b*8+:8] = sum_wide[b*SLICE_W+1+:8];
+    end
+  end
+
+endmodule
