@@ -1,0 +1,277 @@
+module aly_issue_seq
+  import aly_pkg::*;
+  import aly_window_pkg::*;
+(
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_flush,
+    input  logic              i_load_valid,
+    input  logic  [TAG_W-1:0] i_load_tag,
+    input  insn_t             i_load_insn,
+    output logic              o_load_pop,
+    input  logic              i_issue,
+    input  logic              i_drop,
+    output cand_t             o_cand
+);
+
+  cand_t cand_r;
+  cand_t cand_nxt;
+  cand_t first_op;
+  cand_t next_op;
+  logic  finish;
+
+  function automatic logic [2:0] part_max(logic [1:0] shift);
+    return 3'((4'd1 << shift) - 4'd1);
+  endfunction
+
+  // memory ops take their shift from the chunk geometry, not from the group
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic cand_src_t src_from_grp(grp_t grp, logic [1:0] shift);
+    /* verilator lint_on UNUSEDSIGNAL */
+    cand_src_t src;
+    src.valid = grp.valid;
+    src.eg    = grp.base;
+    src.part  = 3'd0;
+    src.shift = shift;
+    src.whole = grp.whole;
+    src.base  = grp.base;
+    src.bound = EGP_W'(grp.base) + EGP_W'(grp.count);
+    return src;
+  endfunction
+
+  function automatic cand_src_t src_step(cand_src_t src);
+    cand_src_t next;
+    next = src;
+    if (src.part == part_max(src.shift)) begin
+      next.part = 3'd0;
+      next.eg   = src.eg + EG_IDX_W'(1'b1);
+    end else begin
+      next.part = src.part + 3'd1;
+    end
+    return next;
+  endfunction
+
+  // first op of a newly loaded instruction
+  always_comb begin
+    // scalar-only fields of the instruction record stay behind
+    /* verilator lint_off UNUSEDSIGNAL */
+    insn_t                  insn;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic                   indexed;
+    logic                   whole_mode;
+    logic                   mask_mode;
+    logic        [     1:0] index_shift;
+    logic signed [     3:0] emul_log2;
+    logic        [     1:0] emul_regs_log2;
+    logic        [VL_W-1:0] whole_elems;
+
+    insn = i_load_insn;
+    first_op = '0;
+    first_op.valid = 1'b1;
+    first_op.tag = i_load_tag;
+    first_op.idx = '0;
+    first_op.remain = insn.nops - OPI_W'(1'b1);
+    first_op.mem = is_mem_unit(insn.unit);
+    first_op.mask_src = insn.mask_src;
+    first_op.unit = insn.unit;
+    first_op.func = insn.func;
+    first_op.sew = insn.vtype.sew;
+    first_op.lmul = insn.vtype.lmul;
+    first_op.ext_log2 = insn.ext_log2;
+    first_op.vxrm = insn.vxrm;
+    first_op.frm = insn.frm;
+    first_op.vm = insn.vm;
+    first_op.scalar = insn.rs1;
+    first_op.scalar2 = insn.rs2;
+    first_op.vl = insn.vl;
+    first_op.vstart = insn.vstart;
+    first_op.mem_mode = insn.mem_mode;
+    first_op.mem_eew = insn.mem_eew;
+    first_op.idx_eew = insn.idx_eew;
+    first_op.nf = insn.nf;
+    first_op.kidx = '0;
+
+    // memory chunk geometry
+    indexed = (insn.mem_mode == MM_IDX_UNORD) || (insn.mem_mode == MM_IDX_ORD);
+    whole_mode = insn.mem_mode == MM_WHOLE;
+    mask_mode = insn.mem_mode == MM_MASK;
+    index_shift = 2'd0;
+    first_op.data_shift = 2'd0;
+    if (indexed && (insn.idx_eew > insn.mem_eew)) begin
+      first_op.data_shift = 2'(insn.idx_eew) - 2'(insn.mem_eew);
+    end
+    if (indexed && (insn.mem_eew > insn.idx_eew)) begin
+      index_shift = 2'(insn.mem_eew) - 2'(insn.idx_eew);
+    end
+    emul_log2 = 4'(signed'(insn.vtype.lmul));
+    if (!indexed) begin
+      emul_log2 = emul_log2 + signed'(4'(insn.mem_eew)) - signed'(4'(insn.vtype.sew));
+    end
+    if (emul_log2 < 0) begin
+      emul_regs_log2 = 2'd0;
+    end else if (emul_log2 > 3) begin
+      emul_regs_log2 = 2'd3;
+    end else begin
+      emul_regs_log2 = 2'(unsigned'(emul_log2));
+    end
+    first_op.field_egs = FIELD_EGS_W'(EGS_PER_REG) << emul_regs_log2;
+    first_op.last_field = (whole_mode || mask_mode) ? 3'd0 : insn.nf;
+    first_op.field = 3'd0;
+    first_op.field_off = '0;
+    whole_elems = VL_W'({1'b0, insn.nf} + 4'd1) << (3'd6 - 3'(insn.mem_eew));
+
+    if (first_op.mem) begin
+      first_op.bits = 1'b0;
+      if (mask_mode) begin
+        first_op.wsew = SEW8;
+        first_op.evl  = (insn.vl + VL_W'(3'd7)) >> 3;
+      end else if (whole_mode) begin
+        first_op.wsew = insn.mem_eew;
+        first_op.evl  = whole_elems;
+      end else begin
+        first_op.wsew = (indexed && (insn.idx_eew > insn.mem_eew)) ? insn.idx_eew : insn.mem_eew;
+        first_op.evl  = insn.vl;
+      end
+      first_op.src[SLOT_VS1] = '0;
+      first_op.src[SLOT_VS2] = src_from_grp(insn.src2, index_shift);
+      first_op.src[SLOT_VS2].valid = insn.src2.valid && indexed;
+      first_op.index_valid = insn.src2.valid && indexed;
+      first_op.src[SLOT_VD] = src_from_grp(insn.src3, first_op.data_shift);
+      first_op.src[SLOT_VD].valid = insn.src3.valid && (insn.unit == U_ST);
+      first_op.chunk_part = 3'd0;
+      first_op.chunk_eg = (insn.unit == U_ST) ? insn.src3.base : insn.dst.base;
+      first_op.dst.valid = insn.dst.valid && (insn.unit == U_LD);
+      first_op.dst.eg = insn.dst.base;
+      first_op.dst.mode = WM_FULL;
+      first_op.dst.half = 1'b0;
+      first_op.dst.midx = 5'd0;
+      first_op.dst.eg_done = (first_op.data_shift == 2'd0) ||
+                             (first_op.remain <= OPI_W'(first_op.last_field));
+      first_op.dst.whole = 1'b0;
+    end else begin
+      first_op.bits = is_mask_logic(insn.unit, insn.func);
+      first_op.wsew = insn.vtype.sew;
+      if (insn.wide_dst || insn.narrow_dst || insn.wide_src2) begin
+        first_op.wsew = sew_e'(2'(insn.vtype.sew) + 2'd1);
+      end
+      first_op.evl = insn.vl;
+      first_op.src[SLOT_VS1] = src_from_grp(insn.src1, insn.src1.shift);
+      first_op.src[SLOT_VS2] = src_from_grp(insn.src2, insn.src2.shift);
+      first_op.src[SLOT_VD] = src_from_grp(insn.src3, insn.src3.shift);
+      first_op.index_valid = 1'b0;
+      first_op.chunk_part = 3'd0;
+      first_op.chunk_eg = '0;
+      first_op.dst.valid = insn.dst.valid;
+      first_op.dst.eg = insn.dst.base;
+      first_op.dst.half = 1'b0;
+      first_op.dst.midx = 5'd0;
+      first_op.dst.eg_done = 1'b1;
+      first_op.dst.whole = insn.unit == U_PERM;
+      if (first_op.bits) begin
+        first_op.dst.mode = WM_BITS;
+      end else if (insn.mask_dst) begin
+        first_op.dst.mode = WM_MASK;
+        first_op.dst.whole = 1'b1;
+        first_op.dst.eg_done = insn.nops == OPI_W'(1'b1);
+      end else if (insn.narrow_dst) begin
+        first_op.dst.mode = WM_NARROW;
+        first_op.dst.eg_done = insn.nops == OPI_W'(1'b1);
+      end else begin
+        first_op.dst.mode = WM_FULL;
+      end
+    end
+  end
+
+  // following op of the current instruction
+  always_comb begin
+    logic [EG_IDX_W-1:0] data_eg;
+
+    next_op = cand_r;
+    next_op.idx = cand_r.idx + OPI_W'(1'b1);
+    next_op.remain = cand_r.remain - OPI_W'(1'b1);
+    data_eg = '0;
+    if (!cand_r.mem) begin
+      next_op.kidx = cand_r.kidx + OPI_W'(1'b1);
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        next_op.src[s] = src_step(cand_r.src[s]);
+      end
+      case (cand_r.dst.mode)
+        WM_NARROW: begin
+          next_op.dst.half = !cand_r.dst.half;
+          if (cand_r.dst.half) begin
+            next_op.dst.eg = cand_r.dst.eg + EG_IDX_W'(1'b1);
+          end
+          next_op.dst.eg_done = !cand_r.dst.half || (next_op.remain == '0);
+        end
+        WM_MASK: begin
+          next_op.dst.midx = cand_r.dst.midx + 5'd1;
+          next_op.dst.eg_done = next_op.remain == '0;
+        end
+        WM_FULL, WM_BITS: begin
+          next_op.dst.eg = cand_r.dst.eg + EG_IDX_W'(1'b1);
+        end
+        default: ;
+      endcase
+    end else begin
+      if (cand_r.field == cand_r.last_field) begin
+        next_op.field = 3'd0;
+        next_op.field_off = '0;
+        next_op.kidx = cand_r.kidx + OPI_W'(1'b1);
+        next_op.src[SLOT_VS2] = src_step(cand_r.src[SLOT_VS2]);
+        next_op.src[SLOT_VS2].valid = cand_r.index_valid;
+        if (cand_r.chunk_part == part_max(cand_r.data_shift)) begin
+          next_op.chunk_part = 3'd0;
+          next_op.chunk_eg   = cand_r.chunk_eg + EG_IDX_W'(1'b1);
+        end else begin
+          next_op.chunk_part = cand_r.chunk_part + 3'd1;
+        end
+      end else begin
+        next_op.field = cand_r.field + 3'd1;
+        next_op.field_off = cand_r.field_off + EG_IDX_W'(cand_r.field_egs);
+        next_op.src[SLOT_VS2].valid = 1'b0;
+      end
+      data_eg = next_op.chunk_eg + next_op.field_off;
+      next_op.src[SLOT_VD].eg = data_eg;
+      next_op.src[SLOT_VD].part = next_op.chunk_part;
+      next_op.dst.eg = data_eg;
+      next_op.dst.midx = 5'(next_op.chunk_part);
+      next_op.dst.eg_done = (next_op.chunk_part == part_max(cand_r.data_shift)) ||
+          (next_op.remain <= OPI_W'(cand_r.last_field - next_op.field));
+    end
+  end
+
+  // candidate register
+  // a unit may end an instruction before its last op, e.g. a fault-only-first trim
+  assign finish = (i_issue && (cand_r.remain == '0)) || i_drop;
+  assign o_load_pop = i_load_valid && !i_flush && (!cand_r.valid || finish);
+
+  always_comb begin
+    cand_nxt = cand_r;
+    if (i_flush) begin
+      cand_nxt.valid = 1'b0;
+    end else if (o_load_pop) begin
+      cand_nxt = first_op;
+    end else if (finish) begin
+      cand_nxt.valid = 1'b0;
+    end else if (i_issue) begin
+      cand_nxt = next_op;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cand_r <= '0;
+    end else begin
+      cand_r <= cand_nxt;
+    end
+  end
+
+  assign o_cand = cand_r;
+
+  // assertions
+  a_issue_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> cand_r.valid);
+  a_load_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_pop |-> i_load_insn.nops != '0);
+
+endmodule

@@ -1,0 +1,106 @@
+package aly_window_pkg;
+
+  import aly_pkg::*;
+
+  // issue queues
+  localparam int unsigned UNITS = 5;
+  localparam int unsigned UQ_ALU = 0;
+  localparam int unsigned UQ_MUL = 1;
+  localparam int unsigned UQ_FPU = 2;
+  localparam int unsigned UQ_PERM = 3;
+  localparam int unsigned UQ_MEM = 4;
+  localparam int unsigned FIXED_UNITS = 3;
+
+  // source slots; v0 is a fourth group that needs no read port
+  localparam int unsigned SLOTS = 3;
+  localparam int unsigned SLOT_VS1 = 0;
+  localparam int unsigned SLOT_VS2 = 1;
+  localparam int unsigned SLOT_VD = 2;
+  localparam int unsigned SLOT_V0 = 3;
+  localparam int unsigned GROUPS = 4;
+
+  localparam int unsigned EGP_W = EG_IDX_W + 1;
+  localparam int unsigned LAT_W = $clog2(RESV_DEPTH);
+  localparam int unsigned PORT_W = $clog2(VRF_RD_PORTS + 1);
+  localparam int unsigned FIELD_EGS_W = 5;
+
+  typedef struct packed {
+    logic                valid;
+    logic [EG_IDX_W-1:0] eg;
+    logic [2:0]          part;
+    logic [1:0]          shift;
+    logic                whole;
+    logic [EG_IDX_W-1:0] base;
+    logic [EGP_W-1:0]    bound;
+  } cand_src_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [EG_IDX_W-1:0] eg;
+    wmode_e              mode;
+    logic                half;
+    logic [4:0]          midx;
+    logic                eg_done;
+    logic                whole;
+  } cand_dst_t;
+
+  // next EG op of one issue queue, held in a register ahead of the issue decision
+  typedef struct packed {
+    logic                   valid;
+    logic [TAG_W-1:0]       tag;
+    logic [OPI_W-1:0]       idx;
+    logic [OPI_W-1:0]       remain;
+    logic                   mem;
+    logic                   mask_src;
+    cand_src_t [SLOTS-1:0]  src;
+    cand_dst_t              dst;
+    logic [OPI_W-1:0]       kidx;
+    sew_e                   wsew;
+    logic                   bits;
+    logic [VL_W-1:0]        evl;
+    logic [2:0]             field;
+    logic [2:0]             last_field;
+    logic [FIELD_EGS_W-1:0] field_egs;
+    logic [EG_IDX_W-1:0]    chunk_eg;
+    logic [2:0]             chunk_part;
+    logic [1:0]             data_shift;
+    logic [EG_IDX_W-1:0]    field_off;
+    logic                   index_valid;
+    unit_e                  unit;
+    logic [7:0]             func;
+    sew_e                   sew;
+    logic [2:0]             lmul;
+    logic [1:0]             ext_log2;
+    logic [1:0]             vxrm;
+    logic [2:0]             frm;
+    logic                   vm;
+    logic [63:0]            scalar;
+    logic [63:0]            scalar2;
+    logic [VL_W-1:0]        vl;
+    logic [VL_W-1:0]        vstart;
+    mem_mode_e              mem_mode;
+    sew_e                   mem_eew;
+    sew_e                   idx_eew;
+    logic [2:0]             nf;
+  } cand_t;
+
+  function automatic logic [2:0] unit_queue(unit_e unit);
+    case (unit)
+      U_ALU: return 3'(UQ_ALU);
+      U_MUL: return 3'(UQ_MUL);
+      U_FPU: return 3'(UQ_FPU);
+      U_PERM: return 3'(UQ_PERM);
+      U_NONE, U_CSR, U_LD, U_ST: return 3'(UQ_MEM);
+      default: return 3'(UQ_MEM);
+    endcase
+  endfunction
+
+  function automatic logic is_mem_unit(unit_e unit);
+    return (unit == U_LD) || (unit == U_ST);
+  endfunction
+
+  function automatic logic is_mask_logic(unit_e unit, logic [7:0] func);
+    return (unit == U_ALU) && (func >= 8'(ALU_MAND)) && (func <= 8'(ALU_MXNOR));
+  endfunction
+
+endpackage
