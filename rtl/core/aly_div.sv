@@ -1,0 +1,157 @@
+module aly_div
+  import aly_pkg::*;
+(
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_load,
+    input  logic              i_prepare,
+    input  logic              i_step,
+    input  logic              i_finish,
+    input  sew_e              i_load_sew,
+    input  logic              i_signed,
+    input  sew_e              i_sew,
+    input  logic              i_rem,
+    input  logic [LANE_W-1:0] i_dividend,
+    input  logic [LANE_W-1:0] i_divisor,
+    output logic [LANE_W-1:0] o_result
+);
+
+  localparam int unsigned SEWS = 4;
+
+  // element boundary masks
+  function automatic logic [LANE_W-1:0] low_bits(sew_e sew);
+    logic [LANE_W-1:0] mask;
+    mask = '0;
+    for (int unsigned p = 0; p < LANE_W; p += 8) begin
+      if ((p & ((32'd8 << sew) - 1)) == 0) mask[p] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [LANE_W-1:0] top_bits(sew_e sew);
+    logic [LANE_W-1:0] mask;
+    mask = '0;
+    for (int unsigned p = 7; p < LANE_W; p += 8) begin
+      if (((p + 1) & ((32'd8 << sew) - 1)) == 0) mask[p] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  // elementwise add without carries across element boundaries
+  function automatic logic [LANE_W-1:0] element_add(logic [LANE_W-1:0] a, logic [LANE_W-1:0] b,
+                                                    logic [LANE_W-1:0] top);
+    return ((a & ~top) + (b & ~top)) ^ ((a ^ b) & top);
+  endfunction
+
+  logic [LANE_W-1:0] lsb_mask;
+  logic [LANE_W-1:0] msb_mask;
+
+  logic [LANE_W-1:0] rem_r;
+  logic [LANE_W-1:0] quo_r;
+  logic [LANE_W-1:0] divisor_r;
+  logic [LANE_W-1:0] divisor_neg_r;
+  logic [LANE_W-1:0] quo_neg_r;
+  logic [LANE_W-1:0] rem_neg_r;
+  logic [LANE_W-1:0] result_r;
+
+  logic [LANE_W-1:0] sign_fill     [SEWS];
+  logic [LANE_W-1:0] divisor_fill  [SEWS];
+  logic [LANE_W-1:0] zero_fill     [SEWS];
+  logic [LANE_W-1:0] dividend_sign;
+  logic [LANE_W-1:0] divisor_sign;
+  logic [LANE_W-1:0] divisor_zero;
+  logic [LANE_W-1:0] quo_abs;
+  logic [LANE_W-1:0] divisor_abs;
+
+  logic [LANE_W-1:0] carry_in_bits [SEWS];
+  logic [LANE_W-1:0] quo_shift_in  [SEWS];
+  logic [LANE_W-1:0] take_fill     [SEWS];
+  logic [LANE_W-1:0] partial;
+  logic [LANE_W-1:0] partial_inv;
+  logic [LANE_W-1:0] masked_sum;
+  logic [LANE_W-1:0] difference;
+  logic [LANE_W-1:0] carry_out;
+  logic [LANE_W-1:0] take_top;
+  logic [LANE_W-1:0] take;
+
+  logic [LANE_W-1:0] picked;
+  logic [LANE_W-1:0] picked_neg;
+  logic [LANE_W-1:0] negate;
+
+  assign lsb_mask = low_bits(i_sew);
+  assign msb_mask = top_bits(i_sew);
+
+  // per-width wiring: sign and zero fills, shifts across one element
+  for (genvar s = 0; s < SEWS; s++) begin : g_sew
+    localparam int unsigned N = 8 << s;
+    localparam int unsigned ELEMS = LANE_W / N;
+
+    always_comb begin
+      for (int unsigned k = 0; k < ELEMS; k++) begin
+        sign_fill[s][k*N+:N] = {N{i_dividend[k*N+N-1]}};
+        divisor_fill[s][k*N+:N] = {N{i_divisor[k*N+N-1]}};
+        zero_fill[s][k*N+:N] = {N{i_divisor[k*N+:N] == '0}};
+        carry_in_bits[s][k*N+:N] = N'(quo_r[k*N+N-1]);
+        quo_shift_in[s][k*N+:N] = N'(take_top[k*N+N-1]);
+        take_fill[s][k*N+:N] = {N{take_top[k*N+N-1]}};
+      end
+    end
+  end
+
+  // load: raw operands and the result signs
+  assign dividend_sign = i_signed ? sign_fill[i_load_sew] : '0;
+  assign divisor_sign = i_signed ? divisor_fill[i_load_sew] : '0;
+  assign divisor_zero = zero_fill[i_load_sew];
+
+  // prepare: magnitudes, a cycle of its own to keep the negation away from the operand select
+  assign quo_abs = (element_add(~quo_r, lsb_mask, msb_mask) & rem_neg_r) | (quo_r & ~rem_neg_r);
+  assign divisor_abs = (element_add(
+      ~divisor_r, lsb_mask, msb_mask
+  ) & divisor_neg_r) | (divisor_r & ~divisor_neg_r);
+
+  // step: one quotient bit per element, restoring
+  assign partial = ((rem_r << 1) & ~lsb_mask) | carry_in_bits[i_sew];
+  assign partial_inv = ~partial;
+  assign masked_sum = (partial_inv & ~msb_mask) + (divisor_r & ~msb_mask);
+  assign difference = ~(masked_sum ^ ((partial_inv ^ divisor_r) & msb_mask));
+  assign carry_out = ((partial_inv & divisor_r) | ((partial_inv ^ divisor_r) & masked_sum)) &
+      msb_mask;
+  assign take_top = (rem_r | ~carry_out) & msb_mask;
+  assign take = take_fill[i_sew];
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      rem_r <= '0;
+      quo_r <= i_dividend;
+      divisor_r <= i_divisor;
+      divisor_neg_r <= divisor_sign;
+      quo_neg_r <= (dividend_sign ^ divisor_sign) & ~divisor_zero;
+      rem_neg_r <= dividend_sign;
+    end else if (i_prepare) begin
+      quo_r <= quo_abs;
+      divisor_r <= divisor_abs;
+    end else if (i_step) begin
+      rem_r <= (difference & take) | (partial & ~take);
+      quo_r <= ((quo_r << 1) & ~lsb_mask) | quo_shift_in[i_sew];
+    end
+  end
+
+  // finish: restore the signs
+  assign picked = i_rem ? rem_r : quo_r;
+  assign negate = i_rem ? rem_neg_r : quo_neg_r;
+  assign picked_neg = element_add(~picked, lsb_mask, msb_mask);
+
+  always_ff @(posedge i_clk) begin
+    if (i_finish) begin
+      result_r <= (picked_neg & negate) | (picked & ~negate);
+    end
+  end
+
+  assign o_result = result_r;
+
+  a_one_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_load, i_prepare, i_step, i_finish}
+  ));
+
+endmodule
