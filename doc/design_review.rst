@@ -1,0 +1,187 @@
+Design review
+=============
+
+The plan was worked through concrete cases before design work started, and again
+later by a second pass over the same plan. Each row gives a case that failed
+against the plan as it then stood, its severity, the fix or the reason for none,
+and the test or run that covers it. Rows 1 to 12 come from the first pass and rows
+13 to 18 from the second. Sections named here are those of the Alytus-VPU
+architecture, the Alytus-VPU interface specification and the Memory ordering
+specification. A test marked planned does not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - 1
+     - With the write barrier applied before every unit starts an op, each load of the
+       matrix-vector loop waits for the previous load's check, so a column takes 22
+       cycles instead of 16 and the FMA lanes are busy about 70% of the time.
+       Exempting loads instead lets a TCM gather indexed by the destination of a
+       failing AXI load write before the SLVERR is reported.
+     - High
+     - The barrier gates writes. Arithmetic EG ops wait before their pipes, TCM loads read
+       at once and hold their data in the hold buffer until no older memory
+       instruction is unchecked, and stores and AXI accesses wait for the same
+       condition (Write barrier).
+     - ``dv/tests/cases/axi_slverr_stride.S``. Matrix-vector utilization in
+       ``make test-top``: planned.
+   * - 2
+     - vluxei64 v8, (a0), v8 faults at element 5. The flush leaves dispatch's
+       speculative vstart at 0, so the load sent again restarts at element 0 with
+       loaded data as indices, and a scatter would write elements 0 to 4 twice.
+     - High
+     - The flush restores vstart together with vtype, vl and vxrm (Traps and
+       flush).
+     - ``dv/tests/cases/scatter_one_address.S``,
+       ``dv/tests/cases/ecc_resume.S``. Indexed load over its own index register
+       resumed at element 5: planned.
+   * - 3
+     - A subordinate write to a word lands between the read and the write-back of
+       a vector read-modify-write of that word, or the other way round. The
+       write-back restores stale bytes and both sides get OKAY.
+     - High
+     - A read-modify-write is atomic per word against both ports. Every request is
+       compared with the held word, matching writes merge into it and matching
+       reads are served from it (Accesses that meet on one word).
+     - ``make test-tcm`` (port interleavings on one word), ``make model``.
+   * - 4
+     - vmflt v0, then vadd at LMUL 4 masked by v0, then vmfgt v0. The second
+       compare writes v0 after the add has read it once, and the add's later EG
+       ops use the new mask.
+     - High
+     - Whole-group sources, masks included, count as read only when the reader's
+       last EG op has left the window (Scoreboard and chaining).
+     - ``make test-window`` (mask producer, masked consumer, next mask producer).
+   * - 5
+     - With vill set or vl = 0, vs8r.v saves nothing or traps and vmv.x.s returns
+       nothing. A resumed vs8r.v with vstart 40 and vl 16 stores nothing.
+     - Medium
+     - vset{i}vl{i} and whole-register loads, stores and moves are legal with vill
+       set. Early completion uses each instruction's own element count, and scalar
+       reads of element 0 ignore vl (Traps and flush).
+     - ``dv/tests/cases/vtype_reserved.S``.
+   * - 6
+     - A watchdog counting from the first request reports a load to a hung AXI
+       target behind 240 cycles of FMAs (budget 64) after about 256 cycles instead
+       of 96, and aborts a healthy store that waits for data from a slow divide
+       after younger instructions have written.
+     - High
+     - The counter runs only while the instruction is the oldest and unchecked,
+       and a store is checked only when all its writes are performed or
+       acknowledged (Watchdog).
+     - Abort time against budget + 32 with a silent AXI target behind long
+       arithmetic, and a store behind a slow divide that is never aborted,
+       ``dv/tests/cases/watchdog_hung_axi.S``: planned.
+   * - 7
+     - vsoxei16 at SEW 16 with 256 elements in distinct words of bank 0 needs a
+       read and a write slot per element, 586 cycles against a bound of 313.
+     - High
+     - None. One-port macros with a 64 + 8 bit word cannot merge a narrow element
+       without a read. The miss is listed among the known target misses with its measured
+       figure.
+     - Bound harness in ``make test-top``, worst case for every element width:
+       planned.
+   * - 8
+     - vluxseg8ei16 at SEW 8 with 64 segments of 8 bytes in bank 0 makes one
+       request per field, 512 bank requests and 586 cycles against 94.
+     - Medium
+     - Segment accesses request once per 64-bit word a segment touches, so each
+       segment uses each bank at most once and n counts segments.
+     - Indexed segment loads and stores in one bank in the bound harness: planned.
+   * - 9
+     - A store to an AXI target that never answers is aborted, but the abandoned
+       write keeps store drained low and the core's next fence never completes.
+     - Medium
+     - Abandoned transactions are not counted in store drained, and a quarantine
+       status bit shows them (Store drained).
+     - ``make test-axi`` (quarantine). Abort on a hung target followed by a fence
+       and TCM work at the top level: planned.
+   * - 10
+     - The VPU is reset after 6 of 16 W beats of a burst. After reset the beats of
+       a new burst complete the old one at the old address.
+     - High
+     - The VPU reset is also the reset of its AXI and APB interfaces, and the
+       interconnect resets its side together with the VPU (Clock and reset).
+     - ``dv/tests/cases/reset_busy.S``, ``dv/tests/cases/reset_first.S``.
+   * - 11
+     - The rule that a store writes only as the oldest unchecked memory
+       instruction never lets a store behind a checked one drain.
+     - Low
+     - A store writes when no older memory instruction is unchecked (Write
+       barrier).
+     - ``dv/tests/cases/smoke_unit_stride.S``, ``make model``.
+   * - 12
+     - A double-bit error on the last element of a long load is detected after the
+       load became the oldest, so it cannot be reported within 16 cycles of that
+       moment.
+     - Medium
+     - The 16 cycles count from the later of the instruction becoming the oldest
+       and the fault being detected (Result).
+     - Worst exception result latency printed by ``make test-top``.
+   * - 13
+     - A slow vfdiv writes v8 at LMUL 1 and a vadd writes v9. A reader of v8-v9 at
+       LMUL 2 records only the vadd as its writer and reads v8 before the divide
+       has written it. Likewise a vl = 1 vadd into the first EG of a divide's group
+       hides the divide from a reader of the whole group.
+     - High
+     - Each source and destination group records every older writer in flight
+       that overlaps it, one bit per window entry, and the read-after-write and
+       write-after-write rules apply to all of them (Scoreboard and chaining).
+     - ``make test-window`` (both directed hazards).
+   * - 14
+     - vse32 with vl = 7 starts at byte 4 of a bank-0 word. Banks 1 to 3 are
+       written while bank 0 still reads for its read-modify-write, whose read then
+       finds a double-bit error, so the fault at vstart 0 leaves elements 1 to 6 in
+       memory. A watchdog abort that drops element 0 from a busy bank queue after
+       element 1 has landed makes the resume write element 1 twice.
+     - High
+     - A store element is performed only when no earlier element of the store can
+       still fault, and the flush and the abort drop held store bytes that are not
+       released (rules M1 and M2 of Memory ordering).
+     - ``make model``. Tests T1 to T3 of Memory ordering: planned.
+   * - 15
+     - A store sent behind a slow divide is still in the instruction buffer or
+       the window when the core's fence samples store drained. A flag built from
+       the store queue and the AXI responses is high, the fence completes and a DMA
+       reads the old buffer.
+     - High
+     - Store drained is low from the cycle after the core hands a store over until
+       that store retires, is killed or is flushed (Store drained, rule M5).
+     - ``dv/tests/cases/store_fence_dma.S``, ``make model``.
+   * - 16
+     - Region 0 is a 4 KiB NAPOT range without W inside region 1, a larger range
+       with R and W. A U-mode vector store to the page passes because region 1
+       grants it, while the scalar core would fault. In M mode an unlocked region
+       without W would wrongly deny a store.
+     - High
+     - The lowest-numbered region that matches any byte of the element decides. It
+       must contain the whole element and grant the access, and in M mode an
+       unlocked region's permissions are not applied (PMP mirror and interrupt).
+     - ``make test-lsu`` (a hole inside an open region, locked region in machine
+       mode).
+   * - 17
+     - A four-beat write burst to AXI, the target takes AW and two beats and holds
+       WREADY low until the timeout. Dropping the transaction withdraws WVALID and
+       never sends WLAST, so a recovering target and the interconnect's write path
+       stay blocked and the response that would end the quarantine never comes.
+     - High
+     - After a timeout or an abort every asserted valid and its payload are held
+       until accepted, the remaining W beats are sent with WSTRB = 0, and the
+       write counts as possibly written (AXI4 manager).
+     - ``make test-axi`` (WREADY held low after two beats), ``make model``.
+   * - 18
+     - vluxei8 at SEW 8, LMUL 8 and vl = 512 with only element 511 active. The
+       address generator walks every index group and reaches the element after
+       about 128 cycles against a bound of 22.
+     - High
+     - The address generator selects up to four next active elements from the
+       mask and passes over inactive index groups, and the load and store units
+       skip fully inactive data EGs.
+     - Gather and scatter with only the last element active in the bound harness:
+       planned.
