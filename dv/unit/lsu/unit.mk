@@ -1,0 +1,26 @@
+LSU_BUILD := $(or $(BUILD),build)/test-lsu
+LSU_SEEDS ?= 1 2 3 4 5 6 7 8
+LSU_VERILATOR ?= $(or $(VERILATOR),verilator)
+
+LSU_RTL := \
+	rtl/pkg/aly_pkg.sv \
+	rtl/mem/aly_agu_pkg.sv \
+	rtl/lib/aly_fifo.sv \
+	rtl/mem/aly_pmp.sv \
+	rtl/mem/aly_agu.sv \
+	rtl/mem/aly_bank_queue.sv \
+	rtl/mem/aly_ldu.sv \
+	rtl/mem/aly_stu.sv \
+	rtl/mem/aly_lsu.sv
+
+LSU_TB := dv/unit/lsu/tb_lsu.sv
+
+UNIT_TESTS += test-lsu
+
+$(LSU_BUILD)/Vtb_lsu: $(LSU_RTL) $(LSU_TB)
+	$(LSU_VERILATOR) --binary --timing --assert -j $(or $(JOBS),4) -Wno-fatal -Wno-lint -Wno-style \
+		--top-module tb_lsu -Mdir $(LSU_BUILD) -o Vtb_lsu -CFLAGS -O0 $(LSU_RTL) $(LSU_TB)
+
+.PHONY: test-lsu
+test-lsu: $(LSU_BUILD)/Vtb_lsu
+	@for seed in $(LSU_SEEDS); do $(LSU_BUILD)/Vtb_lsu +seed=$$seed || exit 1; done

@@ -1,0 +1,589 @@
+module aly_agu
+  import aly_pkg::*;
+  import aly_agu_pkg::*;
+#(
+    parameter logic [PA_WIDTH-1:0] TCM_BASE = 40'h00_1000_0000
+) (
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  logic                                          i_flush,
+    input  logic                                          i_op_valid,
+    input  eg_op_t                                        i_op,
+    output logic                                          o_op_ready,
+    input  logic       [VRF_RD_PORTS-1:0][      EG_W-1:0] i_rd_data,
+    input  logic       [ PMP_REGIONS-1:0][           7:0] i_pmp_cfg,
+    input  logic       [ PMP_REGIONS-1:0][PMP_ADDR_W-1:0] i_pmp_addr,
+    input  logic       [             1:0]                 i_priv,
+    output agu_beat_t                                     o_beat,
+    output agu_check_t                                    o_check,
+    output logic                                          o_take,
+    input  logic                                          i_accept,
+    output logic                                          o_idle
+);
+
+  localparam int unsigned QPTR_W = OPQ_PTR_W + 1;
+  localparam int unsigned TCM_LSB = TCM_AW;
+
+  typedef enum logic [1:0] {
+    PH_NEXT  = 2'd0,
+    PH_SETUP = 2'd1,
+    PH_BEAT  = 2'd2
+  } phase_e;
+
+  // op capture, one cycle after issue when the operands arrive
+  eg_op_t                              op_r;
+  logic                                op_valid_r;
+  eg_op_t    [OPQ_DEPTH-1:0]           opq_op_r;
+  logic      [OPQ_DEPTH-1:0][EG_W-1:0] opq_index_r;
+  logic      [OPQ_DEPTH-1:0][EG_W-1:0] opq_data_r;
+  logic      [   QPTR_W-1:0]           wr_ptr_r;
+  logic      [   QPTR_W-1:0]           head_r;
+  logic      [   QPTR_W-1:0]           used;
+
+  // stage 1 state
+  logic      [   QPTR_W-1:0]           s1_ptr_r;
+  phase_e                              phase_r;
+  logic                                unit_beat1_r;
+  logic      [          5:0]           group_j_r;
+  logic                                elem_mode_r;
+  logic                                replay_r;
+  logic                                first_beat_r;
+  logic      [          5:0]           restart_r;
+  logic      [         63:0]           base_r;
+  logic      [         63:0]           stride_r;
+  logic      [         63:0]           stride3_r;
+  logic      [         63:0]           unit_addr_r;
+  logic      [         63:0]           chunk_addr_r;
+  logic      [         63:0]           group_addr_r;
+  logic      [         63:0]           group_end_r;
+  logic      [         63:0]           index_base_r;
+  logic      [         63:0]           index_end_r;
+  logic      [     EG_W-1:0]           index_hold_r;
+  logic      [          2:0]           field_r;
+  logic      [          5:0]           chunk_r;
+  logic                                dead_r;
+  logic      [    TAG_W-1:0]           dead_tag_r;
+  logic                                limit_r;
+  logic      [    TAG_W-1:0]           limit_tag_r;
+  logic      [     VL_W-1:0]           limit_elem_r;
+
+  // stage 2 state
+  agu_beat_t                           s2_r;
+
+  logic                                s2_done;
+  logic                                s2_ready;
+  logic                                redirect_replay;
+  logic                                redirect_fault;
+  logic                                free_op;
+
+  assign used       = wr_ptr_r - head_r;
+  assign o_op_ready = i_rst_n && (QPTR_W'(op_valid_r) + used) < QPTR_W'(OPQ_DEPTH);
+  assign o_idle     = !op_valid_r && used == '0 && !s2_r.valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      op_valid_r <= 1'b0;
+    end else begin
+      op_valid_r <= i_op_valid && o_op_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_op_valid && o_op_ready) begin
+      op_r <= i_op;
+    end
+    if (op_valid_r) begin
+      opq_op_r[wr_ptr_r[OPQ_PTR_W-1:0]]    <= op_r;
+      opq_index_r[wr_ptr_r[OPQ_PTR_W-1:0]] <= i_rd_data[op_r.opa.port];
+      opq_data_r[wr_ptr_r[OPQ_PTR_W-1:0]]  <= i_rd_data[op_r.opc.port];
+    end
+  end
+
+  // current op and its shape
+  // the op record is shared with the other units, the AGU reads its memory fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  eg_op_t            op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic   [EG_W-1:0] op_index;
+  logic   [EG_W-1:0] op_data;
+  logic              op_avail;
+  logic   [     1:0] size_log;
+  logic   [     1:0] wide_log;
+  logic   [     2:0] chunk_log;
+  logic              indexed;
+  logic              strided;
+  logic              unit_class;
+  logic   [     2:0] fields;
+  logic   [     4:0] part_elems;
+  logic   [VL_W-1:0] elem_base;
+  logic   [    63:0] size_bytes;
+  logic   [     6:0] seg_bytes;
+  logic              op_dead;
+  logic              elem_op;
+
+  assign op = opq_op_r[s1_ptr_r[OPQ_PTR_W-1:0]];
+  assign op_index = index_hold_r;
+  assign op_data = opq_data_r[s1_ptr_r[OPQ_PTR_W-1:0]];
+  assign op_avail = s1_ptr_r != wr_ptr_r;
+  assign indexed = op.mem_mode == MM_IDX_UNORD || op.mem_mode == MM_IDX_ORD;
+  assign strided = op.mem_mode == MM_STRIDE;
+  assign size_log = op.mem_eew;
+  assign wide_log = (indexed && op.idx_eew > op.mem_eew) ? op.idx_eew : op.mem_eew;
+  assign chunk_log = 3'd5 - {1'b0, wide_log};
+  assign unit_class = op.mem_mode == MM_WHOLE || op.mem_mode == MM_MASK ||
+      ((op.mem_mode == MM_UNIT || op.mem_mode == MM_FOF) && op.nf == '0);
+  assign fields = unit_class ? 3'd0 : op.nf;
+  assign size_bytes = 64'd1 << size_log;
+  assign seg_bytes = ({4'd0, fields} + 7'd1) << size_log;
+  assign elem_base = VL_W'(chunk_r) << chunk_log;
+  assign op_dead = dead_r && op.tag == dead_tag_r;
+  assign elem_op = !unit_class || elem_mode_r;
+
+  // narrow data under wider indices fills part of the destination group
+  always_comb begin
+    logic [1:0] ratio_log;
+    ratio_log  = wide_log - size_log;
+    part_elems = 5'((chunk_r & ((6'd1 << ratio_log) - 6'd1)) << chunk_log);
+  end
+
+  // byte position of element j in an operand spread to the wider element
+  function automatic logic [4:0] spread_pos(logic [5:0] j, logic [1:0] wide, logic [1:0] own);
+    logic [5:0] per_lane_log;
+    logic [5:0] lane;
+    logic [5:0] slot;
+    per_lane_log = 6'(3 - wide);
+    lane         = j >> per_lane_log;
+    slot         = j & ((6'd1 << per_lane_log) - 6'd1);
+    return 5'((lane << 3) + (slot << own));
+  endfunction
+
+  // unit-stride words: five 8-byte words cover any 32-byte group
+  logic [         4:0][ 7:0] word_en;
+  logic [         4:0][63:0] word_data;
+  logic [EG_BYTES-1:0]       byte_en;
+  logic [         2:0]       unit_off;
+
+  assign unit_off = unit_addr_r[2:0];
+
+  always_comb begin
+    logic [   EG_W+127:0] data_ext;
+    logic [EG_BYTES+15:0] en_ext;
+    for (int unsigned x = 0; x < EG_BYTES; x++) begin
+      byte_en[x] = op.elem_en[x>>size_log];
+    end
+    data_ext = {64'd0, op_data, 64'd0};
+    en_ext   = {8'd0, byte_en, 8'd0};
+    for (int unsigned n = 0; n < 5; n++) begin
+      word_data[n] = data_ext[64*n+64-8*unsigned'(32'(unit_off))+:64];
+      word_en[n]   = en_ext[8*n+8-unsigned'(32'(unit_off))+:8];
+    end
+  end
+
+  // beat built by stage 1
+  agu_beat_t       beat;
+  logic      [3:0] first_group;
+  logic      [5:0] next_j;
+  logic            elem_last;
+
+  always_comb begin
+    logic [EG_BYTES-1:0] rest;
+    logic [         5:0] first_rest;
+    logic [        63:0] step;
+    logic [         2:0] n;
+    logic [         2:0] lo_byte;
+    logic [         2:0] hi_byte;
+    logic [         6:0] unit_pos;
+    logic [         5:0] lo_pos;
+    logic [         5:0] j;
+    logic [         4:0] src;
+    logic [         4:0] pos;
+    logic [        63:0] index;
+    logic [        63:0] addr;
+    logic [        63:0] value;
+    step            = '0;
+    n               = '0;
+    lo_byte         = '0;
+    hi_byte         = '0;
+    unit_pos        = '0;
+    lo_pos          = '0;
+    j               = '0;
+    src             = '0;
+    pos             = '0;
+    index           = '0;
+    addr            = '0;
+    value           = '0;
+    beat            = '0;
+    beat.ptr        = s1_ptr_r[OPQ_PTR_W-1:0];
+    beat.tag        = op.tag;
+    beat.store      = op.unit == U_ST;
+    beat.fof        = op.mem_mode == MM_FOF;
+    beat.segment    = fields != '0;
+    beat.field0     = field_r == '0;
+    beat.op_first   = op.first;
+    beat.op_last    = op.last;
+    beat.unit       = !elem_op;
+    beat.op_addr    = unit_addr_r;
+    beat.chunk      = chunk_r;
+    beat.dst        = op.dst;
+    beat.eew        = op.mem_eew;
+    beat.wr_en      = op.elem_en << part_elems;
+    beat.bit0_elem  = elem_base - VL_W'(part_elems);
+    beat.op_elem    = elem_base;
+    beat.beat_first = first_beat_r;
+    beat.discard    = op_dead;
+
+    // remaining active elements after this group
+    rest            = '0;
+    for (int unsigned x = 0; x < EG_BYTES; x++) begin
+      rest[x] = op.elem_en[x] && (x >= unsigned'(32'(group_j_r)) + 4) && (x < (1 << chunk_log));
+    end
+    first_rest = 6'd32;
+    for (int x = EG_BYTES - 1; x >= 0; x--) begin
+      if (rest[x]) first_rest = 6'(unsigned'(x));
+    end
+    elem_last   = rest == '0;
+    first_group = '0;
+    for (int g = EG_BYTES / 4 - 1; g >= 0; g--) begin
+      if (op.elem_en[4*g+:4] != '0) first_group = 4'(unsigned'(g));
+    end
+    next_j = indexed ? (first_rest & 6'h3c) : group_j_r + 6'd4;
+
+    if (!elem_op) begin
+      beat.beat_last = unit_beat1_r || word_en[4] == '0;
+      beat.restart   = unit_beat1_r ? (6'd32 - {3'd0, unit_off}) >> size_log : 6'd0;
+      for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+        n       = unit_beat1_r ? 3'd4 : 3'(k);
+        lo_byte = '0;
+        hi_byte = '0;
+        for (int b = 7; b >= 0; b--) begin
+          if (word_en[n][b]) lo_byte = 3'(unsigned'(b));
+        end
+        for (int unsigned b = 0; b < 8; b++) begin
+          if (word_en[n][b]) hi_byte = 3'(b);
+        end
+        // byte of the group that word byte 0 lands on, offset by 8 to stay positive
+        unit_pos                = {1'b0, n, 3'd0} + 7'd8 - {4'd0, unit_off};
+        lo_pos                  = 6'(unit_pos + {4'd0, lo_byte} - 7'd8);
+        beat.slot[k].valid      = word_en[n] != '0 && (!unit_beat1_r || k == 0);
+        beat.slot[k].addr       = {unit_addr_r[63:3] + 61'(n), lo_byte};
+        beat.slot[k].addr_end   = {unit_addr_r[63:3] + 61'(n), hi_byte};
+        beat.slot[k].misaligned = (unit_addr_r & (size_bytes - 64'd1)) != '0;
+        beat.slot[k].elem       = elem_base + VL_W'(lo_pos >> size_log);
+        beat.slot[k].shift      = unit_pos[5:0];
+        beat.slot[k].first      = (unit_pos < 7'd8) ? 5'd0 : 5'(unit_pos - 7'd8);
+        beat.slot[k].final_byte = (unit_pos > 7'd32) ? 5'd31 : 5'(unit_pos - 7'd1);
+        beat.slot[k].wdata      = word_data[n];
+        beat.slot[k].wstrb      = word_en[n];
+      end
+    end else begin
+      beat.beat_last = elem_last;
+      beat.restart   = group_j_r;
+      for (int unsigned m = 0; m < AGU_SLOTS; m++) begin
+        j     = group_j_r + 6'(m);
+        src   = spread_pos(j, wide_log, op.idx_eew);
+        index = 64'(op_index >> (8 * src));
+        if (op.idx_eew == SEW8) index = {56'd0, index[7:0]};
+        if (op.idx_eew == SEW16) index = {48'd0, index[15:0]};
+        if (op.idx_eew == SEW32) index = {32'd0, index[31:0]};
+        step = stride3_r;
+        if (m == 0) step = '0;
+        if (m == 1) step = stride_r;
+        if (m == 2) step = stride_r << 1;
+        addr                    = indexed ? index_base_r + index : group_addr_r + step;
+        beat.slot[m].addr_end   = indexed ? index_end_r + index : group_end_r + step;
+        src                     = spread_pos(j, wide_log, size_log);
+        value                   = 64'(op_data >> (8 * src));
+        pos                     = 5'((6'(part_elems) + j) << size_log);
+        beat.slot[m].valid      = j < (6'd1 << chunk_log) && op.elem_en[j[4:0]];
+        beat.slot[m].addr       = addr;
+        beat.slot[m].misaligned = (addr & (size_bytes - 64'd1)) != '0;
+        beat.slot[m].elem       = elem_base + VL_W'(j);
+        beat.slot[m].shift      = {1'b0, pos} + 6'd8 - {3'd0, addr[2:0]};
+        beat.slot[m].first      = pos;
+        beat.slot[m].final_byte = pos + 5'(size_bytes - 64'd1);
+        beat.slot[m].wdata      = value << {addr[2:0], 3'd0};
+        beat.slot[m].wstrb      = 8'((9'd1 << size_bytes[3:0]) - 9'd1) << addr[2:0];
+      end
+    end
+  end
+
+  // stage 1 sequencing
+  logic s1_emit;
+  logic s1_init;
+  logic s1_setup;
+  logic op_end;
+
+  always_comb begin
+    s1_emit  = 1'b0;
+    s1_init  = 1'b0;
+    s1_setup = 1'b0;
+    if (op_avail && !redirect_replay && !redirect_fault) begin
+      case (phase_r)
+        PH_NEXT: begin
+          if (op_dead) s1_emit = s2_ready;
+          else if (op.first) s1_init = 1'b1;
+          else if (!unit_class) s1_setup = 1'b1;
+          else s1_emit = s2_ready;
+        end
+        PH_SETUP: s1_setup = 1'b1;
+        PH_BEAT:  s1_emit = s2_ready;
+        default:  s1_emit = 1'b0;
+      endcase
+    end
+    op_end = s1_emit && (op_dead || beat.beat_last);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      s1_ptr_r     <= '0;
+      phase_r      <= PH_NEXT;
+      unit_beat1_r <= 1'b0;
+      group_j_r    <= '0;
+      elem_mode_r  <= 1'b0;
+      replay_r     <= 1'b0;
+      first_beat_r <= 1'b1;
+      restart_r    <= '0;
+      field_r      <= '0;
+      chunk_r      <= '0;
+      dead_r       <= 1'b0;
+      dead_tag_r   <= '0;
+    end else if (redirect_replay) begin
+      s1_ptr_r     <= head_r;
+      phase_r      <= PH_SETUP;
+      elem_mode_r  <= 1'b1;
+      replay_r     <= 1'b1;
+      restart_r    <= s2_r.restart;
+      first_beat_r <= s2_r.beat_first;
+      unit_beat1_r <= 1'b0;
+      chunk_r      <= s2_r.chunk;
+      field_r      <= '0;
+    end else if (redirect_fault) begin
+      s1_ptr_r     <= head_r + QPTR_W'(1'b1);
+      phase_r      <= PH_NEXT;
+      elem_mode_r  <= 1'b0;
+      replay_r     <= 1'b0;
+      first_beat_r <= 1'b1;
+      unit_beat1_r <= 1'b0;
+      dead_r       <= !s2_r.op_last;
+      dead_tag_r   <= s2_r.tag;
+    end else begin
+      if (s1_init) begin
+        field_r <= '0;
+        chunk_r <= '0;
+        phase_r <= unit_class ? PH_BEAT : PH_SETUP;
+      end
+      if (s1_setup) begin
+        phase_r   <= PH_BEAT;
+        group_j_r <= restart_r;
+        if (indexed) group_j_r <= {first_group, 2'b00};
+        replay_r <= 1'b0;
+      end
+      if (s1_emit) begin
+        first_beat_r <= 1'b0;
+        if (op_end) begin
+          s1_ptr_r     <= s1_ptr_r + QPTR_W'(1'b1);
+          phase_r      <= PH_NEXT;
+          unit_beat1_r <= 1'b0;
+          elem_mode_r  <= 1'b0;
+          first_beat_r <= 1'b1;
+          restart_r    <= '0;
+          if (op_dead) begin
+            if (op.last) dead_r <= 1'b0;
+          end else if (field_r == fields) begin
+            field_r <= '0;
+            chunk_r <= chunk_r + 6'd1;
+          end else begin
+            field_r <= field_r + 3'd1;
+          end
+        end else begin
+          phase_r      <= PH_BEAT;
+          unit_beat1_r <= !elem_op;
+          group_j_r    <= next_j;
+        end
+      end
+    end
+  end
+
+  // address registers
+  always_ff @(posedge i_clk) begin
+    if (redirect_replay) begin
+      unit_addr_r <= s2_r.op_addr;
+      stride_r    <= 64'd1 << s2_r.eew;
+      stride3_r   <= 64'd3 << s2_r.eew;
+    end else begin
+      if (s1_init) begin
+        base_r       <= op.scalar;
+        unit_addr_r  <= op.scalar;
+        chunk_addr_r <= op.scalar;
+        if (strided) begin
+          stride_r  <= op.scalar2;
+          stride3_r <= op.scalar2 + (op.scalar2 << 1);
+        end else begin
+          stride_r  <= 64'({3'd0, op.nf} + 4'd1) << size_log;
+          stride3_r <= (64'({3'd0, op.nf} + 4'd1) << size_log) * 64'd3;
+          if (unit_class) begin
+            stride_r  <= size_bytes;
+            stride3_r <= size_bytes * 64'd3;
+          end
+        end
+      end
+      // the end address of a segment comes from its own adder to keep one add per stage
+      if (s1_setup) begin
+        if (replay_r) begin
+          group_addr_r <= unit_addr_r + (64'(restart_r) << size_log);
+          group_end_r  <= unit_addr_r + ((64'(restart_r) << size_log) + size_bytes - 64'd1);
+        end else begin
+          group_addr_r <= chunk_addr_r + (64'(field_r) << size_log);
+          group_end_r  <= chunk_addr_r + ((64'(field_r) << size_log) + 64'(seg_bytes) - 64'd1);
+        end
+        // indices come with the first field only
+        if (field_r == '0) index_hold_r <= opq_index_r[s1_ptr_r[OPQ_PTR_W-1:0]];
+        index_base_r <= base_r + (64'(field_r) << size_log);
+        index_end_r  <= base_r + ((64'(field_r) << size_log) + 64'(seg_bytes) - 64'd1);
+      end
+      if (s1_emit && !op_dead) begin
+        if (op_end) begin
+          if (unit_class) unit_addr_r <= unit_addr_r + 64'd32;
+          else if (field_r == fields) chunk_addr_r <= chunk_addr_r + (stride_r << chunk_log);
+        end else if (elem_op) begin
+          group_addr_r <= group_addr_r + (stride_r << 2);
+          group_end_r  <= group_end_r + (stride_r << 2);
+        end
+      end
+    end
+  end
+
+  // stage 2 checks
+  logic [AGU_SLOTS-1:0] pmp_pass;
+
+  aly_pmp #(
+      .CHECKS(AGU_SLOTS)
+  ) u_pmp (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_pmp_cfg(i_pmp_cfg),
+      .i_pmp_addr(i_pmp_addr),
+      .i_priv(i_priv),
+      .i_write(s2_r.store),
+      .i_lo({
+        s2_r.slot[3].addr[PA_WIDTH-1:0],
+        s2_r.slot[2].addr[PA_WIDTH-1:0],
+        s2_r.slot[1].addr[PA_WIDTH-1:0],
+        s2_r.slot[0].addr[PA_WIDTH-1:0]
+      }),
+      .i_hi({
+        s2_r.slot[3].addr_end[PA_WIDTH-1:0],
+        s2_r.slot[2].addr_end[PA_WIDTH-1:0],
+        s2_r.slot[1].addr_end[PA_WIDTH-1:0],
+        s2_r.slot[0].addr_end[PA_WIDTH-1:0]
+      }),
+      .o_pass(pmp_pass)
+  );
+
+  agu_check_t check;
+
+  always_comb begin
+    logic stop;
+    check = '0;
+    stop  = 1'b0;
+    for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+      logic                    valid;
+      logic                    range_ok;
+      logic                    in_tcm;
+      cause_e                  cause;
+      fault_src_e              src;
+      logic                    bad;
+      logic       [63:TCM_LSB] addr;
+      logic       [63:TCM_LSB] addr_end;
+      addr = s2_r.slot[k].addr[63:TCM_LSB];
+      addr_end = s2_r.slot[k].addr_end[63:TCM_LSB];
+      valid    = s2_r.slot[k].valid &&
+          !(limit_r && limit_tag_r == s2_r.tag && s2_r.slot[k].elem >= limit_elem_r);
+      range_ok = addr[63:PA_WIDTH] == '0 && addr_end[63:PA_WIDTH] == '0;
+      in_tcm   = addr[PA_WIDTH-1:TCM_LSB] == TCM_BASE[PA_WIDTH-1:TCM_LSB] &&
+          (addr_end[PA_WIDTH-1:TCM_LSB] == TCM_BASE[PA_WIDTH-1:TCM_LSB] || !s2_r.field0);
+      bad = (s2_r.slot[k].misaligned || !range_ok || !pmp_pass[k]) && s2_r.field0;
+      cause = s2_r.store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+      src = FSRC_PMP;
+      if (s2_r.slot[k].misaligned) begin
+        cause = s2_r.store ? CAUSE_STORE_MISALIGN : CAUSE_LOAD_MISALIGN;
+        src   = FSRC_MISALIGN;
+      end else if (!range_ok) begin
+        src = FSRC_RANGE;
+      end
+      if (valid && !stop) begin
+        if (s2_r.unit) begin
+          if (bad || !in_tcm) check.replay = 1'b1;
+          check.go_tcm[k] = 1'b1;
+        end else if (bad) begin
+          stop             = 1'b1;
+          check.fault      = 1'b1;
+          check.fault_slot = 2'(k);
+          check.cause      = cause;
+          check.src        = src;
+        end else begin
+          check.go_tcm[k] = in_tcm;
+          check.go_axi[k] = !in_tcm;
+        end
+      end
+    end
+  end
+
+  assign o_beat = s2_r;
+  assign o_check = check;
+  assign o_take = s2_r.valid && !s2_r.discard && !check.replay;
+
+  assign redirect_replay = s2_r.valid && !s2_r.discard && check.replay;
+  assign redirect_fault = o_take && i_accept && check.fault && !s2_r.segment;
+  assign s2_done = s2_r.valid && (s2_r.discard || check.replay || i_accept);
+  assign s2_ready = !s2_r.valid || s2_done;
+  assign free_op         = s2_done && !redirect_replay &&
+      (s2_r.discard || s2_r.beat_last || redirect_fault);
+
+  // a faulting segment access keeps running its other fields below the fault
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      limit_r      <= 1'b0;
+      limit_tag_r  <= '0;
+      limit_elem_r <= '0;
+    end else if (o_take && i_accept && check.fault && s2_r.segment) begin
+      limit_r      <= 1'b1;
+      limit_tag_r  <= s2_r.tag;
+      limit_elem_r <= s2_r.slot[check.fault_slot].elem;
+    end else if (s2_done && s2_r.op_last && s2_r.beat_last && limit_tag_r == s2_r.tag) begin
+      limit_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      s2_r     <= '0;
+      head_r   <= '0;
+      wr_ptr_r <= '0;
+    end else begin
+      if (op_valid_r) wr_ptr_r <= wr_ptr_r + QPTR_W'(1'b1);
+      if (free_op) head_r <= head_r + QPTR_W'(1'b1);
+      if (s1_emit) begin
+        s2_r       <= beat;
+        s2_r.valid <= 1'b1;
+      end else if (s2_done) begin
+        s2_r.valid <= 1'b0;
+      end
+    end
+  end
+
+  opq_overflow_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    op_valid_r |-> used < QPTR_W'(OPQ_DEPTH));
+  stage1_behind_head_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) (s1_ptr_r - head_r) <= used);
+  stage2_is_head_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    s2_r.valid |-> s2_r.ptr == head_r[OPQ_PTR_W-1:0]);
+  unit_beat_no_fault_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    s2_r.valid && s2_r.unit |-> !check.fault);
+  ready_in_reset_a :
+  assert property (@(posedge i_clk) !i_rst_n |=> !op_valid_r);
+
+endmodule

@@ -1,0 +1,118 @@
+package aly_agu_pkg;
+  import aly_pkg::*;
+
+  // sizes of the memory pipeline queues
+  localparam int unsigned AGU_SLOTS = 4;
+  localparam int unsigned OPQ_DEPTH = 4;
+  localparam int unsigned OPQ_PTR_W = $clog2(OPQ_DEPTH);
+  localparam int unsigned HOLD_DEPTH = 8;
+  localparam int unsigned HOLD_IDX_W = $clog2(HOLD_DEPTH);
+  localparam int unsigned IQ_DEPTH = 8;
+  localparam int unsigned IQ_IDX_W = $clog2(IQ_DEPTH);
+  localparam int unsigned BQ_DEPTH = 8;
+  localparam int unsigned BQ_IDX_W = $clog2(BQ_DEPTH);
+  localparam int unsigned SDQ_DEPTH = 16;
+  localparam int unsigned ALQ_DEPTH = 8;
+  localparam int unsigned RSP_PORTS = TCM_BANKS + 1;
+  localparam int unsigned CNT_W = 7;
+
+  // request bookkeeping carried through the bank queues and the AXI queues
+  typedef struct packed {
+    logic [IQ_IDX_W-1:0]   iq;
+    logic [HOLD_IDX_W-1:0] hold;
+    logic [5:0]            shift;       // destination byte of word byte 0, plus 8
+    logic [4:0]            first;       // first destination byte taken from the word
+    logic [4:0]            final_byte;  // last destination byte taken from the word
+    logic                  partial;
+    logic [2:0]            size;
+    logic [VL_W-1:0]       elem;
+    logic [PA_WIDTH-1:0]   addr;
+  } mem_meta_t;
+
+  typedef struct packed {
+    logic                   we;
+    logic [TCM_WORD_AW-1:0] word;
+    logic [63:0]            wdata;
+    logic [7:0]             wstrb;
+    mem_meta_t              meta;
+  } bank_req_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [TCM_BANK_W-1:0] bank;
+    bank_req_t             req;
+  } bank_push_t;
+
+  // returned word on its way to the hold buffer
+  typedef struct packed {
+    logic        valid;
+    logic        err;
+    logic [63:0] data;
+    mem_meta_t   meta;
+  } load_rsp_t;
+
+  typedef struct packed {
+    logic      valid;
+    logic      err;
+    mem_meta_t meta;
+  } store_rsp_t;
+
+  // one element, or one word of a unit-stride group, between the AGU stages
+  typedef struct packed {
+    logic            valid;
+    logic [63:0]     addr;
+    logic [63:0]     addr_end;
+    logic            misaligned;
+    logic [VL_W-1:0] elem;
+    logic [5:0]      shift;
+    logic [4:0]      first;
+    logic [4:0]      final_byte;
+    logic [63:0]     wdata;
+    logic [7:0]      wstrb;
+  } agu_slot_t;
+
+  typedef struct packed {
+    logic                      valid;
+    logic                      discard;
+    logic                      unit;
+    logic [OPQ_PTR_W-1:0]      ptr;
+    logic [TAG_W-1:0]          tag;
+    logic                      store;
+    logic                      fof;
+    logic                      segment;
+    logic                      field0;
+    logic                      op_first;
+    logic                      op_last;
+    logic                      beat_first;
+    logic                      beat_last;
+    logic [63:0]               op_addr;
+    logic [5:0]                restart;
+    logic [5:0]                chunk;
+    vrf_dst_t                  dst;
+    sew_e                      eew;
+    logic [MAX_ELEMS_EG-1:0]   wr_en;
+    logic [VL_W-1:0]           bit0_elem;
+    logic [VL_W-1:0]           op_elem;
+    agu_slot_t [AGU_SLOTS-1:0] slot;
+  } agu_beat_t;
+
+  // outcome of the stage 2 checks for one beat
+  typedef struct packed {
+    logic                         replay;
+    logic                         fault;
+    logic [$clog2(AGU_SLOTS)-1:0] fault_slot;
+    cause_e                       cause;
+    fault_src_e                   src;
+    logic [AGU_SLOTS-1:0]         go_tcm;
+    logic [AGU_SLOTS-1:0]         go_axi;
+  } agu_check_t;
+
+  typedef struct packed {
+    logic            valid;
+    cause_e          cause;
+    fault_src_e      src;
+    logic [VL_W-1:0] elem;
+    logic [63:0]     tval;
+  } mem_fault_t;
+
+endpackage

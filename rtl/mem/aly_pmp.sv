@@ -1,0 +1,112 @@
+module aly_pmp
+  import aly_pkg::*;
+#(
+    parameter int unsigned CHECKS = 4
+) (
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic [PMP_REGIONS-1:0][           7:0] i_pmp_cfg,
+    input  logic [PMP_REGIONS-1:0][PMP_ADDR_W-1:0] i_pmp_addr,
+    input  logic [            1:0]                 i_priv,
+    input  logic                                   i_write,
+    input  logic [     CHECKS-1:0][  PA_WIDTH-1:0] i_lo,
+    input  logic [     CHECKS-1:0][  PA_WIDTH-1:0] i_hi,
+    output logic [     CHECKS-1:0]                 o_pass
+);
+
+  localparam int unsigned BOUND_W = PMP_ADDR_W + 3;
+  localparam int unsigned CFG_R = 0;
+  localparam int unsigned CFG_W = 1;
+  localparam int unsigned CFG_L = 7;
+  localparam logic [1:0] A_OFF = 2'd0;
+  localparam logic [1:0] A_TOR = 2'd1;
+  localparam logic [1:0] A_NA4 = 2'd2;
+  localparam logic [1:0] PRIV_M = 2'd3;
+
+  logic [PMP_REGIONS-1:0][BOUND_W-1:0] base_nxt;
+  logic [PMP_REGIONS-1:0][BOUND_W-1:0] top_nxt;
+  logic [PMP_REGIONS-1:0][BOUND_W-1:0] base_r;
+  logic [PMP_REGIONS-1:0][BOUND_W-1:0] top_r;
+  logic [PMP_REGIONS-1:0]              on_r;
+  logic [PMP_REGIONS-1:0]              read_r;
+  logic [PMP_REGIONS-1:0]              write_r;
+  logic [PMP_REGIONS-1:0]              lock_r;
+  logic                                machine_r;
+
+  // region bounds, registered because the mirror changes only while idle
+  always_comb begin
+    for (int unsigned r = 0; r < PMP_REGIONS; r++) begin
+      logic [BOUND_W-1:0] addr;
+      logic [BOUND_W-1:0] mask;
+      addr = BOUND_W'(i_pmp_addr[r]);
+      mask = addr ^ (addr + BOUND_W'(1'b1));
+      if (i_pmp_addr[r] == '1) begin
+        mask = BOUND_W'({PMP_ADDR_W{1'b1}});
+      end
+      case (i_pmp_cfg[r][4:3])
+        A_TOR: begin
+          base_nxt[r] = (r == 0) ? '0 : BOUND_W'(i_pmp_addr[(r==0)?0 : r-1]) << 2;
+          top_nxt[r]  = addr << 2;
+        end
+        A_NA4: begin
+          base_nxt[r] = addr << 2;
+          top_nxt[r]  = (addr << 2) + BOUND_W'(3'd4);
+        end
+        default: begin
+          base_nxt[r] = (addr & ~mask) << 2;
+          top_nxt[r]  = ((addr & ~mask) + mask + BOUND_W'(1'b1)) << 2;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      on_r      <= '0;
+      read_r    <= '0;
+      write_r   <= '0;
+      lock_r    <= '0;
+      machine_r <= 1'b0;
+      base_r    <= '0;
+      top_r     <= '0;
+    end else begin
+      for (int unsigned r = 0; r < PMP_REGIONS; r++) begin
+        on_r[r]    <= i_pmp_cfg[r][4:3] != A_OFF;
+        read_r[r]  <= i_pmp_cfg[r][CFG_R];
+        write_r[r] <= i_pmp_cfg[r][CFG_W];
+        lock_r[r]  <= i_pmp_cfg[r][CFG_L];
+      end
+      machine_r <= i_priv == PRIV_M;
+      base_r    <= base_nxt;
+      top_r     <= top_nxt;
+    end
+  end
+
+  // the lowest region touching any byte decides and must hold every byte
+  always_comb begin
+    for (int unsigned k = 0; k < CHECKS; k++) begin
+      logic [BOUND_W-1:0] lo;
+      logic [BOUND_W-1:0] hi;
+      logic               found;
+      logic               pass;
+      lo    = BOUND_W'(i_lo[k]);
+      hi    = BOUND_W'(i_hi[k]);
+      found = 1'b0;
+      pass  = machine_r;
+      for (int unsigned r = 0; r < PMP_REGIONS; r++) begin
+        logic touch;
+        logic holds;
+        logic grant;
+        touch = on_r[r] && (lo < top_r[r]) && (hi >= base_r[r]);
+        holds = (lo >= base_r[r]) && (hi < top_r[r]);
+        grant = (i_write ? write_r[r] : read_r[r]) || (machine_r && !lock_r[r]);
+        if (touch && !found) begin
+          found = 1'b1;
+          pass  = holds && grant;
+        end
+      end
+      o_pass[k] = pass;
+    end
+  end
+
+endmodule
