@@ -1,0 +1,312 @@
+module aly_perm_red
+  import aly_pkg::*;
+  import aly_perm_pkg::*;
+(
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_flush,
+    input  logic                 i_valid,
+    // each engine reads only the op fields of its own instructions
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  eg_op_t               i_op,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      [EG_W-1:0] i_opa,
+    // only element 0 of vs1 starts the reduction
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      [EG_W-1:0] i_opb,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                 o_push,
+    output perm_out_t            o_out,
+    output logic                 o_busy
+);
+
+  typedef struct packed {
+    logic [TAG_W-1:0]    tag;
+    logic [7:0]          func;
+    sew_e                width;
+    logic [EG_IDX_W-1:0] base;
+    logic [63:0]         start;
+  } ctrl_t;
+
+  // operand stage
+  logic               wide;
+  sew_e               width;
+  logic  [  EG_W-1:0] operand;
+  logic  [      63:0] start;
+
+  // accumulate stage
+  logic               s1_valid_r;
+  logic               s1_first_r;
+  logic               s1_last_r;
+  ctrl_t              s1_ctrl_r;
+  logic  [  EG_W-1:0] s1_operand_r;
+  logic  [  EG_W-1:0] acc_r;
+  logic  [  EG_W-1:0] acc_nxt;
+
+  // folding stages
+  logic  [       3:0] fold_valid_r;
+  ctrl_t [       3:0] fold_ctrl_r;
+  logic  [  EG_W-1:0] fold0_r;
+  logic  [EG_W/2-1:0] fold1_r;
+  logic  [LANE_W-1:0] fold2_r;
+  logic  [LANE_W-1:0] fold3_r;
+  logic  [LANE_W-1:0] lane_fold;
+  logic  [LANE_W-1:0] result;
+
+  function automatic logic [63:0] elem_op(logic [63:0] a, logic [63:0] b, logic [7:0] func,
+                                          int unsigned bits);
+    logic [63:0] keep;
+    logic [63:0] ua;
+    logic [63:0] ub;
+    logic        less_u;
+    logic        less_s;
+    keep = (bits == 64) ? '1 : ((64'd1 << bits) - 64'd1);
+    ua = a & keep;
+    ub = b & keep;
+    less_u = ua < ub;
+    less_s = (ua[bits-1] != ub[bits-1]) ? ua[bits-1] : less_u;
+    case (func)
+      8'(PERM_REDAND): return ua & ub;
+      8'(PERM_REDOR): return ua | ub;
+      8'(PERM_REDXOR): return ua ^ ub;
+      8'(PERM_REDMINU): return less_u ? ua : ub;
+      8'(PERM_REDMIN): return less_s ? ua : ub;
+      8'(PERM_REDMAXU): return less_u ? ub : ua;
+      8'(PERM_REDMAX): return less_s ? ub : ua;
+      default: return (ua + ub) & keep;
+    endcase
+  endfunction
+
+  // one 64-bit lane of elements at the given width
+  function automatic logic [63:0] lane_op(logic [63:0] a, logic [63:0] b, logic [7:0] func,
+                                          sew_e sew);
+    logic [63:0] r;
+    r = '0;
+    case (sew)
+      SEW8: begin
+        for (int unsigned k = 0; k < 8; k++) begin
+          r[k*8+:8] = 8'(elem_op(64'(a[k*8+:8]), 64'(b[k*8+:8]), func, 8));
+        end
+      end
+      SEW16: begin
+        for (int unsigned k = 0; k < 4; k++) begin
+          r[k*16+:16] = 16'(elem_op(64'(a[k*16+:16]), 64'(b[k*16+:16]), func, 16));
+        end
+      end
+      SEW32: begin
+        for (int unsigned k = 0; k < 2; k++) begin
+          r[k*32+:32] = 32'(elem_op(64'(a[k*32+:32]), 64'(b[k*32+:32]), func, 32));
+        end
+      end
+      SEW64:   r = elem_op(a, b, func, 64);
+      default: r = '0;
+    endcase
+    return r;
+  endfunction
+
+  // neutral element for masked-off inputs
+  function automatic logic [63:0] identity(logic [7:0] func, sew_e sew);
+    logic [63:0] ones;
+    logic [63:0] top;
+    ones = (sew == SEW64) ? '1 : ((64'd1 << (8 << sew)) - 64'd1);
+    top  = 64'd1 << ((8 << sew) - 1);
+    case (func)
+      8'(PERM_REDAND), 8'(PERM_REDMINU): return ones;
+      8'(PERM_REDMIN): return ones ^ top;
+      8'(PERM_REDMAX): return top;
+      default: return '0;
+    endcase
+  endfunction
+
+  // masked operand, with element pairs added first for widening sums
+  assign wide  = (i_op.func == 8'(PERM_WREDSUMU)) || (i_op.func == 8'(PERM_WREDSUM));
+  assign width = wide ? sew_e'(2'(i_op.sew) + 2'd1) : i_op.sew;
+
+  always_comb begin
+    logic [         63:0] neutral;
+    logic [EG_ELEM_W-1:0] even;
+    logic [EG_ELEM_W-1:0] odd;
+    logic [         63:0] low;
+    logic [         63:0] high;
+    neutral = identity(i_op.func, i_op.sew);
+    operand = '0;
+    even = '0;
+    odd = '0;
+    low = '0;
+    high = '0;
+    if (wide) begin
+      for (int unsigned m = 0; m < MAX_ELEMS_EG / 2; m++) begin
+        even = EG_ELEM_W'(2 * m);
+        odd  = EG_ELEM_W'(2 * m + 1);
+        low  = i_op.elem_en[even] ? eg_elem(i_opa, i_op.sew, even) : '0;
+        high = i_op.elem_en[odd] ? eg_elem(i_opa, i_op.sew, odd) : '0;
+        if (i_op.func == 8'(PERM_WREDSUM)) begin
+          case (i_op.sew)
+            SEW8: begin
+              low  = {{56{low[7]}}, low[7:0]};
+              high = {{56{high[7]}}, high[7:0]};
+            end
+            SEW16: begin
+              low  = {{48{low[15]}}, low[15:0]};
+              high = {{48{high[15]}}, high[15:0]};
+            end
+            SEW32, SEW64: begin
+              low  = {{32{low[31]}}, low[31:0]};
+              high = {{32{high[31]}}, high[31:0]};
+            end
+            default: ;
+          endcase
+        end
+        case (i_op.sew)
+          SEW8: begin
+            if (m < 16) operand[m*16+:16] = 16'(low + high);
+          end
+          SEW16: begin
+            if (m < 8) operand[m*32+:32] = 32'(low + high);
+          end
+          SEW32, SEW64: begin
+            if (m < 4) operand[m*64+:64] = low + high;
+          end
+          default: ;
+        endcase
+      end
+    end else begin
+      for (int unsigned k = 0; k < MAX_ELEMS_EG; k++) begin
+        case (i_op.sew)
+          SEW8: operand[k*8+:8] = i_op.elem_en[k] ? i_opa[k*8+:8] : neutral[7:0];
+          SEW16: begin
+            if (k < 16) operand[k*16+:16] = i_op.elem_en[k] ? i_opa[k*16+:16] : neutral[15:0];
+          end
+          SEW32: begin
+            if (k < 8) operand[k*32+:32] = i_op.elem_en[k] ? i_opa[k*32+:32] : neutral[31:0];
+          end
+          SEW64: begin
+            if (k < 4) operand[k*64+:64] = i_op.elem_en[k] ? i_opa[k*64+:64] : neutral;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // scalar start value, element 0 of vs1 at the result width
+  always_comb begin
+    case (width)
+      SEW8: start = 64'(i_opb[7:0]);
+      SEW16: start = 64'(i_opb[15:0]);
+      SEW32: start = 64'(i_opb[31:0]);
+      SEW64: start = i_opb[63:0];
+      default: start = '0;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      s1_valid_r   <= 1'b0;
+      fold_valid_r <= '0;
+    end else begin
+      s1_valid_r   <= i_valid;
+      fold_valid_r <= {fold_valid_r[2:0], s1_valid_r && s1_last_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      s1_first_r <= i_op.first;
+      s1_last_r <= i_op.last;
+      s1_operand_r <= operand;
+      s1_ctrl_r.tag <= i_op.tag;
+      s1_ctrl_r.func <= i_op.func;
+      s1_ctrl_r.width <= width;
+      s1_ctrl_r.base <= i_op.dst.eg - EG_IDX_W'(i_op.idx);
+      if (i_op.first) begin
+        s1_ctrl_r.start <= start;
+      end
+    end
+  end
+
+  // element-wise accumulation across the EGs of the group
+  always_comb begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      acc_nxt[l*LANE_W+:LANE_W] = lane_op(acc_r[l*LANE_W+:LANE_W], s1_operand_r[l*LANE_W+:LANE_W],
+                                          s1_ctrl_r.func, s1_ctrl_r.width);
+    end
+    if (s1_first_r) begin
+      acc_nxt = s1_operand_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r) begin
+      acc_r <= acc_nxt;
+    end
+  end
+
+  // fold the accumulator down to one element, then add the start value
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r && s1_last_r) begin
+      fold0_r <= acc_nxt;
+      fold_ctrl_r[0] <= s1_ctrl_r;
+    end
+    if (fold_valid_r[0]) begin
+      for (int unsigned l = 0; l < LANES / 2; l++) begin
+        fold1_r[l*LANE_W+:LANE_W] <= lane_op(
+            fold0_r[l*LANE_W+:LANE_W],
+            fold0_r[(l+LANES/2)*LANE_W+:LANE_W],
+            fold_ctrl_r[0].func,
+            fold_ctrl_r[0].width
+        );
+      end
+      fold_ctrl_r[1] <= fold_ctrl_r[0];
+    end
+    if (fold_valid_r[1]) begin
+      fold2_r <= lane_op(
+          fold1_r[LANE_W-1:0], fold1_r[EG_W/2-1:LANE_W], fold_ctrl_r[1].func, fold_ctrl_r[1].width
+      );
+      fold_ctrl_r[2] <= fold_ctrl_r[1];
+    end
+    if (fold_valid_r[2]) begin
+      fold3_r <= lane_fold;
+      fold_ctrl_r[3] <= fold_ctrl_r[2];
+    end
+  end
+
+  always_comb begin
+    sew_e       sew;
+    logic [7:0] func;
+    sew = fold_ctrl_r[2].width;
+    func = fold_ctrl_r[2].func;
+    lane_fold = fold2_r;
+    if (sew != SEW64) begin
+      lane_fold = lane_op(64'(lane_fold[31:0]), 64'(lane_fold[63:32]), func, sew);
+    end
+    if ((sew == SEW8) || (sew == SEW16)) begin
+      lane_fold = lane_op(64'(lane_fold[15:0]), 64'(lane_fold[31:16]), func, sew);
+    end
+    if (sew == SEW8) begin
+      lane_fold = lane_op(64'(lane_fold[7:0]), 64'(lane_fold[15:8]), func, sew);
+    end
+  end
+
+  assign result = lane_op(fold3_r, fold_ctrl_r[3].start, fold_ctrl_r[3].func, fold_ctrl_r[3].width);
+
+  always_comb begin
+    o_out = '0;
+    o_out.wr = 1'b1;
+    o_out.done = 1'b1;
+    o_out.tag = fold_ctrl_r[3].tag;
+    o_out.dst = '{eg: fold_ctrl_r[3].base, mode: WM_FULL, half: 1'b0, midx: '0, eg_done: 1'b1};
+    o_out.sew = fold_ctrl_r[3].width;
+    o_out.elem_en = MAX_ELEMS_EG'(1'b1);
+    o_out.data = EG_W'(result);
+  end
+
+  assign o_push = fold_valid_r[3];
+  assign o_busy = |fold_valid_r;
+
+  // assertions
+  a_one_fold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_valid_r && s1_last_r |-> fold_valid_r[2:0] == '0);
+
+endmodule
