@@ -1,0 +1,346 @@
+module aly_fpu_cluster
+  import aly_pkg::*;
+  import aly_fpu_pkg::*;
+  import aly_window_pkg::LAT_W;
+(
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  logic                i_valid,
+    // the op record also carries fields for the other units
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  eg_op_t              i_op,
+    input  eg_op_t              i_peek_op,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic    [ EG_W-1:0] i_rd_data [VRF_RD_PORTS],
+    output logic                o_ready,
+    output logic    [LAT_W-1:0] o_lat,
+    output logic                o_fma_busy,
+    output vrf_wr_t             o_wr
+);
+
+  localparam int unsigned PIPE = LAT_FMA - 2;
+
+  function automatic logic is_div(logic [7:0] func);
+    return (func == 8'(FPU_DIV)) || (func == 8'(FPU_RDIV)) || (func == 8'(FPU_SQRT));
+  endfunction
+
+  function automatic logic is_fma(logic [7:0] func);
+    return (func <= 8'(FPU_WNMSAC)) && !is_div(func);
+  endfunction
+
+  // elements are as wide as the widest operand
+  function automatic logic is_wide(logic [7:0] func);
+    return ((func >= 8'(FPU_WADD)) && (func <= 8'(FPU_WNMSAC))) ||
+        ((func >= 8'(FPU_WCVT_XU_F)) && (func <= 8'(FPU_NCVT_ROD_F_F)));
+  endfunction
+
+  function automatic int unsigned op_latency(logic [7:0] func, sew_e sew);
+    if (is_div(func)) begin
+      return (sew == SEW64) ? LAT_FDIV64 : LAT_FDIV32;
+    end
+    return LAT_FMA;
+  endfunction
+
+  sew_e                         width;
+  logic      [      LANE_W-1:0] scalar_bcast;
+  logic      [             1:0] lane_en        [LANES];
+  logic      [             1:0] lane_mask      [LANES];
+
+  // operand stage
+  logic                         op_valid_r;
+  logic                         div_start_r;
+  logic                         op_wr_r;
+  fpu_op_e                      func_r;
+  sew_e                         sew_r;
+  sew_e                         width_r;
+  logic      [             2:0] frm_r;
+  logic                         vm_r;
+  logic      [      LANE_W-1:0] scalar_r;
+  opnd_sel_t                    opa_r;
+  opnd_sel_t                    opb_r;
+  opnd_sel_t                    opc_r;
+  logic      [             1:0] lane_en_r      [LANES];
+  logic      [             1:0] lane_mask_r    [LANES];
+  logic      [MAX_ELEMS_EG-1:0] elem_en_r;
+  logic      [       TAG_W-1:0] tag_r;
+  vrf_dst_t                     dst_r;
+  logic                         last_r;
+
+  logic      [        EG_W-1:0] opnd_a;
+  logic      [        EG_W-1:0] opnd_b;
+  logic      [        EG_W-1:0] opnd_c;
+  logic      [        EG_W-1:0] result;
+  logic      [             4:0] lane_fflags    [LANES];
+  logic      [        EG_W-1:0] div_result;
+  logic      [             4:0] div_fflags     [LANES];
+  logic      [       LANES-1:0] div_busy;
+  logic      [       LANES-1:0] div_done;
+  logic      [             4:0] fflags_any;
+  logic      [             4:0] div_fflags_any;
+
+  // write record pipe, one entry per stage after the operand stage
+  logic      [        PIPE-1:0] pipe_wr_r;
+  logic      [        PIPE-1:0] pipe_valid_r;
+  sew_e                         pipe_width_r   [ PIPE];
+  logic      [MAX_ELEMS_EG-1:0] pipe_elem_en_r [ PIPE];
+  logic      [       TAG_W-1:0] pipe_tag_r     [ PIPE];
+  vrf_dst_t                     pipe_dst_r     [ PIPE];
+  logic                         pipe_last_r    [ PIPE];
+
+  // divide record
+  logic                         div_pending_r;
+  logic                         div_write_r;
+  logic                         div_wr_r;
+  sew_e                         div_width_r;
+  logic      [MAX_ELEMS_EG-1:0] div_elem_en_r;
+  logic      [       TAG_W-1:0] div_tag_r;
+  vrf_dst_t                     div_dst_r;
+  logic                         div_last_r;
+  logic                         div_issue;
+  logic                         pipe_issue;
+  logic      [       LAT_W-1:0] issue_lat;
+
+  vrf_wr_t                      wr_nxt;
+  vrf_wr_t                      wr_r;
+
+  // issue stage: element width, scalar and per-lane enables
+  always_comb begin
+    width = (is_wide(i_op.func) && (i_op.sew != SEW64)) ? sew_e'(2'(i_op.sew) + 2'd1) : i_op.sew;
+    scalar_bcast = (i_op.sew == SEW64) ? i_op.scalar : {2{i_op.scalar[31:0]}};
+    for (int unsigned l = 0; l < LANES; l++) begin
+      if (width == SEW64) begin
+        lane_en[l]   = {1'b0, i_op.elem_en[l]};
+        lane_mask[l] = {1'b0, i_op.mask_bits[l]};
+      end else begin
+        lane_en[l]   = i_op.elem_en[2*l+:2];
+        lane_mask[l] = i_op.mask_bits[2*l+:2];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      op_valid_r <= 1'b0;
+      div_start_r <= 1'b0;
+      op_wr_r <= 1'b0;
+    end else begin
+      op_valid_r <= i_valid && !is_div(i_op.func);
+      div_start_r <= i_valid && is_div(i_op.func);
+      op_wr_r <= i_valid && i_op.wr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      func_r <= fpu_op_e'(i_op.func);
+      sew_r <= i_op.sew;
+      width_r <= width;
+      frm_r <= i_op.frm;
+      vm_r <= i_op.vm;
+      scalar_r <= scalar_bcast;
+      opa_r <= i_op.opa;
+      opb_r <= i_op.opb;
+      opc_r <= i_op.opc;
+      lane_en_r <= lane_en;
+      lane_mask_r <= lane_mask;
+      elem_en_r <= i_op.elem_en;
+      tag_r <= i_op.tag;
+      dst_r <= i_op.dst;
+      last_r <= i_op.last;
+    end
+  end
+
+  // operand pick, the scalar stands in for vs1
+  always_comb begin
+    opnd_a = '0;
+    opnd_b = {LANES{scalar_r}};
+    opnd_c = '0;
+    for (int unsigned p = 0; p < VRF_RD_PORTS; p++) begin
+      if (opa_r.valid && (opa_r.port == 2'(p))) begin
+        opnd_a = i_rd_data[p];
+      end
+      if (opb_r.valid && (opb_r.port == 2'(p))) begin
+        opnd_b = i_rd_data[p];
+      end
+      if (opc_r.valid && (opc_r.port == 2'(p))) begin
+        opnd_c = i_rd_data[p];
+      end
+    end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    aly_fpu u_fpu (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_valid     (op_valid_r),
+        .i_div_start (div_start_r),
+        .i_func      (func_r),
+        .i_sew       (sew_r),
+        .i_rm        (frm_r),
+        .i_vm        (vm_r),
+        .i_a         (opnd_a[l*LANE_W+:LANE_W]),
+        .i_b         (opnd_b[l*LANE_W+:LANE_W]),
+        .i_c         (opnd_c[l*LANE_W+:LANE_W]),
+        .i_mask      (lane_mask_r[l]),
+        .i_en        (lane_en_r[l]),
+        .o_result    (result[l*LANE_W+:LANE_W]),
+        .o_fflags    (lane_fflags[l]),
+        .o_div_busy  (div_busy[l]),
+        .o_div_done  (div_done[l]),
+        .o_div_result(div_result[l*LANE_W+:LANE_W]),
+        .o_div_fflags(div_fflags[l])
+    );
+  end
+
+  always_comb begin
+    fflags_any = '0;
+    div_fflags_any = '0;
+    for (int unsigned l = 0; l < LANES; l++) begin
+      fflags_any |= lane_fflags[l];
+      div_fflags_any |= div_fflags[l];
+    end
+  end
+
+  // write record pipe
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pipe_wr_r <= '0;
+      pipe_valid_r <= '0;
+    end else begin
+      pipe_wr_r <= {pipe_wr_r[PIPE-2:0], op_valid_r && op_wr_r};
+      pipe_valid_r <= {pipe_valid_r[PIPE-2:0], op_valid_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (op_valid_r) begin
+      pipe_width_r[0] <= width_r;
+      pipe_elem_en_r[0] <= elem_en_r;
+      pipe_tag_r[0] <= tag_r;
+      pipe_dst_r[0] <= dst_r;
+      pipe_last_r[0] <= last_r;
+    end
+    for (int unsigned s = 1; s < PIPE; s++) begin
+      if (pipe_valid_r[s-1]) begin
+        pipe_width_r[s] <= pipe_width_r[s-1];
+        pipe_elem_en_r[s] <= pipe_elem_en_r[s-1];
+        pipe_tag_r[s] <= pipe_tag_r[s-1];
+        pipe_dst_r[s] <= pipe_dst_r[s-1];
+        pipe_last_r[s] <= pipe_last_r[s-1];
+      end
+    end
+  end
+
+  // divide record, held until its write
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      div_pending_r <= 1'b0;
+      div_write_r <= 1'b0;
+      div_wr_r <= 1'b0;
+    end else begin
+      if (div_issue) begin
+        div_pending_r <= 1'b1;
+      end else if (div_write_r) begin
+        div_pending_r <= 1'b0;
+      end
+      div_write_r <= div_done[0];
+      if (div_start_r) begin
+        div_wr_r <= op_wr_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (div_start_r) begin
+      div_width_r <= width_r;
+      div_elem_en_r <= elem_en_r;
+      div_tag_r <= tag_r;
+      div_dst_r <= dst_r;
+      div_last_r <= last_r;
+    end
+  end
+
+  // write request, all zero when idle so port 0 can OR the fixed pipes
+  always_comb begin
+    wr_nxt = '0;
+    if (pipe_wr_r[PIPE-1]) begin
+      wr_nxt.valid = 1'b1;
+      wr_nxt.tag = pipe_tag_r[PIPE-1];
+      wr_nxt.dst = pipe_dst_r[PIPE-1];
+      wr_nxt.sew = pipe_width_r[PIPE-1];
+      wr_nxt.elem_en = pipe_elem_en_r[PIPE-1];
+      wr_nxt.data = result;
+      wr_nxt.last = pipe_last_r[PIPE-1];
+      wr_nxt.fflags = fflags_any;
+    end else if (div_write_r && div_wr_r) begin
+      wr_nxt.valid = 1'b1;
+      wr_nxt.tag = div_tag_r;
+      wr_nxt.dst = div_dst_r;
+      wr_nxt.sew = div_width_r;
+      wr_nxt.elem_en = div_elem_en_r;
+      wr_nxt.data = div_result;
+      wr_nxt.last = div_last_r;
+      wr_nxt.fflags = div_fflags_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_r <= '0;
+    end else begin
+      wr_r <= wr_nxt;
+    end
+  end
+
+  assign o_wr = wr_r;
+
+  // other ops are accepted while the divider runs; only a divide waits for it
+  assign o_ready = !(div_pending_r && is_div(i_peek_op.func));
+  assign o_lat = LAT_W'(op_latency(i_peek_op.func, i_peek_op.sew));
+  assign o_fma_busy = op_valid_r && is_fma(func_r);
+
+  assign div_issue = i_valid && is_div(i_op.func);
+  assign pipe_issue = i_valid && i_op.wr && !is_div(i_op.func);
+  assign issue_lat = LAT_W'(op_latency(i_op.func, i_op.sew));
+
+  a_issue_unit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_op.unit == U_FPU));
+  a_opnd_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> (!i_op.opa.valid || (i_op.opa.port < 2'(VRF_RD_PORTS)))
+                  && (!i_op.opb.valid || (i_op.opb.port < 2'(VRF_RD_PORTS)))
+                  && (!i_op.opc.valid || (i_op.opc.port < 2'(VRF_RD_PORTS))));
+  a_func_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_op.func <= 8'(FPU_REC7)));
+  a_fp_sew :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> (i_op.sew != SEW8) && ((i_op.sew != SEW16) || is_wide(
+      i_op.func
+  )));
+  a_peek_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (o_lat == issue_lat));
+  a_div_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) div_issue |-> !div_pending_r);
+  a_div_lanes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (div_done == {LANES{div_done[0]}}) && (div_busy == {LANES{div_busy[0]}}));
+  a_div_occupancy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) div_busy[0] |-> div_pending_r);
+  a_one_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(pipe_wr_r[PIPE-1] && div_write_r && div_wr_r));
+  a_pipe_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pipe_issue |-> ##LAT_FMA o_wr.valid);
+  a_div_latency64 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      div_issue && i_op.wr && (i_op.sew == SEW64) |-> ##LAT_FDIV64 o_wr.valid);
+  a_div_latency32 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      div_issue && i_op.wr && (i_op.sew == SEW32) |-> ##LAT_FDIV32 o_wr.valid);
+  a_no_spurious_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !pipe_wr_r[PIPE-1] && !(div_write_r && div_wr_r) |=> !o_wr.valid);
+  a_idle_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_wr.valid |-> (o_wr == '0));
+
+endmodule

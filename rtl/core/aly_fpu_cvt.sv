@@ -1,0 +1,257 @@
+module aly_fpu_cvt
+  import aly_pkg::*;
+  import aly_fpu_pkg::*;
+(
+    input  logic           i_clk,
+    input  logic           i_rst_n,
+    input  logic           i_valid,
+    input  logic           i_f2i,
+    input  logic           i_i2f,
+    input  logic           i_src32,
+    input  logic           i_dst32,
+    input  logic    [ 1:0] i_int_log2,
+    input  logic           i_signed,
+    input  logic           i_odd,
+    input  logic    [ 2:0] i_rm,
+    input  logic    [63:0] i_a,
+    output fp_res_t        o_res
+);
+
+  typedef logic signed [EXP_I_W-1:0] exp_t;
+
+  typedef enum logic [1:0] {
+    KIND_F2I,
+    KIND_I2F,
+    KIND_F2F
+  } kind_e;
+
+  // stage a: unpack, magnitude and leading zeros
+  kind_e           kind;
+  fp_val_t         value;
+  logic    [ 63:0] int_mask;
+  logic    [ 63:0] int_value;
+  logic            int_negative;
+  logic    [ 63:0] int_mag;
+  logic    [  6:0] int_zeros;
+  logic    [  6:0] sig_zeros;
+  logic            special;
+  logic    [ 63:0] special_value;
+  logic    [  4:0] special_flags;
+
+  // stage b: shifts
+  logic            b_valid_r;
+  kind_e           b_kind_r;
+  // the second stage needs the sign, exponent, fraction and the inf and NaN classes
+  /* verilator lint_off UNUSEDSIGNAL */
+  fp_val_t         b_value_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [ 63:0] b_int_mag_r;
+  logic            b_int_negative_r;
+  logic    [  6:0] b_int_zeros_r;
+  logic    [  6:0] b_sig_zeros_r;
+  logic            b_dst32_r;
+  logic    [  1:0] b_int_log2_r;
+  logic            b_signed_r;
+  logic            b_odd_r;
+  logic    [  2:0] b_rm_r;
+  logic            b_special_r;
+  logic    [ 63:0] b_special_value_r;
+  logic    [  4:0] b_special_flags_r;
+  fp_raw_t         raw;
+  logic    [ 63:0] whole;
+  logic            guard;
+  logic            rest;
+  logic            too_big;
+  logic    [116:0] shifted;
+  exp_t            right;
+
+  // stage c: rounding and range
+  logic            c_valid_r;
+  kind_e           c_kind_r;
+  fp_raw_t         c_raw_r;
+  logic    [ 63:0] c_whole_r;
+  logic            c_guard_r;
+  logic            c_rest_r;
+  logic            c_too_big_r;
+  logic            c_sign_r;
+  logic            c_dst32_r;
+  logic    [  1:0] c_int_log2_r;
+  logic            c_signed_r;
+  logic            c_odd_r;
+  logic    [  2:0] c_rm_r;
+  logic            c_special_r;
+  logic    [ 63:0] c_special_value_r;
+  logic    [  4:0] c_special_flags_r;
+  logic    [ 64:0] int_rounded;
+  logic    [ 63:0] int_max;
+  logic    [ 63:0] int_min;
+  logic    [ 64:0] int_limit;
+  logic            int_overflow;
+  fp_res_t         int_res;
+  fp_res_t         res;
+  fp_res_t         res_r;
+
+  always_comb begin
+    kind = i_f2i ? KIND_F2I : (i_i2f ? KIND_I2F : KIND_F2F);
+    value = fp_unpack(i_a, i_src32);
+    int_mask = 64'hffff_ffff_ffff_ffff >> (7'd64 - (7'd8 << i_int_log2));
+    if (i_int_log2 == 2'd3) begin
+      int_mask = '1;
+    end
+    int_value = i_a & int_mask;
+    int_negative = i_signed && ((int_value & ~(int_mask >> 1)) != '0);
+    int_mag = int_negative ? ((~int_value + 64'd1) & int_mask) : int_value;
+    int_zeros = lzc64(int_mag);
+    sig_zeros = lzc64({value.sig, 11'd0});
+
+    special = 1'b0;
+    special_value = '0;
+    special_flags = '0;
+    if (kind == KIND_F2F) begin
+      special = value.nan || value.infinity || value.zero;
+      if (value.nan) begin
+        special_value = fp_qnan(i_dst32);
+        special_flags[FFLAG_NV] = value.snan;
+      end else if (value.infinity) begin
+        special_value = fp_inf(i_dst32, value.sign);
+      end else begin
+        special_value = fp_zero(i_dst32, value.sign);
+      end
+    end else if (kind == KIND_I2F) begin
+      special = int_mag == '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_valid_r <= 1'b0;
+      c_valid_r <= 1'b0;
+    end else begin
+      b_valid_r <= i_valid;
+      c_valid_r <= b_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      b_kind_r <= kind;
+      b_value_r <= value;
+      b_int_mag_r <= int_mag;
+      b_int_negative_r <= int_negative;
+      b_int_zeros_r <= int_zeros;
+      b_sig_zeros_r <= sig_zeros;
+      b_dst32_r <= i_dst32;
+      b_int_log2_r <= i_int_log2;
+      b_signed_r <= i_signed;
+      b_odd_r <= i_odd;
+      b_rm_r <= i_rm;
+      b_special_r <= special;
+      b_special_value_r <= special_value;
+      b_special_flags_r <= special_flags;
+    end
+  end
+
+  always_comb begin
+    raw.sign   = b_value_r.sign;
+    raw.sticky = 1'b0;
+    if (b_kind_r == KIND_I2F) begin
+      raw.sign = b_int_negative_r;
+      raw.exp  = exp_t'(63) - exp_t'(b_int_zeros_r) + (b_dst32_r ? exp_t'(BIAS32) : exp_t'(BIAS64));
+      raw.sig  = b_int_mag_r << b_int_zeros_r;
+    end else begin
+      raw.exp = b_value_r.exp - exp_t'(b_sig_zeros_r) +
+          (b_dst32_r ? exp_t'(BIAS32) : exp_t'(BIAS64));
+      raw.sig = {b_value_r.sig, 11'd0} << b_sig_zeros_r;
+      raw = fp_denormalize(raw);
+    end
+
+    // integer part with guard and sticky
+    too_big = b_value_r.exp > exp_t'(63);
+    right   = exp_t'(52) - b_value_r.exp;
+    shifted = '0;
+    if (b_value_r.exp >= exp_t'(52)) begin
+      whole = 64'(b_value_r.sig) << (b_value_r.exp - exp_t'(52));
+      guard = 1'b0;
+      rest  = 1'b0;
+    end else if (right > exp_t'(54)) begin
+      whole = '0;
+      guard = 1'b0;
+      rest  = b_value_r.sig != '0;
+    end else begin
+      shifted = {b_value_r.sig, 64'd0} >> right;
+      whole = 64'(shifted[116:64]);
+      guard = shifted[63];
+      rest = shifted[62:0] != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b_valid_r) begin
+      c_kind_r <= b_kind_r;
+      c_raw_r <= raw;
+      c_whole_r <= whole;
+      c_guard_r <= guard;
+      c_rest_r <= rest;
+      c_too_big_r <= too_big || b_value_r.infinity || b_value_r.nan;
+      c_sign_r <= b_value_r.sign && !b_value_r.nan;
+      c_dst32_r <= b_dst32_r;
+      c_int_log2_r <= b_int_log2_r;
+      c_signed_r <= b_signed_r;
+      c_odd_r <= b_odd_r;
+      c_rm_r <= b_rm_r;
+      c_special_r <= b_special_r;
+      c_special_value_r <= b_special_value_r;
+      c_special_flags_r <= b_special_flags_r;
+    end
+  end
+
+  // integer rounding and saturation
+  always_comb begin
+    int_rounded = 65'(c_whole_r) +
+        65'(round_up(c_rm_r, c_sign_r, c_whole_r[0], c_guard_r, c_rest_r));
+    int_max = 64'hffff_ffff_ffff_ffff >> (7'd64 - (7'd8 << c_int_log2_r));
+    if (c_int_log2_r == 2'd3) begin
+      int_max = '1;
+    end
+    if (c_signed_r) begin
+      int_max = int_max >> 1;
+    end
+    int_min = c_signed_r ? ~int_max : '0;
+    int_limit = c_sign_r ? (c_signed_r ? 65'(int_max) + 65'd1 : 65'd0) : 65'(int_max);
+    int_overflow = c_too_big_r || (int_rounded > int_limit);
+    int_res.flags = '0;
+    if (int_overflow) begin
+      int_res.value = c_sign_r ? int_min : int_max;
+      int_res.flags[FFLAG_NV] = 1'b1;
+    end else begin
+      int_res.value = c_sign_r ? (~int_rounded[63:0] + 64'd1) : int_rounded[63:0];
+      int_res.flags[FFLAG_NX] = c_guard_r || c_rest_r;
+    end
+
+    if (c_special_r) begin
+      res.value = c_special_value_r;
+      res.flags = c_special_flags_r;
+    end else if (c_kind_r == KIND_F2I) begin
+      res = int_res;
+    end else begin
+      res = fp_round(c_raw_r, c_rm_r, c_dst32_r, c_odd_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (c_valid_r) begin
+      res_r <= res;
+    end
+  end
+
+  assign o_res = res_r;
+
+  a_stage_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c_valid_r |-> $past(i_valid, 2));
+  a_one_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !(i_f2i && i_i2f));
+  a_saturate_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c_valid_r && !c_special_r && (c_kind_r == KIND_F2I) && int_overflow |-> res.flags == 5'(1 << FFLAG_NV));
+
+endmodule

@@ -1,0 +1,216 @@
+module aly_fpu_divsqrt
+  import aly_pkg::*;
+  import aly_fpu_pkg::*;
+#(
+    parameter int unsigned MAN_W = 52
+) (
+    input  logic           i_clk,
+    input  logic           i_rst_n,
+    input  logic           i_start,
+    input  logic           i_sqrt,
+    input  logic           i_is32,
+    input  logic    [ 2:0] i_rm,
+    input  logic    [63:0] i_a,
+    input  logic    [63:0] i_b,
+    output logic           o_busy,
+    output logic           o_done,
+    output fp_res_t        o_res
+);
+
+  localparam int unsigned P = MAN_W + 1;
+  localparam int unsigned STEPS = P + 2;
+  localparam int unsigned REM_W = STEPS + 3;
+  localparam int unsigned ROOT_W = 2 * STEPS;
+  localparam int unsigned COUNT_W = $clog2(STEPS + 1);
+  localparam int BIAS_NATIVE = (MAN_W == 52) ? BIAS64 : BIAS32;
+
+  typedef logic signed [EXP_I_W-1:0] exp_t;
+
+  // load
+  // subnormals need no flag of their own, the leading bit says it
+  /* verilator lint_off UNUSEDSIGNAL */
+  fp_val_t               val_a;
+  fp_val_t               val_b;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [        6:0] lz_a;
+  logic    [        6:0] lz_b;
+  logic    [      P-1:0] sig_a;
+  logic    [      P-1:0] sig_b;
+  exp_t                  exp_a;
+  exp_t                  exp_b;
+  logic    [        P:0] radicand;
+  exp_t                  load_exp;
+  logic                  special;
+  logic    [       63:0] special_value;
+  logic    [        4:0] special_flags;
+
+  // iteration
+  logic    [COUNT_W-1:0] count_r;
+  logic    [COUNT_W-1:0] steps_r;
+  logic                  sqrt_r;
+  logic                  is32_r;
+  logic    [        2:0] rm_r;
+  logic                  sign_r;
+  exp_t                  exp_r;
+  logic    [  REM_W-1:0] rem_r;
+  logic    [  REM_W-1:0] divisor_r;
+  logic    [  STEPS-1:0] quo_r;
+  logic    [ ROOT_W-1:0] bits_r;
+  logic                  special_r;
+  logic    [       63:0] special_value_r;
+  logic    [        4:0] special_flags_r;
+  logic    [  REM_W-1:0] partial;
+  logic    [  REM_W-1:0] trial;
+  logic    [  REM_W-1:0] rem_nxt;
+  logic                  take;
+
+  // finish
+  logic                  finish_r;
+  logic                  round_r;
+  logic    [       63:0] quo_sig;
+  fp_raw_t               raw;
+  fp_raw_t               raw_r;
+  fp_res_t               res_r;
+
+  always_comb begin
+    val_a = fp_unpack(i_a, i_is32);
+    val_b = fp_unpack(i_b, i_is32);
+    lz_a = lzc64({val_a.sig, 11'd0});
+    lz_b = lzc64({val_b.sig, 11'd0});
+    sig_a = P'(({val_a.sig, 11'd0} << lz_a) >> (64 - P));
+    sig_b = P'(({val_b.sig, 11'd0} << lz_b) >> (64 - P));
+    exp_a = val_a.exp - exp_t'(lz_a);
+    exp_b = val_b.exp - exp_t'(lz_b);
+    // an odd exponent doubles the radicand
+    radicand = exp_a[0] ? {sig_a, 1'b0} : {1'b0, sig_a};
+    load_exp = i_sqrt ? ((exp_a - exp_t'(exp_a[0])) >>> 1) : (exp_a - exp_b);
+
+    special = 1'b1;
+    special_value = fp_qnan(i_is32);
+    special_flags = '0;
+    if (i_sqrt) begin
+      if (val_a.nan) begin
+        special_flags[FFLAG_NV] = val_a.snan;
+      end else if (val_a.zero) begin
+        special_value = fp_zero(i_is32, val_a.sign);
+      end else if (val_a.sign) begin
+        special_flags[FFLAG_NV] = 1'b1;
+      end else if (val_a.infinity) begin
+        special_value = fp_inf(i_is32, 1'b0);
+      end else begin
+        special = 1'b0;
+      end
+    end else begin
+      if (val_a.nan || val_b.nan) begin
+        special_flags[FFLAG_NV] = val_a.snan || val_b.snan;
+      end else if ((val_a.infinity && val_b.infinity) || (val_a.zero && val_b.zero)) begin
+        special_flags[FFLAG_NV] = 1'b1;
+      end else if (val_a.infinity) begin
+        special_value = fp_inf(i_is32, val_a.sign ^ val_b.sign);
+      end else if (val_b.infinity) begin
+        special_value = fp_zero(i_is32, val_a.sign ^ val_b.sign);
+      end else if (val_b.zero) begin
+        special_value = fp_inf(i_is32, val_a.sign ^ val_b.sign);
+        special_flags[FFLAG_DZ] = 1'b1;
+      end else if (val_a.zero) begin
+        special_value = fp_zero(i_is32, val_a.sign ^ val_b.sign);
+      end else begin
+        special = 1'b0;
+      end
+    end
+  end
+
+  // one quotient or root bit per cycle
+  always_comb begin
+    if (sqrt_r) begin
+      partial = {rem_r[REM_W-3:0], bits_r[ROOT_W-1-:2]};
+      trial   = REM_W'({quo_r, 2'b01});
+    end else begin
+      partial = rem_r;
+      trial   = divisor_r;
+    end
+    take = partial >= trial;
+    rem_nxt = take ? (partial - trial) : partial;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r  <= '0;
+      finish_r <= 1'b0;
+      round_r  <= 1'b0;
+    end else begin
+      if (i_start) begin
+        count_r <= (i_is32 || (MAN_W != 52)) ? COUNT_W'(DIV_STEPS32) : COUNT_W'(STEPS);
+      end else if (count_r != '0) begin
+        count_r <= count_r - 1'b1;
+      end
+      finish_r <= count_r == COUNT_W'(1);
+      round_r  <= finish_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      steps_r <= (i_is32 || (MAN_W != 52)) ? COUNT_W'(DIV_STEPS32) : COUNT_W'(STEPS);
+      sqrt_r <= i_sqrt;
+      is32_r <= i_is32;
+      rm_r <= i_rm;
+      sign_r <= i_sqrt ? 1'b0 : (val_a.sign ^ val_b.sign);
+      exp_r <= load_exp;
+      rem_r <= i_sqrt ? '0 : REM_W'(sig_a);
+      divisor_r <= REM_W'(sig_b);
+      quo_r <= '0;
+      bits_r <= {radicand, (ROOT_W - P - 1)'(0)};
+      special_r <= special;
+      special_value_r <= special_value;
+      special_flags_r <= special_flags;
+    end else if (count_r != '0) begin
+      quo_r <= {quo_r[STEPS-2:0], take};
+      if (sqrt_r) begin
+        rem_r  <= rem_nxt;
+        bits_r <= bits_r << 2;
+      end else begin
+        rem_r <= rem_nxt << 1;
+      end
+    end
+  end
+
+  // place the quotient, normalize by one place and denormalize below the smallest exponent
+  always_comb begin
+    quo_sig = {quo_r, (64 - STEPS)'(0)} << (COUNT_W'(STEPS) - steps_r);
+    raw.sign = sign_r;
+    raw.sticky = (rem_r != '0) || (sqrt_r && (bits_r != '0));
+    raw.exp = exp_r + (is32_r ? exp_t'(BIAS32) : exp_t'(BIAS_NATIVE));
+    raw.sig = quo_sig;
+    if (!quo_sig[63]) begin
+      raw.sig = quo_sig << 1;
+      raw.exp = raw.exp - exp_t'(1);
+    end
+    raw = fp_denormalize(raw);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (finish_r) begin
+      raw_r <= raw;
+    end
+    if (round_r) begin
+      if (special_r) begin
+        res_r.value <= special_value_r;
+        res_r.flags <= special_flags_r;
+      end else begin
+        res_r <= fp_round(raw_r, rm_r, is32_r, 1'b0);
+      end
+    end
+  end
+
+  assign o_busy = i_start || (count_r != '0) || finish_r || round_r;
+  assign o_done = round_r;
+  assign o_res  = res_r;
+
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (count_r == '0) && !finish_r);
+  a_done_timing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start && (i_is32 || (MAN_W != 52)) |-> ##(DIV_STEPS32 + 2) o_done);
+
+endmodule
