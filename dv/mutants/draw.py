@@ -1,0 +1,124 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults for the mutant table.
+
+Lines are drawn with shuf from a fixed random source, so a draw is repeatable.
+Existing rows are never redrawn: a new draw only adds rows for units that have
+none yet. Every row is a deliberate test bug, applied to a copy of the tree by
+run.sh and never to the product.
+"""
+import argparse
+import hashlib
+import os
+import re
+import subprocess
+import sys
+
+TABLE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "mutants.tsv")
+HEADER = "# deliberate test bugs: each row is applied to a copy of the tree by dv/mutants/run.sh\n"
+COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+
+# mutation operators, tried in this order on the drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"<=(?!\s*[^;]*;\s*$)", "<"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![->=])>(?![>=])", ">="),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<![+])\+(?![+:])", "-"),
+    (r"(?<![-])-(?![->:])", "+"),
+    (r"\bif \(", "if (!"),
+    (r"~", ""),
+    (r"\^", "|"),
+    (r"&(?!&)", "|"),
+]
+
+CONTROL = re.compile(r"valid|ready|state|_r\b|if \(|case|gnt|grant|req|credit|flush|stall|full|empty|count|ptr")
+SKIP = re.compile(r"^\s*(//|assert|assume|cover|\$|import|module|endmodule|input|output|parameter|localparam|typedef|end\b|begin\b|else\b|`|logic\b|wire\b|reg\b|bit\b|int\b|genvar\b|[a-z_]+_[te]\s)")
+
+
+def table_rows():
+    rows = []
+    if not os.path.exists(TABLE):
+        return rows
+    with open(TABLE) as handle:
+        for text in handle:
+            if text.startswith("#") or text.startswith("id\t") or not text.strip():
+                continue
+            rows.append(dict(zip(COLUMNS, text.rstrip("\n").split("\t"))))
+    return rows
+
+
+def in_assertion_block(lines, index):
+    for back in range(index, max(-1, index - 12), -1):
+        if re.search(r"\b(property|assert property|endproperty)\b", lines[back]):
+            return True
+    return False
+
+
+def candidates(files):
+    found = []
+    for path in files:
+        with open(path) as handle:
+            lines = handle.read().split("\n")
+        for index, text in enumerate(lines):
+            if SKIP.search(text) or in_assertion_block(lines, index):
+                continue
+            for pattern, replacement in OPERATORS:
+                if re.search(pattern, text):
+                    new = re.sub(pattern, replacement, text, count=1)
+                    if new != text:
+                        kind = "control" if CONTROL.search(text) else "data"
+                        found.append((path, index + 1, text, new, kind))
+                        break
+    return found
+
+
+def shuffled(items, seed):
+    source = hashlib.sha256(seed.encode()).digest() * 4096
+    seed_path = "/tmp/aly_mutant_seed"
+    with open(seed_path, "wb") as handle:
+        handle.write(source)
+    numbered = "\n".join(str(n) for n in range(len(items))) + "\n"
+    out = subprocess.run(["shuf", "--random-source=" + seed_path], input=numbered,
+                         capture_output=True, text=True, check=True).stdout.split()
+    return [items[int(n)] for n in out]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--unit", required=True)
+    parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--test", required=True, help="make target that must catch the faults")
+    parser.add_argument("files", nargs="+")
+    args = parser.parse_args()
+
+    rows = table_rows()
+    if any(row["unit"] == args.unit for row in rows):
+        sys.exit(f"unit {args.unit} already drawn; rows are never redrawn")
+
+    pool = candidates(args.files)
+    control = shuffled([c for c in pool if c[4] == "control"], args.unit + "-control")
+    data = shuffled([c for c in pool if c[4] == "data"], args.unit + "-data")
+    want_control = (args.count + 1) // 2
+    picked = control[:want_control] + data[: args.count - want_control]
+    if len(picked) < args.count:
+        picked += [c for c in control[want_control:]][: args.count - len(picked)]
+
+    next_id = 1 + max([int(row["id"]) for row in rows] or [0])
+    new_file = not os.path.exists(TABLE)
+    with open(TABLE, "a") as handle:
+        if new_file:
+            handle.write(HEADER)
+            handle.write("\t".join(COLUMNS) + "\n")
+        for path, line, old, new, kind in picked:
+            fields = [str(next_id), args.unit, kind, path, str(line), old.strip(), new.strip(), args.test]
+            handle.write("\t".join(fields) + "\n")
+            next_id += 1
+
+
+if __name__ == "__main__":
+    main()
