@@ -427,8 +427,8 @@ package aly_pkg;
     logic             ecc_uncorrected;
     logic             watchdog;
     logic             axi_timeout;
-    logic             slverr;
-    logic             decerr;
+    logic [1:0]       slverr;        // per response delivered this cycle: bit 0 read, bit 1 write
+    logic [1:0]       decerr;
     logic             gather_done;   // latency sample valid
     logic             scatter_done;
     logic [15:0]      idx_latency;

@@ -1,0 +1,2051 @@
+module tb_axi;
+  import aly_pkg::*;
+
+  localparam int DATA_BYTES = MAXI_DATA_W / 8;
+  localparam int IN_FLIGHT = MAXI_OUTSTANDING;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [2:0] PROT_VALUE = 3'b010;
+  localparam int MAX_MESSAGES = 10;
+
+  // how an open request may end after a timeout or an abort
+  localparam int KEEP = 0;
+  localparam int LOOSE = 1;
+  localparam int STRICT = 2;
+
+  class read_txn;
+    axi_areq_t request;
+    int accept_cycle;
+    bit quarantined;
+    int abandon;
+    int abandon_cycle;
+    bit issued;
+    logic [MAXI_DATA_W-1:0] bus_data[$];
+    logic [1:0] bus_resp[$];
+    int bus_cycle[$];
+    int delivered;
+    bit timed_out;
+    bit done;
+  endclass
+
+  class write_txn;
+    axi_areq_t request;
+    int accept_cycle;
+    bit quarantined;
+    int abandon;
+    int abandon_cycle;
+    bit issued;
+    logic [MAXI_DATA_W-1:0] data[$];
+    logic [DATA_BYTES-1:0] strb[$];
+    int pipe_cycle[$];
+    bit bus_b;
+    logic [1:0] bus_bresp;
+    int bus_b_cycle;
+    bit timed_out;
+    bit done;
+  endclass
+
+  class bus_read;
+    axi_areq_t request;
+    read_txn txn;
+    bit accepted;
+    bit withdrawn;
+    int ready_cycle;
+    int beats;
+  endclass
+
+  class bus_write;
+    axi_areq_t request;
+    write_txn txn;
+    bit accepted;
+    bit withdrawn;
+    int beats;
+    int b_ready_cycle;
+    bit b_done;
+  endclass
+
+  typedef struct {
+    axi_wreq_t beat;
+    int first_cycle;
+    bit in_quarantine;
+  } bus_beat_t;
+
+  logic clk;
+  logic rst_n;
+
+  logic i_ar_valid;
+  logic o_ar_ready;
+  axi_areq_t i_ar;
+  logic o_r_valid;
+  logic i_r_ready;
+  axi_rrsp_t o_r;
+  logic i_aw_valid;
+  logic o_aw_ready;
+  axi_areq_t i_aw;
+  logic i_w_valid;
+  logic o_w_ready;
+  axi_wreq_t i_w;
+  logic o_b_valid;
+  logic i_b_ready;
+  axi_err_e o_b_err;
+  logic i_abort;
+  mem_ctrl_t i_ctrl;
+  logic o_quarantine;
+  logic o_idle;
+  logic o_evt_timeout;
+  logic [1:0] o_evt_slverr;
+  logic [1:0] o_evt_decerr;
+
+  logic awvalid;
+  logic awready;
+  logic [MAXI_ID_W-1:0] awid;
+  logic [PA_WIDTH-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic awlock;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic [3:0] awqos;
+  logic wvalid;
+  logic wready;
+  logic [MAXI_DATA_W-1:0] wdata;
+  logic [DATA_BYTES-1:0] wstrb;
+  logic wlast;
+  logic bvalid;
+  logic bready;
+  logic [MAXI_ID_W-1:0] bid;
+  logic [1:0] bresp;
+  logic arvalid;
+  logic arready;
+  logic [MAXI_ID_W-1:0] arid;
+  logic [PA_WIDTH-1:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic arlock;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic [3:0] arqos;
+  logic rvalid;
+  logic rready;
+  logic [MAXI_ID_W-1:0] rid;
+  logic [MAXI_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+
+  // checker self-test: +inject=N corrupts what the testbench sees of the DUT
+  int inject;
+  axi_rrsp_t dut_o_r;
+  logic dut_o_quarantine;
+  logic dut_o_idle;
+  logic dut_o_evt_timeout;
+  logic [DATA_BYTES-1:0] dut_wstrb;
+  logic dut_wlast;
+  logic dut_rready;
+  logic dut_arvalid;
+  int inject_cycle;
+
+  always_comb begin
+    o_r = dut_o_r;
+    o_quarantine = dut_o_quarantine;
+    o_idle = dut_o_idle;
+    o_evt_timeout = dut_o_evt_timeout;
+    wstrb = dut_wstrb;
+    wlast = dut_wlast;
+    rready = dut_rready;
+    arvalid = dut_arvalid;
+    case (inject)
+      1: if (wstrb == '0) wstrb = '1;
+      2: if (o_quarantine) rready = 0;
+      3: if (o_r.err == AXR_SLVERR) o_r.err = AXR_OKAY;
+      4: if (inject_cycle % 40 == 7) arvalid = 0;
+      5: o_evt_timeout = 0;
+      6: o_quarantine = 0;
+      7: if (inject_cycle % 40 == 7) wlast = !wlast;
+      8: o_idle = 1;
+      9: if (inject_cycle % 40 == 7) o_r.data[0] = !o_r.data[0];
+      default: ;
+    endcase
+  end
+
+  aly_axi u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_ar_valid    (i_ar_valid),
+      .o_ar_ready    (o_ar_ready),
+      .i_ar          (i_ar),
+      .o_r_valid     (o_r_valid),
+      .i_r_ready     (i_r_ready),
+      .o_r           (dut_o_r),
+      .i_aw_valid    (i_aw_valid),
+      .o_aw_ready    (o_aw_ready),
+      .i_aw          (i_aw),
+      .i_w_valid     (i_w_valid),
+      .o_w_ready     (o_w_ready),
+      .i_w           (i_w),
+      .o_b_valid     (o_b_valid),
+      .i_b_ready     (i_b_ready),
+      .o_b_err       (o_b_err),
+      .i_abort       (i_abort),
+      .i_ctrl        (i_ctrl),
+      .o_quarantine  (dut_o_quarantine),
+      .o_idle        (dut_o_idle),
+      .o_evt_timeout (dut_o_evt_timeout),
+      .o_evt_slverr  (o_evt_slverr),
+      .o_evt_decerr  (o_evt_decerr),
+      .o_maxi_awvalid(awvalid),
+      .i_maxi_awready(awready),
+      .o_maxi_awid   (awid),
+      .o_maxi_awaddr (awaddr),
+      .o_maxi_awlen  (awlen),
+      .o_maxi_awsize (awsize),
+      .o_maxi_awburst(awburst),
+      .o_maxi_awlock (awlock),
+      .o_maxi_awcache(awcache),
+      .o_maxi_awprot (awprot),
+      .o_maxi_awqos  (awqos),
+      .o_maxi_wvalid (wvalid),
+      .i_maxi_wready (wready),
+      .o_maxi_wdata  (wdata),
+      .o_maxi_wstrb  (dut_wstrb),
+      .o_maxi_wlast  (dut_wlast),
+      .i_maxi_bvalid (bvalid),
+      .o_maxi_bready (bready),
+      .i_maxi_bid    (bid),
+      .i_maxi_bresp  (bresp),
+      .o_maxi_arvalid(dut_arvalid),
+      .i_maxi_arready(arready),
+      .o_maxi_arid   (arid),
+      .o_maxi_araddr (araddr),
+      .o_maxi_arlen  (arlen),
+      .o_maxi_arsize (arsize),
+      .o_maxi_arburst(arburst),
+      .o_maxi_arlock (arlock),
+      .o_maxi_arcache(arcache),
+      .o_maxi_arprot (arprot),
+      .o_maxi_arqos  (arqos),
+      .i_maxi_rvalid (rvalid),
+      .o_maxi_rready (dut_rready),
+      .i_maxi_rid    (rid),
+      .i_maxi_rdata  (rdata),
+      .i_maxi_rresp  (rresp),
+      .i_maxi_rlast  (rlast)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // test bookkeeping
+  int cycle;
+  string test_name;
+  int test_seed;
+  int test_errors;
+  int tests_passed;
+  int tests_failed;
+  string only_test;
+  bit verbose;
+  int reset_seeds;
+
+  // stimulus controls
+  bit reset_active;
+  bit abort_request;
+  mem_ctrl_t ctrl;
+  int timeout_cycles;
+
+  // subordinate model controls
+  int ar_ready_pct;
+  int aw_ready_pct;
+  int w_ready_pct;
+  int r_gap_pct;
+  int r_latency_min;
+  int r_latency_max;
+  int b_latency_min;
+  int b_latency_max;
+  bit ar_stuck;
+  bit aw_stuck;
+  bit w_stuck;
+  bit r_hang;
+  bit b_hang;
+  int w_stuck_after;
+  int r_hang_after;
+
+  // pipe driver controls
+  int pipe_ar_pct;
+  int pipe_aw_pct;
+  int pipe_w_pct;
+  int pipe_r_ready_pct;
+  int pipe_b_ready_pct;
+  bit pipe_w_hold;
+
+  // pipe side
+  axi_areq_t read_queue[$];
+  axi_areq_t write_queue[$];
+  bit pipe_ar_valid;
+  axi_areq_t pipe_ar;
+  bit pipe_aw_valid;
+  axi_areq_t pipe_aw;
+  bit pipe_w_valid;
+  axi_wreq_t pipe_w;
+  read_txn reads[$];
+  write_txn writes[$];
+  int read_head;
+  int write_head;
+  int w_txn_index;
+
+  // bus side
+  bus_read bus_reads[$];
+  bus_write bus_writes[$];
+  bus_beat_t w_beats[$];
+  int r_index;
+  int w_match_index;
+  int b_index;
+  bus_read ar_pending;
+  bus_write aw_pending;
+  bit w_pending;
+  axi_wreq_t w_held;
+  int w_first_cycle;
+  bit w_first_in_quarantine;
+  bit model_r_valid;
+  logic [MAXI_DATA_W-1:0] model_r_data;
+  logic [1:0] model_r_resp;
+  logic model_r_last;
+  bit model_b_valid;
+  logic [1:0] model_b_resp;
+
+  // monitors
+  int reads_in_flight;
+  int writes_in_flight;
+  int max_reads_in_flight;
+  int max_writes_in_flight;
+  int read_idle_since;
+  int write_idle_since;
+  int timeout_events;
+  int last_timeout_cycle;
+  int last_read_gap;
+  int last_write_gap;
+  bit timeout_prev;
+  int quarantine_check_cycle;
+  bit quarantine_prev;
+  int quiet_quarantine_cycles;
+  bit open_prev;
+  bit missing_timeout_reported;
+  bit quiet_quarantine_reported;
+  int slverr_pulses;
+  int decerr_pulses;
+  int slverr_events;
+  int decerr_events;
+  int slverr_delivered;
+  int decerr_delivered;
+  int slverr_cycles;
+  int decerr_cycles;
+  bit slverr_now;
+  bit decerr_now;
+  int quarantine_exit_cycle;
+  int reset_release_cycle;
+  bit valid_prev;
+  int resets_with_valid;
+
+  longint unsigned rng_state;
+
+  function automatic void seed_random(int seed);
+    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (longint'(seed) * 64'hD1B5_4A32_D192_ED03);
+    if (rng_state == 0) rng_state = 1;
+  endfunction
+
+  function automatic int random_below(int n);
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    if (n <= 0) return 0;
+    return int'(rng_state % longint'(n));
+  endfunction
+
+  function automatic bit chance(int pct);
+    return random_below(100) < pct;
+  endfunction
+
+  function automatic int random_range(int low, int high);
+    return low + random_below(high - low + 1);
+  endfunction
+
+  function automatic logic [MAXI_DATA_W-1:0] random_data();
+    logic [MAXI_DATA_W-1:0] value;
+    for (int i = 0; i < MAXI_DATA_W / 16; i++) value[i*16+:16] = 16'(random_below(65536));
+    return value;
+  endfunction
+
+  function automatic axi_areq_t noise_request();
+    axi_areq_t request;
+    request.addr = {8'(random_below(256)), 16'(random_below(65536)), 16'(random_below(65536))};
+    request.len  = 8'(random_below(256));
+    request.size = 3'(random_below(8));
+    return request;
+  endfunction
+
+  function automatic axi_wreq_t noise_beat();
+    axi_wreq_t beat;
+    beat.data = random_data();
+    beat.strb = DATA_BYTES'(random_below(65536));
+    beat.last = 1'(random_below(2));
+    return beat;
+  endfunction
+
+  function automatic void fail(string message);
+    if (test_errors < MAX_MESSAGES)
+      $display("  FAIL %0s seed %0d cycle %0d: %0s", test_name, test_seed, cycle, message);
+    test_errors++;
+  endfunction
+
+  // address map of the subordinate model: bits 19:16 select the response
+  function automatic logic [1:0] region_resp(logic [PA_WIDTH-1:0] addr);
+    case (addr[19:16])
+      4'hE: return RESP_SLVERR;
+      4'hD: return RESP_DECERR;
+      4'hC: return addr[7:4] == 4'h3 ? RESP_SLVERR : RESP_OKAY;
+      default: return RESP_OKAY;
+    endcase
+  endfunction
+
+  function automatic logic [PA_WIDTH-1:0] beat_address(axi_areq_t request, int beat);
+    logic [PA_WIDTH-1:0] aligned;
+    aligned = request.addr & ~((PA_WIDTH'(1) << request.size) - 1);
+    if (beat == 0) return request.addr;
+    return aligned + (PA_WIDTH'(beat) << request.size);
+  endfunction
+
+  function automatic logic [1:0] write_resp(axi_areq_t request);
+    logic [1:0] resp;
+    resp = RESP_OKAY;
+    for (int j = 0; j <= int'(request.len); j++) begin
+      logic [1:0] beat_resp;
+      beat_resp = region_resp(beat_address(request, j));
+      if (beat_resp == RESP_DECERR) resp = RESP_DECERR;
+      else if (beat_resp == RESP_SLVERR && resp == RESP_OKAY) resp = RESP_SLVERR;
+    end
+    return resp;
+  endfunction
+
+  function automatic axi_err_e map_resp(logic [1:0] resp);
+    case (resp)
+      RESP_SLVERR: return AXR_SLVERR;
+      RESP_DECERR: return AXR_DECERR;
+      default: return AXR_OKAY;
+    endcase
+  endfunction
+
+  function automatic string request_text(axi_areq_t request);
+    return $sformatf("addr %010h len %0d size %0d", request.addr, request.len, request.size);
+  endfunction
+
+  function automatic axi_areq_t make_request(logic [3:0] region, int len, int size);
+    axi_areq_t request;
+    int bytes;
+    int start;
+    bytes = (len + 1) << size;
+    start = random_below((4096 - bytes) / (1 << size) + 1) << size;
+    request.addr = {20'h00080 + 20'(random_below(16)), region, 4'(random_below(16)), 12'(start)};
+    request.len = 8'(len);
+    request.size = 3'(size);
+    return request;
+  endfunction
+
+  function automatic axi_areq_t random_request(int error_pct);
+    int pick;
+    int len;
+    logic [3:0] region;
+    pick = random_below(100);
+    if (pick >= error_pct) region = 4'h1 + 4'(random_below(8));
+    else if (pick < error_pct / 3) region = 4'hE;
+    else if (pick < 2 * error_pct / 3) region = 4'hD;
+    else region = 4'hC;
+    pick = random_below(100);
+    if (pick < 50) len = 0;
+    else if (pick < 85) len = random_range(1, 7);
+    else len = random_range(8, 31);
+    return make_request(region, len, random_below(5));
+  endfunction
+
+  // state queries
+  function automatic bit reads_open();
+    return read_head < reads.size();
+  endfunction
+
+  function automatic bit writes_open();
+    if (write_head < writes.size()) return 1'b1;
+    return w_txn_index < writes.size();
+  endfunction
+
+  function automatic bit read_bus_open();
+    return ar_pending != null || reads_in_flight > 0;
+  endfunction
+
+  function automatic bit write_bus_open();
+    if (aw_pending != null || w_pending || w_beats.size() > 0) return 1'b1;
+    if (w_match_index < bus_writes.size()) return 1'b1;
+    return b_index < bus_writes.size();
+  endfunction
+
+  function automatic bit bus_open();
+    return read_bus_open() || write_bus_open();
+  endfunction
+
+  function automatic bit pipe_open();
+    return reads_open() || writes_open();
+  endfunction
+
+  function automatic bit pipe_busy();
+    return pipe_open() || read_queue.size() > 0 || write_queue.size() > 0 || pipe_ar_valid ||
+        pipe_aw_valid;
+  endfunction
+
+  function automatic void clear_state();
+    reads.delete();
+    writes.delete();
+    bus_reads.delete();
+    bus_writes.delete();
+    w_beats.delete();
+    read_head = 0;
+    write_head = 0;
+    w_txn_index = 0;
+    r_index = 0;
+    w_match_index = 0;
+    b_index = 0;
+    ar_pending = null;
+    aw_pending = null;
+    w_pending = 0;
+    pipe_w_valid = 0;
+    model_r_valid = 0;
+    model_b_valid = 0;
+    reads_in_flight = 0;
+    writes_in_flight = 0;
+    read_idle_since = cycle;
+    write_idle_since = cycle;
+    timeout_prev = 0;
+    quarantine_check_cycle = -1;
+    quarantine_prev = 0;
+    quiet_quarantine_cycles = 0;
+    open_prev = 0;
+    missing_timeout_reported = 0;
+    quiet_quarantine_reported = 0;
+  endfunction
+
+  // drive every input for the coming clock edge
+  function automatic void drive();
+    rst_n = !reset_active;
+    i_abort = abort_request;
+    abort_request = 0;
+    i_ctrl = ctrl;
+
+    if (!pipe_ar_valid && read_queue.size() > 0 && chance(pipe_ar_pct)) begin
+      pipe_ar_valid = 1;
+      pipe_ar = read_queue.pop_front();
+    end
+    if (!pipe_aw_valid && write_queue.size() > 0 && chance(pipe_aw_pct)) begin
+      pipe_aw_valid = 1;
+      pipe_aw = write_queue.pop_front();
+    end
+    while (w_txn_index < writes.size() &&
+           writes[w_txn_index].pipe_cycle.size() == int'(writes[w_txn_index].request.len) + 1)
+    w_txn_index++;
+    if (!pipe_w_valid && !pipe_w_hold && w_txn_index < writes.size() && chance(pipe_w_pct)) begin
+      write_txn txn;
+      int beat;
+      txn = writes[w_txn_index];
+      beat = txn.pipe_cycle.size();
+      pipe_w_valid = 1;
+      pipe_w.data = txn.data[beat];
+      pipe_w.strb = txn.strb[beat];
+      pipe_w.last = beat == int'(txn.request.len);
+    end
+    i_ar_valid = pipe_ar_valid;
+    i_ar = pipe_ar_valid ? pipe_ar : noise_request();
+    i_aw_valid = pipe_aw_valid;
+    i_aw = pipe_aw_valid ? pipe_aw : noise_request();
+    i_w_valid = pipe_w_valid;
+    i_w = pipe_w_valid ? pipe_w : noise_beat();
+    i_r_ready = chance(pipe_r_ready_pct);
+    i_b_ready = chance(pipe_b_ready_pct);
+
+    if (reset_active) begin
+      arready = 0;
+      awready = 0;
+      wready = 0;
+      rvalid = 0;
+      bvalid = 0;
+      rid = '0;
+      bid = '0;
+      rdata = random_data();
+      rresp = 2'(random_below(4));
+      rlast = 1'(random_below(2));
+      bresp = 2'(random_below(4));
+      return;
+    end
+
+    arready = !ar_stuck && chance(ar_ready_pct);
+    awready = !aw_stuck && chance(aw_ready_pct);
+    wready  = !w_stuck && chance(w_ready_pct);
+
+    if (!model_r_valid && !r_hang && r_index < bus_reads.size()) begin
+      bus_read head;
+      head = bus_reads[r_index];
+      if (head.accepted && cycle >= head.ready_cycle && chance(100 - r_gap_pct)) begin
+        model_r_valid = 1;
+        model_r_data  = random_data();
+        model_r_resp  = region_resp(beat_address(head.request, head.beats));
+        model_r_last  = head.beats == int'(head.request.len);
+      end
+    end
+    rvalid = model_r_valid;
+    rid = '0;
+    rdata = model_r_valid ? model_r_data : random_data();
+    rresp = model_r_valid ? model_r_resp : 2'(random_below(4));
+    rlast = model_r_valid ? model_r_last : 1'(random_below(2));
+
+    for (int i = b_index; i < bus_writes.size(); i++) begin
+      bus_write burst;
+      burst = bus_writes[i];
+      if (burst.accepted && burst.beats == int'(burst.request.len) + 1 && burst.b_ready_cycle < 0)
+        burst.b_ready_cycle = cycle + random_range(b_latency_min, b_latency_max);
+    end
+    if (!model_b_valid && b_index < bus_writes.size()) begin
+      bus_write head;
+      head = bus_writes[b_index];
+      if (head.b_ready_cycle >= 0) begin
+        if (cycle >= head.b_ready_cycle && !b_hang) begin
+          model_b_valid = 1;
+          model_b_resp  = write_resp(head.request);
+        end
+      end
+    end
+    bvalid = model_b_valid;
+    bid = '0;
+    bresp = model_b_valid ? model_b_resp : 2'(random_below(4));
+  endfunction
+
+  function automatic void check_request_fields(string channel, logic [MAXI_ID_W-1:0] id,
+                                               logic [1:0] burst, logic lock, logic [3:0] cache,
+                                               logic [2:0] prot, logic [3:0] qos);
+    if (id != '0) fail($sformatf("%0sID %0d, expected 0", channel, id));
+    if (burst != BURST_INCR) fail($sformatf("%0sBURST %0d, expected INCR", channel, burst));
+    if (lock != 0) fail($sformatf("%0sLOCK set", channel));
+    if (cache != 4'b0000) fail($sformatf("%0sCACHE %b, expected 0000", channel, cache));
+    if (prot != PROT_VALUE) fail($sformatf("%0sPROT %b, expected 010", channel, prot));
+    if (qos != 4'b0000) fail($sformatf("%0sQOS %b, expected 0000", channel, qos));
+  endfunction
+
+  // pair a new bus address with the oldest pipe request that may still reach the bus
+  function automatic read_txn match_read(axi_areq_t request);
+    for (int i = 0; i < reads.size(); i++) begin
+      read_txn txn;
+      txn = reads[i];
+      if (txn.issued || txn.done || txn.quarantined || txn.abandon == STRICT) continue;
+      if (txn.request == request) begin
+        txn.issued = 1;
+        return txn;
+      end
+      if (txn.abandon == LOOSE) continue;
+      fail($sformatf(
+           "AR %0s, expected the pipe request %0s", request_text(request), request_text(txn.request)
+           ));
+      return null;
+    end
+    fail($sformatf("AR %0s matches no open pipe request", request_text(request)));
+    return null;
+  endfunction
+
+  function automatic write_txn match_write(axi_areq_t request);
+    for (int i = 0; i < writes.size(); i++) begin
+      write_txn txn;
+      txn = writes[i];
+      if (txn.issued || txn.done || txn.quarantined || txn.abandon == STRICT) continue;
+      if (txn.request == request) begin
+        txn.issued = 1;
+        return txn;
+      end
+      if (txn.abandon == LOOSE) continue;
+      fail($sformatf(
+           "AW %0s, expected the pipe request %0s", request_text(request), request_text(txn.request)
+           ));
+      return null;
+    end
+    fail($sformatf("AW %0s matches no open pipe request", request_text(request)));
+    return null;
+  endfunction
+
+  function automatic void check_w_beat(bus_write burst, int beat, bus_beat_t seen);
+    write_txn txn;
+    bit last_expected;
+    last_expected = beat == int'(burst.request.len);
+    if (seen.beat.last != last_expected)
+      fail(
+          $sformatf(
+          "WLAST %0d on beat %0d of a burst with AWLEN %0d", seen.beat.last, beat, burst.request.len
+          ));
+    txn = burst.txn;
+    if (txn == null) return;
+    if (txn.abandon == STRICT && seen.first_cycle > txn.abandon_cycle + 1) begin
+      if (seen.beat.strb != '0)
+        fail($sformatf(
+             "W beat %0d of an abandoned burst (%0s) sent with WSTRB %04h, expected 0",
+             beat,
+             request_text(
+                 txn.request
+             ),
+             seen.beat.strb
+             ));
+      return;
+    end
+    if (txn.abandon != KEEP && seen.beat.strb == '0) return;
+    if (beat >= txn.pipe_cycle.size() || txn.pipe_cycle[beat] > seen.first_cycle) begin
+      fail($sformatf(
+           "W beat %0d of %0s on the bus before the pipe supplied it",
+           beat,
+           request_text(
+               txn.request
+           )
+           ));
+      return;
+    end
+    if (seen.beat.strb != txn.strb[beat])
+      fail($sformatf(
+           "WSTRB %04h on beat %0d of %0s, expected %04h",
+           seen.beat.strb,
+           beat,
+           request_text(
+               txn.request
+           ),
+           txn.strb[beat]
+           ));
+    for (int b = 0; b < DATA_BYTES; b++)
+    if (txn.strb[beat][b] && seen.beat.data[b*8+:8] != txn.data[beat][b*8+:8]) begin
+      fail($sformatf(
+           "WDATA %032h on beat %0d of %0s, expected %032h",
+           seen.beat.data,
+           beat,
+           request_text(
+               txn.request
+           ),
+           txn.data[beat]
+           ));
+      break;
+    end
+  endfunction
+
+  function automatic void match_w_beats();
+    while (w_beats.size() > 0 && w_match_index < bus_writes.size()) begin
+      bus_write  burst;
+      bus_beat_t seen;
+      burst = bus_writes[w_match_index];
+      if (burst.withdrawn) begin
+        w_match_index++;
+        continue;
+      end
+      seen = w_beats.pop_front();
+      check_w_beat(burst, burst.beats, seen);
+      burst.beats++;
+      if (burst.beats == int'(burst.request.len) + 1) w_match_index++;
+    end
+    foreach (w_beats[i])
+    if (w_beats[i].in_quarantine) begin
+      fail("W beat sent in quarantine for a burst whose AW was never issued");
+      w_beats[i].in_quarantine = 0;
+    end
+  endfunction
+
+  function automatic void mark_abandon(int read_kind, int write_kind);
+    for (int i = read_head; i < reads.size(); i++) begin
+      read_txn txn;
+      int kind;
+      txn = reads[i];
+      if (txn.done || txn.quarantined) continue;
+      kind = txn.accept_cycle == cycle && read_kind == STRICT ? LOOSE : read_kind;
+      if (kind > txn.abandon) begin
+        txn.abandon = kind;
+        txn.abandon_cycle = cycle;
+      end
+    end
+    for (int i = write_head; i < writes.size(); i++) begin
+      write_txn txn;
+      int kind;
+      txn = writes[i];
+      if (txn.done || txn.quarantined) continue;
+      kind = txn.accept_cycle == cycle && write_kind == STRICT ? LOOSE : write_kind;
+      if (kind > txn.abandon) begin
+        txn.abandon = kind;
+        txn.abandon_cycle = cycle;
+      end
+    end
+  endfunction
+
+  function automatic void check_read_beat();
+    read_txn txn;
+    int beat;
+    bit timeout_beat;
+    if (read_head >= reads.size()) begin
+      fail($sformatf("R beat (err %0s) with no open read", o_r.err.name()));
+      return;
+    end
+    txn = reads[read_head];
+    beat = txn.delivered;
+    timeout_beat = o_r.err == AXR_TIMEOUT;
+    if (timeout_beat) begin
+      if (!txn.quarantined && txn.abandon == KEEP)
+        fail($sformatf(
+             "R beat %0d of %0s is TIMEOUT, but no timeout or abort happened",
+             beat,
+             request_text(
+                 txn.request
+             )
+             ));
+      txn.timed_out = 1;
+    end else if (txn.timed_out) begin
+      fail($sformatf(
+           "R beat %0d of %0s is %0s after a TIMEOUT beat",
+           beat,
+           request_text(
+               txn.request
+           ),
+           o_r.err.name()
+           ));
+    end else if (txn.quarantined) begin
+      fail($sformatf(
+           "read %0s accepted in quarantine got %0s, expected TIMEOUT",
+           request_text(
+               txn.request
+           ),
+           o_r.err.name()
+           ));
+    end else if (beat >= txn.bus_data.size()) begin
+      fail($sformatf(
+           "R beat %0d of %0s (err %0s) delivered before the bus returned it%0s",
+           beat,
+           request_text(
+               txn.request
+           ),
+           o_r.err.name(),
+           txn.abandon != KEEP ? ", expected TIMEOUT" : ""
+           ));
+    end else if (txn.abandon == STRICT && txn.bus_cycle[beat] > txn.abandon_cycle) begin
+      fail($sformatf(
+           "late R beat %0d of abandoned %0s passed to the pipe as %0s",
+           beat,
+           request_text(
+               txn.request
+           ),
+           o_r.err.name()
+           ));
+    end else begin
+      if (o_r.err != map_resp(txn.bus_resp[beat]))
+        fail($sformatf(
+             "R beat %0d of %0s: err %0s, expected %0s (RRESP %b)",
+             beat,
+             request_text(
+                 txn.request
+             ),
+             o_r.err.name(),
+             map_resp(
+                 txn.bus_resp[beat]
+             ).name(),
+             txn.bus_resp[beat]
+             ));
+      if (o_r.data != txn.bus_data[beat])
+        fail($sformatf(
+             "R beat %0d of %0s: data %032h, expected %032h",
+             beat,
+             request_text(
+                 txn.request
+             ),
+             o_r.data,
+             txn.bus_data[beat]
+             ));
+    end
+    if (o_r.err == AXR_SLVERR) slverr_now = 1;
+    if (o_r.err == AXR_DECERR) decerr_now = 1;
+    if (o_r.err == AXR_SLVERR) slverr_delivered++;
+    if (o_r.err == AXR_DECERR) decerr_delivered++;
+    if (verbose)
+      $display(
+          "  %0d: pipe R beat %0d of %0s err %0s last %0d",
+          cycle,
+          beat,
+          request_text(
+              txn.request
+          ),
+          o_r.err.name(),
+          o_r.last
+      );
+    txn.delivered++;
+    if (beat == int'(txn.request.len)) begin
+      if (!o_r.last)
+        fail($sformatf("R beat %0d of %0s lacks last", beat, request_text(txn.request)));
+      txn.done = 1;
+      read_head++;
+    end else if (o_r.last) begin
+      if (!timeout_beat)
+        fail($sformatf(
+             "last on R beat %0d of %0s with len %0d",
+             beat,
+             request_text(
+                 txn.request
+             ),
+             txn.request.len
+             ));
+      txn.done = 1;
+      read_head++;
+    end
+  endfunction
+
+  function automatic void check_b();
+    write_txn txn;
+    if (write_head >= writes.size()) begin
+      fail($sformatf("B (err %0s) with no open write", o_b_err.name()));
+      return;
+    end
+    txn = writes[write_head];
+    if (o_b_err == AXR_TIMEOUT) begin
+      if (!txn.quarantined && txn.abandon == KEEP)
+        fail($sformatf(
+             "B of %0s is TIMEOUT, but no timeout or abort happened", request_text(txn.request)));
+      txn.timed_out = 1;
+    end else if (txn.quarantined) begin
+      fail($sformatf(
+           "write %0s accepted in quarantine got %0s, expected TIMEOUT",
+           request_text(
+               txn.request
+           ),
+           o_b_err.name()
+           ));
+    end else if (!txn.bus_b) begin
+      fail($sformatf(
+           "B of %0s (err %0s) delivered before the bus answered%0s",
+           request_text(
+               txn.request
+           ),
+           o_b_err.name(),
+           txn.abandon != KEEP ? ", expected TIMEOUT" : ""
+           ));
+    end else if (txn.abandon == STRICT && txn.bus_b_cycle > txn.abandon_cycle) begin
+      fail($sformatf(
+           "late B of abandoned %0s passed to the pipe as %0s",
+           request_text(
+               txn.request
+           ),
+           o_b_err.name()
+           ));
+    end else if (o_b_err != map_resp(txn.bus_bresp)) begin
+      fail($sformatf(
+           "B of %0s: err %0s, expected %0s (BRESP %b)",
+           request_text(
+               txn.request
+           ),
+           o_b_err.name(),
+           map_resp(
+               txn.bus_bresp
+           ).name(),
+           txn.bus_bresp
+           ));
+    end
+    if (o_b_err == AXR_SLVERR) slverr_now = 1;
+    if (o_b_err == AXR_DECERR) decerr_now = 1;
+    if (o_b_err == AXR_SLVERR) slverr_delivered++;
+    if (o_b_err == AXR_DECERR) decerr_delivered++;
+    if (verbose)
+      $display("  %0d: pipe B of %0s err %0s", cycle, request_text(txn.request), o_b_err.name());
+    txn.done = 1;
+    write_head++;
+  endfunction
+
+  function automatic void observe_reset();
+    if (verbose)
+      $display(
+          "  %0d: reset, pipe ar %0d aw %0d w %0d, bus ar %0d aw %0d w %0d",
+          cycle,
+          i_ar_valid,
+          i_aw_valid,
+          i_w_valid,
+          arvalid,
+          awvalid,
+          wvalid
+      );
+    if (o_ar_ready || o_r_valid || o_aw_ready || o_w_ready || o_b_valid)
+      fail($sformatf(
+           "pipe ready/valid high in reset (ar_ready %0d r_valid %0d aw_ready %0d w_ready %0d b_valid %0d)",
+           o_ar_ready,
+           o_r_valid,
+           o_aw_ready,
+           o_w_ready,
+           o_b_valid
+           ));
+    if (arvalid || awvalid || wvalid || rready || bready)
+      fail($sformatf(
+           "bus ready/valid high in reset (ar %0d aw %0d w %0d rready %0d bready %0d)",
+           arvalid,
+           awvalid,
+           wvalid,
+           rready,
+           bready
+           ));
+    if (valid_prev) resets_with_valid++;
+    valid_prev = 0;
+    clear_state();
+    reset_release_cycle = cycle + 1;
+  endfunction
+
+  function automatic void observe();
+    bit open_now;
+    bit ar_hs;
+    bit aw_hs;
+    bit w_hs;
+    bit r_hs;
+    bit b_hs;
+
+    open_now   = pipe_open() || bus_open();
+    slverr_now = 0;
+    decerr_now = 0;
+
+    // bus read address
+    if (arvalid) begin
+      axi_areq_t request;
+      request.addr = araddr;
+      request.len  = arlen;
+      request.size = arsize;
+      check_request_fields("AR", arid, arburst, arlock, arcache, arprot, arqos);
+      if (ar_pending == null) begin
+        bus_read record;
+        if (o_quarantine) fail($sformatf("new AR %0s in quarantine", request_text(request)));
+        record = new;
+        record.request = request;
+        record.txn = match_read(request);
+        bus_reads.push_back(record);
+        ar_pending = record;
+      end else if (ar_pending.request != request) begin
+        fail($sformatf(
+             "AR payload changed from %0s to %0s before ARREADY",
+             request_text(
+                 ar_pending.request
+             ),
+             request_text(
+                 request
+             )
+             ));
+        ar_pending.request = request;
+      end
+    end else if (ar_pending != null) begin
+      fail($sformatf("ARVALID dropped before ARREADY (%0s)", request_text(ar_pending.request)));
+      ar_pending.withdrawn = 1;
+      if (bus_reads[r_index] == ar_pending) r_index++;
+      ar_pending = null;
+    end
+    ar_hs = arvalid && arready;
+    if (ar_hs) begin
+      ar_pending.accepted = 1;
+      ar_pending.ready_cycle = cycle + random_range(r_latency_min, r_latency_max);
+      ar_pending = null;
+      reads_in_flight++;
+      read_idle_since = cycle;
+      if (reads_in_flight > IN_FLIGHT)
+        fail($sformatf("%0d reads in flight on the bus, limit %0d", reads_in_flight, IN_FLIGHT));
+      if (reads_in_flight > max_reads_in_flight) max_reads_in_flight = reads_in_flight;
+    end
+
+    // bus read data
+    r_hs = rvalid && rready;
+    if (r_hs) begin
+      bus_read head;
+      head = bus_reads[r_index];
+      if (rid != '0) fail("model RID");
+      if (head.txn != null) begin
+        head.txn.bus_data.push_back(rdata);
+        head.txn.bus_resp.push_back(rresp);
+        head.txn.bus_cycle.push_back(cycle);
+      end
+      head.beats++;
+      model_r_valid   = 0;
+      read_idle_since = cycle;
+      if (rlast) begin
+        r_index++;
+        reads_in_flight--;
+        while (r_index < bus_reads.size() && bus_reads[r_index].withdrawn) r_index++;
+      end else if (r_hang_after >= 0 && head.beats == r_hang_after) begin
+        r_hang = 1;
+      end
+    end
+
+    // bus write address
+    if (awvalid) begin
+      axi_areq_t request;
+      request.addr = awaddr;
+      request.len  = awlen;
+      request.size = awsize;
+      check_request_fields("AW", awid, awburst, awlock, awcache, awprot, awqos);
+      if (aw_pending == null) begin
+        bus_write record;
+        if (o_quarantine) fail($sformatf("new AW %0s in quarantine", request_text(request)));
+        record = new;
+        record.request = request;
+        record.txn = match_write(request);
+        record.b_ready_cycle = -1;
+        bus_writes.push_back(record);
+        aw_pending = record;
+      end else if (aw_pending.request != request) begin
+        fail($sformatf(
+             "AW payload changed from %0s to %0s before AWREADY",
+             request_text(
+                 aw_pending.request
+             ),
+             request_text(
+                 request
+             )
+             ));
+        aw_pending.request = request;
+      end
+    end else if (aw_pending != null) begin
+      fail($sformatf("AWVALID dropped before AWREADY (%0s)", request_text(aw_pending.request)));
+      aw_pending.withdrawn = 1;
+      aw_pending = null;
+    end
+    aw_hs = awvalid && awready;
+    if (aw_hs) begin
+      aw_pending.accepted = 1;
+      aw_pending = null;
+      writes_in_flight++;
+      write_idle_since = cycle;
+      if (writes_in_flight > IN_FLIGHT)
+        fail($sformatf("%0d writes in flight on the bus, limit %0d", writes_in_flight, IN_FLIGHT));
+      if (writes_in_flight > max_writes_in_flight) max_writes_in_flight = writes_in_flight;
+    end
+
+    // bus write data
+    if (wvalid) begin
+      axi_wreq_t beat;
+      beat.data = wdata;
+      beat.strb = wstrb;
+      beat.last = wlast;
+      if (!w_pending) begin
+        w_pending = 1;
+        w_held = beat;
+        w_first_cycle = cycle;
+        w_first_in_quarantine = o_quarantine;
+      end else if (w_held != beat) begin
+        fail($sformatf(
+             "W payload changed before WREADY (strb %04h last %0d -> strb %04h last %0d)",
+             w_held.strb,
+             w_held.last,
+             beat.strb,
+             beat.last
+             ));
+        w_held = beat;
+      end
+    end else if (w_pending) begin
+      fail("WVALID dropped before WREADY");
+      w_pending = 0;
+    end
+    w_hs = wvalid && wready;
+    if (w_hs) begin
+      bus_beat_t seen;
+      seen.beat = w_held;
+      seen.first_cycle = w_first_cycle;
+      seen.in_quarantine = w_first_in_quarantine;
+      w_beats.push_back(seen);
+      w_pending = 0;
+      write_idle_since = cycle;
+      if (w_stuck_after >= 0 && w_match_index < bus_writes.size() &&
+          bus_writes[w_match_index].beats + 1 == w_stuck_after && !wlast)
+        w_stuck = 1;
+    end
+    match_w_beats();
+
+    // bus write response
+    b_hs = bvalid && bready;
+    if (b_hs) begin
+      bus_write head;
+      head = bus_writes[b_index];
+      if (head.txn != null) begin
+        head.txn.bus_b = 1;
+        head.txn.bus_bresp = bresp;
+        head.txn.bus_b_cycle = cycle;
+      end
+      head.b_done = 1;
+      b_index++;
+      while (b_index < bus_writes.size() && bus_writes[b_index].withdrawn) b_index++;
+      writes_in_flight--;
+      model_b_valid = 0;
+      write_idle_since = cycle;
+    end
+
+    // pipe side
+    if (i_ar_valid && o_ar_ready) begin
+      read_txn txn;
+      txn = new;
+      txn.request = pipe_ar;
+      txn.accept_cycle = cycle;
+      txn.quarantined = o_quarantine;
+      if (!reads_open() && !read_bus_open()) read_idle_since = cycle;
+      reads.push_back(txn);
+      pipe_ar_valid = 0;
+    end
+    if (o_r_valid && i_r_ready) check_read_beat();
+    if (i_aw_valid && o_aw_ready) begin
+      write_txn txn;
+      txn = new;
+      txn.request = pipe_aw;
+      txn.accept_cycle = cycle;
+      txn.quarantined = o_quarantine;
+      for (int j = 0; j <= int'(pipe_aw.len); j++) begin
+        txn.data.push_back(random_data());
+        txn.strb.push_back(chance(70) ? '1 : DATA_BYTES'(random_data()));
+      end
+      if (!writes_open() && !write_bus_open()) write_idle_since = cycle;
+      writes.push_back(txn);
+      pipe_aw_valid = 0;
+    end
+    if (i_w_valid && o_w_ready) begin
+      writes[w_txn_index].pipe_cycle.push_back(cycle);
+      pipe_w_valid = 0;
+    end
+    if (o_b_valid && i_b_ready) check_b();
+
+    // events
+    if (|o_evt_slverr) slverr_pulses++;
+    if (|o_evt_decerr) decerr_pulses++;
+    slverr_events += $countones(o_evt_slverr);
+    decerr_events += $countones(o_evt_decerr);
+    if (slverr_now) slverr_cycles++;
+    if (decerr_now) decerr_cycles++;
+    if (verbose && (|o_evt_slverr || |o_evt_decerr || o_evt_timeout || i_abort))
+      $display(
+          "  %0d: evt slverr %0d decerr %0d timeout %0d abort %0d",
+          cycle,
+          o_evt_slverr,
+          o_evt_decerr,
+          o_evt_timeout,
+          i_abort
+      );
+    if (verbose && (arvalid && arready))
+      $display("  %0d: bus AR addr %010h len %0d", cycle, araddr, arlen);
+    if (verbose && r_hs) $display("  %0d: bus R resp %b last %0d", cycle, rresp, rlast);
+    if (verbose && (awvalid && awready)) $display("  %0d: bus AW", cycle);
+    if (verbose && w_hs) $display("  %0d: bus W strb %04h last %0d", cycle, wstrb, wlast);
+    if (verbose && b_hs) $display("  %0d: bus B resp %b", cycle, bresp);
+    if (verbose && o_quarantine != quarantine_prev)
+      $display("  %0d: quarantine %0d", cycle, o_quarantine);
+    if (o_evt_timeout) begin
+      bit read_due;
+      bit write_due;
+      timeout_events++;
+      if (timeout_prev) fail("o_evt_timeout high for more than one cycle");
+      last_timeout_cycle = cycle;
+      last_read_gap = cycle - read_idle_since;
+      last_write_gap = cycle - write_idle_since;
+      read_due = (reads_open() || read_bus_open()) && last_read_gap >= timeout_cycles - 1;
+      write_due = (writes_open() || write_bus_open()) && last_write_gap >= timeout_cycles - 1;
+      if (!read_due && !write_due && !o_quarantine)
+        fail($sformatf(
+             "timeout after %0d idle read cycles and %0d idle write cycles, AXI_TIMEOUT %0d",
+             last_read_gap,
+             last_write_gap,
+             timeout_cycles
+             ));
+      mark_abandon(read_due ? STRICT : LOOSE, write_due ? STRICT : LOOSE);
+      quarantine_check_cycle = cycle + 2;
+    end
+    timeout_prev = o_evt_timeout;
+    if (i_abort && open_now) begin
+      mark_abandon(STRICT, STRICT);
+      quarantine_check_cycle = cycle + 2;
+    end
+
+    // missing timeout
+    if (!o_quarantine && !missing_timeout_reported) begin
+      if (read_bus_open() && cycle - read_idle_since > timeout_cycles + 4 &&
+          last_timeout_cycle < read_idle_since) begin
+        fail($sformatf(
+             "no timeout after %0d cycles without a read handshake, AXI_TIMEOUT %0d",
+             cycle - read_idle_since,
+             timeout_cycles
+             ));
+        missing_timeout_reported = 1;
+      end
+      if (write_bus_open() && cycle - write_idle_since > timeout_cycles + 4 &&
+          last_timeout_cycle < write_idle_since) begin
+        fail($sformatf(
+             "no timeout after %0d cycles without a write handshake, AXI_TIMEOUT %0d",
+             cycle - write_idle_since,
+             timeout_cycles
+             ));
+        missing_timeout_reported = 1;
+      end
+    end
+
+    // quarantine
+    if (cycle == quarantine_check_cycle && !o_quarantine && bus_open())
+      fail("no quarantine two cycles after a timeout or abort with bus transactions open");
+    if (o_quarantine) begin
+      if (!rready) fail("RREADY low in quarantine");
+      if (!bready) fail("BREADY low in quarantine");
+      if (bus_open() || pipe_open()) quiet_quarantine_cycles = 0;
+      else quiet_quarantine_cycles++;
+      if (quiet_quarantine_cycles > 4 && !quiet_quarantine_reported) begin
+        fail("quarantine held with nothing open on the bus or the pipe");
+        quiet_quarantine_reported = 1;
+      end
+    end
+    if (quarantine_prev && !o_quarantine) begin
+      quarantine_exit_cycle = cycle;
+      if (bus_open()) fail("quarantine ended with bus transactions still open");
+    end
+    quarantine_prev = o_quarantine;
+
+    // idle
+    if (o_idle && o_quarantine && bus_open()) fail("o_idle high in quarantine");
+    if (o_idle && open_now && open_prev) fail("o_idle high with transactions open");
+    open_prev  = open_now;
+    valid_prev = arvalid || awvalid || wvalid;
+  endfunction
+
+  always @(negedge clk) begin
+    inject_cycle = cycle;
+    drive();
+    #1;
+    if (!rst_n) observe_reset();
+    else observe();
+    cycle++;
+  end
+
+  // test steps
+  task automatic step(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  function automatic void defaults();
+    ctrl.posted_writes = 1;
+    ctrl.wdog_budget = WDOG_BUDGET_RESET;
+    timeout_cycles = 200;
+    ctrl.axi_timeout = 32'(timeout_cycles);
+    ar_ready_pct = 70;
+    aw_ready_pct = 70;
+    w_ready_pct = 70;
+    r_gap_pct = 10;
+    r_latency_min = 0;
+    r_latency_max = 8;
+    b_latency_min = 0;
+    b_latency_max = 8;
+    ar_stuck = 0;
+    aw_stuck = 0;
+    w_stuck = 0;
+    r_hang = 0;
+    b_hang = 0;
+    w_stuck_after = -1;
+    r_hang_after = -1;
+    pipe_ar_pct = 80;
+    pipe_aw_pct = 80;
+    pipe_w_pct = 80;
+    pipe_r_ready_pct = 85;
+    pipe_b_ready_pct = 85;
+    pipe_w_hold = 0;
+  endfunction
+
+  function automatic void set_timeout(int value);
+    timeout_cycles   = value;
+    ctrl.axi_timeout = 32'(value);
+  endfunction
+
+  task automatic reset_all(int count);
+    reset_active = 1;
+    step(count);
+    reset_active = 0;
+    step(1);
+  endtask
+
+  function automatic bit wanted(string name);
+    return only_test == "" || only_test == name;
+  endfunction
+
+  task automatic begin_test(string name, int seed);
+    test_name   = name;
+    test_seed   = seed;
+    test_errors = 0;
+    seed_random(seed);
+    defaults();
+    read_queue.delete();
+    write_queue.delete();
+    pipe_ar_valid = 0;
+    pipe_aw_valid = 0;
+    max_reads_in_flight = 0;
+    max_writes_in_flight = 0;
+    timeout_events = 0;
+    last_timeout_cycle = -1;
+    slverr_pulses = 0;
+    decerr_pulses = 0;
+    slverr_events = 0;
+    decerr_events = 0;
+    slverr_delivered = 0;
+    decerr_delivered = 0;
+    slverr_cycles = 0;
+    decerr_cycles = 0;
+    quarantine_exit_cycle = -1;
+    reset_all(4);
+    resets_with_valid = 0;
+  endtask
+
+  function automatic bit quiet();
+    return !pipe_busy() && !bus_open() && !o_quarantine;
+  endfunction
+
+  task automatic drain(int limit);
+    int waited;
+    waited = 0;
+    while (!quiet() && waited < limit) begin
+      step(1);
+      waited++;
+    end
+    if (!quiet()) begin
+      fail($sformatf(
+           "not drained after %0d cycles: reads %0d/%0d answered, writes %0d/%0d answered, bus reads in flight %0d, bus writes in flight %0d, quarantine %0d, queued %0d/%0d",
+           limit,
+           read_head,
+           reads.size(),
+           write_head,
+           writes.size(),
+           reads_in_flight,
+           writes_in_flight,
+           o_quarantine,
+           read_queue.size(),
+           write_queue.size()
+           ));
+      return;
+    end
+    step(3);
+    if (!o_idle) fail("o_idle low three cycles after everything drained");
+  endtask
+
+  task automatic end_test();
+    if (slverr_pulses != slverr_cycles)
+      fail($sformatf(
+           "%0d o_evt_slverr pulses in %0d cycles that delivered SLVERR",
+           slverr_pulses,
+           slverr_cycles
+           ));
+    if (decerr_pulses != decerr_cycles)
+      fail($sformatf(
+           "%0d o_evt_decerr pulses in %0d cycles that delivered DECERR",
+           decerr_pulses,
+           decerr_cycles
+           ));
+    if (w_beats.size() > 0) fail($sformatf("%0d W beats on the bus without an AW", w_beats.size()));
+    begin
+      int read_beats;
+      int write_beats;
+      read_beats  = 0;
+      write_beats = 0;
+      foreach (reads[i]) read_beats += reads[i].delivered;
+      foreach (bus_writes[i]) write_beats += bus_writes[i].beats;
+      $display("  %0d reads (%0d beats) and %0d writes (%0d bus beats) answered, cycle %0d",
+               read_head, read_beats, write_head, write_beats, cycle);
+    end
+    if (test_errors == 0) begin
+      tests_passed++;
+      $display("PASS %0s seed %0d", test_name, test_seed);
+    end else begin
+      tests_failed++;
+      $display("FAIL %0s seed %0d (%0d mismatches)", test_name, test_seed, test_errors);
+    end
+  endtask
+
+  task automatic wait_timeout(int limit);
+    int start;
+    start = timeout_events;
+    repeat (limit) begin
+      if (timeout_events != start) return;
+      step(1);
+    end
+    fail($sformatf("no o_evt_timeout within %0d cycles", limit));
+  endtask
+
+  function automatic void check_timeout_delay(string what, int gap);
+    $display("  %0s: timeout %0d cycles after the last handshake, AXI_TIMEOUT %0d", what, gap,
+             timeout_cycles);
+    if (gap < timeout_cycles - 1 || gap > timeout_cycles + 3)
+      fail($sformatf(
+           "%0s timed out %0d cycles after the last handshake, expected %0d..%0d",
+           what,
+           gap,
+           timeout_cycles - 1,
+           timeout_cycles + 3
+           ));
+  endfunction
+
+  function automatic void expect_read_timeout(read_txn txn);
+    if (!txn.done) fail($sformatf("read %0s not answered", request_text(txn.request)));
+    else if (!txn.timed_out)
+      fail($sformatf("read %0s not answered with TIMEOUT", request_text(txn.request)));
+  endfunction
+
+  function automatic void expect_write_timeout(write_txn txn);
+    if (!txn.done) fail($sformatf("write %0s not answered", request_text(txn.request)));
+    else if (!txn.timed_out)
+      fail($sformatf("write %0s not answered with TIMEOUT", request_text(txn.request)));
+  endfunction
+
+  // requests sent while quarantined must be answered at once and never reach the bus
+  task automatic quarantine_requests();
+    int reads_before;
+    int writes_before;
+    int bus_reads_before;
+    int bus_writes_before;
+    reads_before = reads.size();
+    writes_before = writes.size();
+    bus_reads_before = bus_reads.size();
+    bus_writes_before = bus_writes.size();
+    read_queue.push_back(make_request(4'h2, 1, 4));
+    write_queue.push_back(make_request(4'h2, 1, 4));
+    step(40);
+    if (!o_quarantine) fail("quarantine ended while the target still owes a response");
+    if (reads.size() != reads_before + 1 || writes.size() != writes_before + 1) begin
+      fail("requests in quarantine not accepted within 40 cycles");
+      return;
+    end
+    if (!reads[reads_before].quarantined || !writes[writes_before].quarantined)
+      fail("requests sent during quarantine were accepted outside quarantine");
+    expect_read_timeout(reads[reads_before]);
+    expect_write_timeout(writes[writes_before]);
+    if (bus_reads.size() != bus_reads_before || bus_writes.size() != bus_writes_before)
+      fail("a request accepted in quarantine reached the bus");
+  endtask
+
+  task automatic wait_quarantine_exit(int limit);
+    repeat (limit) begin
+      if (!o_quarantine) break;
+      step(1);
+    end
+    if (o_quarantine) fail($sformatf("quarantine still held %0d cycles after release", limit));
+  endtask
+
+  task automatic normal_traffic(int count);
+    repeat (count) begin
+      read_queue.push_back(random_request(0));
+      write_queue.push_back(random_request(0));
+    end
+    drain(20000);
+  endtask
+
+  // tests
+  task automatic test_basic();
+    begin_test("basic", 11);
+    ar_ready_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    r_gap_pct = 0;
+    pipe_r_ready_pct = 100;
+    pipe_b_ready_pct = 100;
+    for (int size = 0; size <= 4; size++) begin
+      read_queue.push_back(make_request(4'h1, 0, size));
+      write_queue.push_back(make_request(4'h1, 0, size));
+    end
+    read_queue.push_back(make_request(4'h1, 15, 4));
+    write_queue.push_back(make_request(4'h1, 15, 4));
+    read_queue.push_back('{addr: 40'h00_8012_3000, len: 8'd255, size: 3'd4});
+    write_queue.push_back('{addr: 40'h00_8012_4000, len: 8'd255, size: 3'd4});
+    drain(5000);
+    ar_ready_pct = 40;
+    aw_ready_pct = 40;
+    w_ready_pct = 40;
+    r_gap_pct = 40;
+    pipe_r_ready_pct = 60;
+    pipe_b_ready_pct = 60;
+    normal_traffic(40);
+    end_test();
+  endtask
+
+  task automatic test_random(int seed);
+    begin_test("random", seed);
+    set_timeout(400);
+    ar_ready_pct = random_range(30, 100);
+    aw_ready_pct = random_range(30, 100);
+    w_ready_pct = random_range(30, 100);
+    r_gap_pct = random_range(0, 40);
+    r_latency_max = random_range(0, 24);
+    b_latency_max = random_range(0, 24);
+    pipe_ar_pct = random_range(30, 100);
+    pipe_aw_pct = random_range(30, 100);
+    pipe_w_pct = random_range(50, 100);
+    pipe_r_ready_pct = random_range(50, 100);
+    pipe_b_ready_pct = random_range(50, 100);
+    repeat (300) begin
+      if (chance(50)) read_queue.push_back(random_request(30));
+      else write_queue.push_back(random_request(30));
+    end
+    drain(200000);
+    if (timeout_events != 0) fail($sformatf("%0d timeouts on a responsive target", timeout_events));
+    $display("  %0d reads, %0d writes, in flight at most %0d reads and %0d writes", reads.size(),
+             writes.size(), max_reads_in_flight, max_writes_in_flight);
+    end_test();
+  endtask
+
+  task automatic test_errors_mapping();
+    read_txn txn;
+    begin_test("error_responses", 21);
+    r_gap_pct = 0;
+    pipe_r_ready_pct = 100;
+    pipe_b_ready_pct = 100;
+    read_queue.push_back(make_request(4'hE, 0, 3));
+    read_queue.push_back(make_request(4'hD, 0, 3));
+    read_queue.push_back(make_request(4'hE, 3, 4));
+    read_queue.push_back(make_request(4'hD, 3, 4));
+    read_queue.push_back('{addr: 40'h00_800C_1010, len: 8'd3, size: 3'd4});
+    write_queue.push_back(make_request(4'hE, 0, 3));
+    write_queue.push_back(make_request(4'hD, 0, 3));
+    write_queue.push_back('{addr: 40'h00_800C_2010, len: 8'd3, size: 3'd4});
+    write_queue.push_back(make_request(4'h3, 3, 4));
+    drain(5000);
+    if (reads.size() == 5) begin
+      txn = reads[4];
+      if (txn.bus_resp.size() == 4 && txn.bus_resp[2] != RESP_SLVERR)
+        fail("model did not return SLVERR on the third beat");
+    end
+    if (writes.size() == 4 && writes[2].bus_bresp != RESP_SLVERR)
+      fail("model did not return SLVERR for the burst with an erroneous third beat");
+    $display("  %0d SLVERR and %0d DECERR responses delivered, %0d and %0d pulses",
+             slverr_delivered, decerr_delivered, slverr_pulses, decerr_pulses);
+    if (slverr_delivered < 8 || decerr_delivered < 6)
+      fail("fewer error responses delivered than the stimulus produces");
+    normal_traffic(30);
+    end_test();
+  endtask
+
+  // a read and a write error reach the pipe in the same cycle
+  task automatic test_coincident_errors();
+    begin_test("coincident_errors", 22);
+    ar_ready_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    r_gap_pct = 0;
+    pipe_ar_pct = 100;
+    pipe_aw_pct = 100;
+    pipe_w_pct = 100;
+    pipe_r_ready_pct = 100;
+    pipe_b_ready_pct = 100;
+    for (int i = 0; i < 16; i++) begin
+      read_queue.push_back(make_request(i < 8 ? 4'hE : 4'hD, 0, 4));
+      write_queue.push_back(make_request(i < 8 ? 4'hE : 4'hD, 0, 4));
+    end
+    drain(2000);
+    $display(
+        "  %0d SLVERR responses in %0d cycles, %0d pulses; %0d DECERR responses in %0d cycles, %0d pulses",
+        slverr_delivered, slverr_cycles, slverr_pulses, decerr_delivered, decerr_cycles,
+        decerr_pulses);
+    if (slverr_delivered == slverr_cycles && decerr_delivered == decerr_cycles)
+      fail("no read and write error met in one cycle, the test exercised nothing");
+    if (slverr_events != slverr_delivered)
+      fail($sformatf(
+           "%0d o_evt_slverr events for %0d SLVERR responses delivered",
+           slverr_events,
+           slverr_delivered
+           ));
+    if (decerr_events != decerr_delivered)
+      fail($sformatf(
+           "%0d o_evt_decerr events for %0d DECERR responses delivered",
+           decerr_events,
+           decerr_delivered
+           ));
+    end_test();
+  endtask
+
+  task automatic test_in_flight();
+    begin_test("eight_in_flight", 31);
+    set_timeout(2000);
+    ar_ready_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    r_gap_pct = 0;
+    r_latency_min = 80;
+    r_latency_max = 80;
+    b_latency_min = 80;
+    b_latency_max = 80;
+    pipe_ar_pct = 100;
+    pipe_aw_pct = 100;
+    pipe_w_pct = 100;
+    pipe_r_ready_pct = 100;
+    pipe_b_ready_pct = 100;
+    repeat (24) begin
+      read_queue.push_back(make_request(4'h1, 1, 4));
+      write_queue.push_back(make_request(4'h1, 1, 4));
+    end
+    drain(20000);
+    $display("  at most %0d reads and %0d writes in flight", max_reads_in_flight,
+             max_writes_in_flight);
+    if (max_reads_in_flight != IN_FLIGHT)
+      fail($sformatf(
+           "at most %0d reads in flight on a slow target, expected %0d",
+           max_reads_in_flight,
+           IN_FLIGHT
+           ));
+    if (max_writes_in_flight != IN_FLIGHT)
+      fail($sformatf(
+           "at most %0d writes in flight on a slow target, expected %0d",
+           max_writes_in_flight,
+           IN_FLIGHT
+           ));
+    end_test();
+  endtask
+
+  task automatic test_read_timeout(bit mid_burst);
+    read_txn txn;
+    begin_test(mid_burst ? "read_timeout_mid_burst" : "read_timeout", mid_burst ? 42 : 41);
+    set_timeout(64);
+    normal_traffic(4);
+    if (mid_burst) r_hang_after = 2;
+    else r_hang = 1;
+    read_queue.push_back(make_request(4'h2, 3, 4));
+    wait_timeout(400);
+    step(10);
+    check_timeout_delay("read", last_read_gap);
+    if (reads.size() > 0) begin
+      txn = reads[reads.size()-1];
+      expect_read_timeout(txn);
+      if (mid_burst && txn.bus_data.size() != 2)
+        fail($sformatf("target sent %0d beats before hanging, expected 2", txn.bus_data.size()));
+    end
+    if (!o_quarantine) fail("no quarantine after a read timeout");
+    quarantine_requests();
+    step(100);
+    r_hang = 0;
+    r_hang_after = -1;
+    wait_quarantine_exit(60);
+    normal_traffic(8);
+    end_test();
+  endtask
+
+  task automatic test_write_b_timeout();
+    begin_test("write_timeout_b", 51);
+    set_timeout(64);
+    normal_traffic(4);
+    b_hang = 1;
+    write_queue.push_back(make_request(4'h2, 1, 4));
+    wait_timeout(400);
+    step(10);
+    check_timeout_delay("write", last_write_gap);
+    if (writes.size() > 0) expect_write_timeout(writes[writes.size()-1]);
+    if (!o_quarantine) fail("no quarantine after a write timeout");
+    quarantine_requests();
+    step(100);
+    b_hang = 0;
+    wait_quarantine_exit(60);
+    normal_traffic(8);
+    end_test();
+  endtask
+
+  // four-beat burst, the target takes AW and two beats and then holds WREADY low
+  task automatic test_wready_stuck();
+    bus_write burst;
+    begin_test("write_stuck_wready", 52);
+    set_timeout(64);
+    normal_traffic(4);
+    w_ready_pct = 100;
+    aw_ready_pct = 100;
+    pipe_w_pct = 100;
+    w_stuck_after = 2;
+    write_queue.push_back(make_request(4'h2, 3, 4));
+    wait_timeout(400);
+    step(10);
+    check_timeout_delay("write", last_write_gap);
+    if (writes.size() > 0) expect_write_timeout(writes[writes.size()-1]);
+    if (!o_quarantine) fail("no quarantine after a write timeout");
+    if (!w_pending) fail("WVALID of the third beat not held after the timeout");
+    quarantine_requests();
+    step(100);
+    w_stuck = 0;
+    w_stuck_after = -1;
+    wait_quarantine_exit(60);
+    if (bus_writes.size() > 0) begin
+      burst = bus_writes[bus_writes.size()-1];
+      if (burst.beats != 4)
+        fail($sformatf("stuck burst completed with %0d beats, expected 4", burst.beats));
+    end
+    normal_traffic(8);
+    end_test();
+  endtask
+
+  task automatic test_ready_stuck(bit write);
+    begin_test(write ? "awready_stuck" : "arready_stuck", write ? 62 : 61);
+    set_timeout(64);
+    normal_traffic(4);
+    if (write) begin
+      aw_stuck = 1;
+      write_queue.push_back(make_request(4'h2, 1, 4));
+    end else begin
+      ar_stuck = 1;
+      read_queue.push_back(make_request(4'h2, 1, 4));
+    end
+    wait_timeout(400);
+    step(10);
+    if (write) begin
+      check_timeout_delay("write", last_write_gap);
+      if (writes.size() > 0) expect_write_timeout(writes[writes.size()-1]);
+      if (aw_pending == null) fail("AWVALID not held after the timeout");
+    end else begin
+      check_timeout_delay("read", last_read_gap);
+      if (reads.size() > 0) expect_read_timeout(reads[reads.size()-1]);
+      if (ar_pending == null) fail("ARVALID not held after the timeout");
+    end
+    if (!o_quarantine) fail("no quarantine after the timeout");
+    quarantine_requests();
+    step(100);
+    ar_stuck = 0;
+    aw_stuck = 0;
+    wait_quarantine_exit(60);
+    normal_traffic(8);
+    end_test();
+  endtask
+
+  task automatic test_abort();
+    int first_read;
+    int first_write;
+    begin_test("abort", 71);
+    set_timeout(5000);
+
+    // nothing open
+    abort_request = 1;
+    step(10);
+    if (o_quarantine) fail("abort with nothing open entered quarantine");
+    normal_traffic(4);
+
+    // reads and writes waiting on a slow target
+    r_latency_min = 300;
+    r_latency_max = 300;
+    b_latency_min = 300;
+    b_latency_max = 300;
+    pipe_r_ready_pct = 100;
+    pipe_b_ready_pct = 100;
+    first_read = reads.size();
+    first_write = writes.size();
+    repeat (3) begin
+      read_queue.push_back(make_request(4'h2, 3, 4));
+      write_queue.push_back(make_request(4'h2, 3, 4));
+    end
+    step(60);
+    if (max_reads_in_flight < 3 || max_writes_in_flight < 3)
+      fail("requests did not reach the bus before the abort");
+    abort_request = 1;
+    step(30);
+    for (int i = first_read; i < reads.size(); i++) expect_read_timeout(reads[i]);
+    for (int i = first_write; i < writes.size(); i++) expect_write_timeout(writes[i]);
+    if (!o_quarantine) fail("no quarantine after an abort with transactions open");
+    quarantine_requests();
+    wait_quarantine_exit(600);
+    r_latency_min = 0;
+    r_latency_max = 8;
+    b_latency_min = 0;
+    b_latency_max = 8;
+    normal_traffic(8);
+    end_test();
+  endtask
+
+  task automatic test_hang_until_reset();
+    begin_test("hang_until_reset", 81);
+    set_timeout(64);
+    normal_traffic(4);
+    r_hang = 1;
+    read_queue.push_back(make_request(4'h2, 0, 4));
+    wait_timeout(400);
+    step(10 * timeout_cycles);
+    if (!o_quarantine) fail("quarantine ended although the target never answered");
+    quarantine_requests();
+
+    // reset with the target, a request waiting through reset
+    pipe_ar_pct  = 100;
+    reset_active = 1;
+    step(1);
+    pipe_ar_valid = 0;
+    pipe_aw_valid = 0;
+    read_queue.push_back(make_request(4'h1, 2, 4));
+    step(3);
+    r_hang = 0;
+    reset_active = 0;
+    step(1);
+    step(40);
+    if (reads.size() == 0) fail("request presented in the first cycle after reset not accepted");
+    else
+      $display(
+          "  request waiting at reset release accepted %0d cycles after release",
+          reads[0].accept_cycle - reset_release_cycle
+      );
+    if (o_quarantine) fail("quarantine survived reset");
+    normal_traffic(8);
+    end_test();
+  endtask
+
+  task automatic test_reset_traffic(int seed);
+    begin_test("reset_under_traffic", seed);
+    r_latency_max = 30;
+    b_latency_max = 30;
+    for (int episode = 0; episode < 12; episode++) begin
+      r_latency_max = episode % 4 == 1 ? 200 : 30;
+      b_latency_max = episode % 4 == 1 ? 200 : 30;
+      ar_ready_pct = episode % 2 == 0 ? 100 : 60;
+      aw_ready_pct = ar_ready_pct;
+      w_ready_pct = ar_ready_pct;
+      pipe_ar_pct = 90;
+      pipe_aw_pct = 90;
+      pipe_w_pct = 90;
+      repeat (60) begin
+        read_queue.push_back(random_request(20));
+        write_queue.push_back(random_request(20));
+      end
+      step(random_range(20, 200));
+      if (bus_reads.size() == 0 && bus_writes.size() == 0) fail("no traffic before the reset");
+
+      // every third reset meets requests held on every channel
+      if (episode % 3 == 2) begin
+        ar_stuck = 1;
+        aw_stuck = 1;
+        w_stuck  = 1;
+        step(6);
+      end
+
+      // the pipe is reset too and offers one read and one write in the first cycle after reset
+      reset_active = 1;
+      step(1);
+      ar_stuck = 0;
+      aw_stuck = 0;
+      w_stuck  = 0;
+      read_queue.delete();
+      write_queue.delete();
+      pipe_ar_valid = 0;
+      pipe_aw_valid = 0;
+      pipe_ar_pct = 100;
+      pipe_aw_pct = 100;
+      pipe_w_pct = 100;
+      read_queue.push_back(make_request(4'h1, 3, 4));
+      write_queue.push_back(make_request(4'h1, 3, 4));
+      step(random_range(1, 3));
+      reset_active = 0;
+      step(1);
+      drain(5000);
+      if (reads.size() != 1 || writes.size() != 1)
+        fail($sformatf(
+             "%0d reads and %0d writes after reset, expected one of each",
+             reads.size(),
+             writes.size()
+             ));
+    end
+    $display("  %0d of 12 resets met an asserted bus valid", resets_with_valid);
+    if (resets_with_valid < 3) fail("fewer than 3 resets met an asserted bus valid");
+    pipe_ar_pct = 80;
+    pipe_aw_pct = 80;
+    pipe_w_pct  = 80;
+    normal_traffic(60);
+    end_test();
+  endtask
+
+  // quarantine ends on the bus even while the pipe still owes data of a failed write
+  task automatic test_exit_with_owed_data();
+    int quarantined;
+    begin_test("quarantine_exit_owed_w", 91);
+    set_timeout(64);
+    pipe_b_ready_pct = 100;
+    normal_traffic(4);
+    b_hang = 1;
+    write_queue.push_back(make_request(4'h2, 0, 4));
+    wait_timeout(400);
+    step(5);
+    pipe_w_hold = 1;
+    quarantined = writes.size();
+    write_queue.push_back(make_request(4'h2, 3, 4));
+    step(20);
+    if (writes.size() != quarantined + 1) fail("write in quarantine not accepted");
+    b_hang = 0;
+    step(20);
+    if (o_quarantine) fail("quarantine held after the last abandoned response");
+    step(30);
+    pipe_w_hold = 0;
+    write_queue.push_back(make_request(4'h3, 1, 4));
+    read_queue.push_back(make_request(4'h3, 1, 4));
+    drain(2000);
+    if (writes.size() == quarantined + 2) expect_write_timeout(writes[quarantined]);
+    normal_traffic(8);
+    end_test();
+  endtask
+
+  task automatic test_random_hang(int seed);
+    int kind;
+    begin_test("random_hang", seed);
+    set_timeout(150);
+    r_latency_max = 10;
+    b_latency_max = 10;
+    for (int round = 0; round < 12; round++) begin
+      repeat (40) begin
+        if (chance(50)) read_queue.push_back(random_request(20));
+        else write_queue.push_back(random_request(20));
+      end
+      step(random_range(50, 300));
+      kind = random_below(7);
+      case (kind)
+        0: r_hang = 1;
+        1: b_hang = 1;
+        2: ar_stuck = 1;
+        3: aw_stuck = 1;
+        4: w_stuck_after = random_range(1, 3);
+        5: r_hang_after = random_range(1, 3);
+        default: abort_request = 1;
+      endcase
+      step(random_range(timeout_cycles, 3 * timeout_cycles));
+      r_hang = 0;
+      b_hang = 0;
+      ar_stuck = 0;
+      aw_stuck = 0;
+      w_stuck = 0;
+      w_stuck_after = -1;
+      r_hang_after = -1;
+    end
+    drain(100000);
+    $display("  %0d reads, %0d writes, %0d timeouts", reads.size(), writes.size(), timeout_events);
+    if (timeout_events == 0) fail("no timeout happened, the test exercised nothing");
+    normal_traffic(20);
+    end_test();
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", only_test)) only_test = "";
+    verbose = $test$plusargs("verbose");
+    if (!$value$plusargs("inject=%d", inject)) inject = 0;
+    if (!$value$plusargs("reset_seeds=%d", reset_seeds)) reset_seeds = 2;
+    cycle = 0;
+    tests_passed = 0;
+    tests_failed = 0;
+    reset_active = 1;
+    abort_request = 0;
+    defaults();
+    clear_state();
+
+    if (wanted("basic")) test_basic();
+    if (wanted("random")) for (int seed = 1; seed <= 3; seed++) test_random(seed);
+    if (wanted("error_responses")) test_errors_mapping();
+    if (wanted("coincident_errors")) test_coincident_errors();
+    if (wanted("eight_in_flight")) test_in_flight();
+    if (wanted("read_timeout")) test_read_timeout(0);
+    if (wanted("read_timeout_mid_burst")) test_read_timeout(1);
+    if (wanted("write_timeout_b")) test_write_b_timeout();
+    if (wanted("write_stuck_wready")) test_wready_stuck();
+    if (wanted("arready_stuck")) test_ready_stuck(0);
+    if (wanted("awready_stuck")) test_ready_stuck(1);
+    if (wanted("abort")) test_abort();
+    if (wanted("hang_until_reset")) test_hang_until_reset();
+    if (wanted("reset_under_traffic"))
+      for (int seed = 1; seed <= reset_seeds; seed++) test_reset_traffic(seed);
+    if (wanted("quarantine_exit_owed_w")) test_exit_with_owed_data();
+    if (wanted("random_hang")) for (int seed = 1; seed <= 3; seed++) test_random_hang(seed);
+
+    $display("%0d passed, %0d failed", tests_passed, tests_failed);
+    if (tests_passed + tests_failed == 0) begin
+      $display("no test named %0s", only_test);
+      $fatal(1);
+    end
+    if (tests_failed != 0) $fatal(1);
+    $finish;
+  end
+
+endmodule
