@@ -64,6 +64,7 @@ module aly_issue_seq
     logic signed [     3:0] emul_log2;
     logic        [     1:0] emul_regs_log2;
     logic        [VL_W-1:0] whole_elems;
+    sew_e                   move_sew;
 
     insn = i_load_insn;
     first_op = '0;
@@ -90,6 +91,7 @@ module aly_issue_seq
     first_op.idx_eew = insn.idx_eew;
     first_op.nf = insn.nf;
     first_op.kidx = '0;
+    move_sew = SEW8;
 
     // memory chunk geometry
     indexed = (insn.mem_mode == MM_IDX_UNORD) || (insn.mem_mode == MM_IDX_ORD);
@@ -155,6 +157,14 @@ module aly_issue_seq
         first_op.wsew = sew_e'(2'(insn.vtype.sew) + 2'd1);
       end
       first_op.evl = insn.vl;
+
+      // whole-register moves count their own elements, in bytes while vill is set
+      if ((insn.unit == U_ALU) && (insn.func == 8'(ALU_MVR))) begin
+        move_sew = insn.vtype.vill ? SEW8 : insn.vtype.sew;
+        first_op.sew = move_sew;
+        first_op.wsew = move_sew;
+        first_op.evl = VL_W'({insn.nops, 5'd0} >> move_sew);
+      end
       first_op.src[SLOT_VS1] = src_from_grp(insn.src1, insn.src1.shift);
       first_op.src[SLOT_VS2] = src_from_grp(insn.src2, insn.src2.shift);
       first_op.src[SLOT_VD] = src_from_grp(insn.src3, insn.src3.shift);

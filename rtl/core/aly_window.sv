@@ -76,7 +76,8 @@ module aly_window
     output logic    o_perm_wr_gnt,
     output vrf_wr_t o_wr1,
 
-    output logic o_store_pending
+    output logic o_store_pending,
+    output logic o_head_fault
 );
 
   localparam int unsigned CNT_W = TAG_W + 1;
@@ -101,6 +102,7 @@ module aly_window
   logic     [      TAG_W-1:0]                   head_r;
   logic     [      TAG_W-1:0]                   tail_r;
   logic     [      CNT_W-1:0]                   count_r;
+  logic                                         trap_r;
   logic                                         flush_pend_r;
   logic                                         flush_r;
 
@@ -159,7 +161,7 @@ module aly_window
 
   // allocation
   // nothing issues, allocates or retires while reset is asserted
-  assign block = flush_pend_r || flush_r || !i_rst_n;
+  assign block = trap_r || flush_pend_r || flush_r || !i_rst_n;
   assign o_insn_ready = i_rst_n && (count_r != CNT_W'(WINDOW)) && !block;
   assign alloc = i_insn_valid && o_insn_ready;
   assign alloc_done = i_insn.illegal || (i_insn.nops == '0) || (i_insn.unit == U_CSR) ||
@@ -216,10 +218,14 @@ module aly_window
       head_r <= '0;
       tail_r <= '0;
       count_r <= '0;
+      trap_r <= 1'b0;
       flush_pend_r <= 1'b0;
       flush_r <= 1'b0;
     end else begin
-      flush_pend_r <= retire && fault_r[head_r];
+      // a retired fault holds everything behind it until the core has taken its result, since
+      // the core still commits younger instructions up to that point
+      trap_r <= (trap_r && !(res_valid_r && i_result_ready)) || (retire && fault_r[head_r]);
+      flush_pend_r <= trap_r && res_valid_r && i_result_ready;
       flush_r <= flush_pend_r;
 
       complete_r <= complete_r | complete_set;
@@ -369,9 +375,10 @@ module aly_window
   assign o_retire_vxsat = ret_vxsat_r;
   assign o_flush = flush_r && i_rst_n;
   assign o_window_empty = (count_r == '0) && !ret_valid_r && !block;
-  assign o_oldest_valid = valid_r[head_r];
+  assign o_oldest_valid = valid_r[head_r] && !block;
   assign o_oldest_tag = head_r;
   assign o_store_pending = |(valid_r & is_store_r);
+  assign o_head_fault = valid_r[head_r] && fault_r[head_r] && !trap_r;
 
   // write barrier: an unchecked memory entry or a known fault holds younger writes, and so
   // does a retired fault until the flush has removed everything behind it
@@ -424,7 +431,7 @@ module aly_window
         .i_bits     (cand[u].bits),
         .i_evl      (cand[u].evl),
         .i_vstart   (cand[u].vstart),
-        .i_vm       (cand[u].vm),
+        .i_vm       (cand[u].vm || v0_operand(cand[u].unit, cand[u].func)),
         .i_v0       (i_v0),
         .o_elem_en  (elem_en[u]),
         .o_mask_bits(mask_bits[u])
@@ -613,9 +620,14 @@ module aly_window
   a_flush_clears :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     flush_r |=> (valid_r == '0) && (count_r == '0));
-  a_flush_after_fault :
+  a_trap_after_fault :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    retire && fault_r[head_r] |=> !retire ##1 flush_r);
+    retire && fault_r[head_r] |=> trap_r && res_valid_r && res_exc_r);
+  a_no_retire_in_trap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trap_r |-> !retire);
+  a_flush_after_trap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    trap_r && res_valid_r && i_result_ready |=> !retire ##1 flush_r);
   a_result_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     res_valid_r && !i_result_ready |=> res_valid_r && $stable(

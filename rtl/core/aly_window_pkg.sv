@@ -103,4 +103,12 @@ package aly_window_pkg;
     return (unit == U_ALU) && (func >= 8'(ALU_MAND)) && (func <= 8'(ALU_MXNOR));
   endfunction
 
+  // v0 is an operand of merges and carry ops, not a mask, so every body element is written
+  function automatic logic v0_operand(unit_e unit, logic [7:0] func);
+    return ((unit == U_ALU) &&
+            ((func == 8'(ALU_MERGE)) || (func == 8'(ALU_ADC)) || (func == 8'(ALU_SBC)) ||
+             (func == 8'(ALU_MADC)) || (func == 8'(ALU_MSBC)))) ||
+           ((unit == U_FPU) && (func == 8'(FPU_MERGE)));
+  endfunction
+
 endpackage

@@ -147,7 +147,8 @@ module tb_window;
       .i_perm_wr          (perm_wr),
       .o_perm_wr_gnt      (perm_wr_gnt),
       .o_wr1              (wr1),
-      .o_store_pending    (store_pending)
+      .o_store_pending    (store_pending),
+      .o_head_fault       ()
   );
 
   // random numbers
