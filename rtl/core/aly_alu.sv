@@ -166,14 +166,22 @@ module aly_alu
   logic     [MAX_ELEMS_LANE-1:0] shift_sticky;
 
   logic     [        LANE_W-1:0] average_base;
-  logic     [MAX_ELEMS_LANE-1:0] guard;
-  logic     [MAX_ELEMS_LANE-1:0] sticky;
-  logic     [MAX_ELEMS_LANE-1:0] lsb;
-  logic     [MAX_ELEMS_LANE-1:0] round_up;
-  logic     [        LANE_W-1:0] round_base;
+  logic     [        LANE_W-1:0] ones_run;
+  logic     [        LANE_W-1:0] ones_run_inc;
+  logic     [MAX_ELEMS_LANE-1:0] average_up;
+  logic     [        LANE_W-1:0] average_rounded;
+  logic     [MAX_ELEMS_LANE-1:0] shift_lsb;
+  logic     [MAX_ELEMS_LANE-1:0] shift_up;
+  logic     [        LANE_W-1:0] shift_rounded;
   logic     [        LANE_W-1:0] rounded;
 
   logic     [        LANE_W-1:0] upper_mask;
+  logic     [        LANE_W-1:0] upper_rest_mask;
+  logic     [MAX_ELEMS_LANE-1:0] lower_ones;
+  logic     [MAX_ELEMS_LANE-1:0] upper_carry;
+  logic     [MAX_ELEMS_LANE-1:0] upper_any_one;
+  logic     [MAX_ELEMS_LANE-1:0] upper_any_zero;
+  logic     [MAX_ELEMS_LANE-1:0] upper_rest_ones;
   logic     [MAX_ELEMS_LANE-1:0] clip_sat;
   logic     [MAX_ELEMS_LANE-1:0] clip_sign;
   logic     [        LANE_W-1:0] clip_value;
@@ -471,57 +479,91 @@ module aly_alu
       .o_sticky(shift_sticky)
   );
 
-  // averages and scaling shifts share one incrementer behind the adder and the shifter,
-  // which makes this the longest path of the lane
+  function automatic logic [MAX_ELEMS_LANE-1:0] round_increment(
+      vxrm_e vxrm, logic [MAX_ELEMS_LANE-1:0] guard, logic [MAX_ELEMS_LANE-1:0] sticky,
+      logic [MAX_ELEMS_LANE-1:0] lsb);
+    unique case (vxrm)
+      VXRM_RNU: return guard;
+      VXRM_RNE: return guard & (sticky | lsb);
+      VXRM_RDN: return '0;
+      VXRM_ROD: return ~lsb & (guard | sticky);
+    endcase
+  endfunction
+
+  // averages round from the operands, not from the sum, because bits 1 to i of the sum are all
+  // ones exactly when x ^ y differs at every such bit k from the carry of bit k - 1 taken alone
   always_comb begin
     logic [MAX_ELEMS_LANE-1:0] top;
+    logic [LANE_W-1:0] half_sum;
+    logic [LANE_W-1:0] generate_bits;
     top = (sign ? (x_sign ^ y_sign) : {MAX_ELEMS_LANE{invert_y}}) ^ carry_out;
     for (int unsigned i = 0; i < LANE_W; i++) begin
       average_base[i] = msb_mask[i] ? top[elem_index(i, i_sew)] : sum[(i+1)&(LANE_W-1)];
     end
 
-    if (average) begin
-      guard = elem_bit(sum, i_sew, 0, 0);
-      sticky = '0;
-      lsb = elem_bit(sum, i_sew, 0, 1);
-      round_base = average_base;
-    end else begin
-      guard = shift_guard;
-      sticky = shift_sticky;
-      lsb = elem_bit(shift_right, i_sew, 0, 0);
-      round_base = shift_right;
+    half_sum = adder_x ^ adder_y;
+    generate_bits = adder_x & adder_y;
+    for (int unsigned i = 0; i < LANE_W; i++) begin
+      logic first;
+      first = (i & ((8 << i_sew) - 1)) == 0;
+      if (msb_mask[i]) begin
+        ones_run[i] = 1'b0;
+      end else if (first) begin
+        ones_run[i] = half_sum[i+1] ^
+            (generate_bits[i] | (carry_in[elem_index(i, i_sew)] & half_sum[i]));
+      end else begin
+        ones_run[i] = half_sum[(i+1)&(LANE_W-1)] ^ generate_bits[i];
+      end
     end
 
-    round_up = '0;
-    unique case (i_vxrm)
-      VXRM_RNU: round_up = guard;
-      VXRM_RNE: round_up = guard & (sticky | lsb);
-      VXRM_RDN: round_up = '0;
-      VXRM_ROD: round_up = ~lsb & (guard | sticky);
-    endcase
-    round_up = round_up & elem_valid;
+    average_up = round_increment(i_vxrm, elem_bit(half_sum, i_sew, 0, 0) ^ carry_in, '0,
+                                 elem_bit(ones_run, i_sew, 0, 0)) & elem_valid;
+  end
+
+  aly_alu_incr u_ones_run (
+      .i_sew(i_sew),
+      .i_x  (ones_run),
+      .i_inc(elem_valid),
+      .o_sum(ones_run_inc)
+  );
+
+  assign average_rounded = average_base ^ ((ones_run_inc ^ ones_run) & expand(average_up, i_sew));
+
+  // scaling shifts round behind the shifter
+  always_comb begin
+    shift_lsb = elem_bit(shift_right, i_sew, 0, 0);
+    shift_up  = round_increment(i_vxrm, shift_guard, shift_sticky, shift_lsb) & elem_valid;
   end
 
   aly_alu_incr u_round (
       .i_sew(i_sew),
-      .i_x  (round_base),
-      .i_inc(round_up),
-      .o_sum(rounded)
+      .i_x  (shift_right),
+      .i_inc(shift_up),
+      .o_sum(shift_rounded)
   );
 
-  // narrowing clip and pack
+  assign rounded = average ? average_rounded : shift_rounded;
+
+  // narrowing clip and pack, with saturation found from the shifted value and the carry that
+  // rounding sends into the upper half, in parallel with the increment
   always_comb begin
     for (int unsigned i = 0; i < LANE_W; i++) begin
       upper_mask[i] = (i & ((8 << i_sew) - 1)) >= ((4 << i_sew) - (sign ? 1 : 0));
+      upper_rest_mask[i] = (i & ((8 << i_sew) - 1)) >= (4 << i_sew);
       clip_value[i] = sign ? 1'b0 : 1'b1;
     end
+    lower_ones = ~elem_or(~shift_right & ~upper_mask, i_sew);
+    upper_carry = shift_up & lower_ones;
+    upper_any_one = elem_or(shift_right & upper_mask, i_sew);
+    upper_any_zero = elem_or(~shift_right & upper_mask, i_sew);
+    upper_rest_ones = ~elem_or(~shift_right & upper_rest_mask, i_sew);
     if (sign) begin
-      clip_sat = elem_or(rounded & upper_mask, i_sew) & elem_or(~rounded & upper_mask, i_sew);
+      clip_sat = (upper_carry & ~upper_rest_ones) | (~upper_carry & upper_any_one & upper_any_zero);
     end else begin
-      clip_sat = elem_or(rounded & upper_mask, i_sew);
+      clip_sat = upper_any_one | upper_carry;
     end
     clip_sat  = clip_sat & elem_valid;
-    clip_sign = elem_bit(rounded, i_sew, 1, 0);
+    clip_sign = elem_bit(shift_right, i_sew, 1, 0);
     for (int unsigned s = 1; s < NUM_SEWS; s++) begin
       if (i_sew == sew_e'(s)) begin
         for (int unsigned j = 0; j < (MAX_ELEMS_LANE >> s); j++) begin
@@ -534,7 +576,7 @@ module aly_alu
       end
     end
     for (int unsigned i = 0; i < LANE_W; i++) begin
-      clipped[i] = clip_sat[elem_index(i, i_sew)] ? clip_value[i] : rounded[i];
+      clipped[i] = clip_sat[elem_index(i, i_sew)] ? clip_value[i] : shift_rounded[i];
     end
 
     narrow_src = clip ? clipped : shift_right;

@@ -12,39 +12,42 @@ module aly_alu_cluster
     output vrf_wr_t            o_wr
 );
 
-  alu_op_e                        func;
-  logic                           widen_a;
-  logic                           wide;
-  sew_e                           width;
-  logic      [               1:0] a_spread;
-  logic      [        LANE_W-1:0] scalar_bcast;
-  logic      [MAX_ELEMS_LANE-1:0] lane_en      [LANES];
-  logic      [MAX_ELEMS_LANE-1:0] lane_mask    [LANES];
+  alu_op_e                       func;
+  logic                          widen_a;
+  logic                          wide;
+  sew_e                          width;
+  logic     [               1:0] a_spread;
+  logic     [        LANE_W-1:0] scalar_bcast;
+  logic     [MAX_ELEMS_LANE-1:0] lane_en      [LANES];
+  logic     [MAX_ELEMS_LANE-1:0] lane_mask    [LANES];
+  logic     [  VRF_RD_PORTS-1:0] a_pick;
+  logic     [  VRF_RD_PORTS-1:0] b_pick;
 
-  logic                           op_valid_r;
-  logic                           op_wr_r;
-  alu_op_e                        func_r;
-  sew_e                           width_r;
-  vxrm_e                          vxrm_r;
-  logic                           vm_r;
-  logic      [               1:0] a_spread_r;
-  logic                           b_narrow_r;
-  logic      [        LANE_W-1:0] scalar_r;
-  opnd_sel_t                      opa_r;
-  opnd_sel_t                      opb_r;
-  logic      [MAX_ELEMS_LANE-1:0] lane_en_r    [LANES];
-  logic      [MAX_ELEMS_LANE-1:0] lane_mask_r  [LANES];
-  logic      [  MAX_ELEMS_EG-1:0] elem_en_r;
-  logic      [         TAG_W-1:0] tag_r;
-  vrf_dst_t                       dst_r;
-  logic                           last_r;
+  logic                          op_valid_r;
+  logic                          op_wr_r;
+  alu_op_e                       func_r;
+  sew_e                          width_r;
+  vxrm_e                         vxrm_r;
+  logic                          vm_r;
+  logic     [               1:0] a_spread_r;
+  logic                          b_narrow_r;
+  logic     [        LANE_W-1:0] scalar_r;
+  logic     [  VRF_RD_PORTS-1:0] a_pick_r     [LANES];
+  logic     [  VRF_RD_PORTS-1:0] b_pick_r     [LANES];
+  logic     [         LANES-1:0] b_scalar_r;
+  logic     [MAX_ELEMS_LANE-1:0] lane_en_r    [LANES];
+  logic     [MAX_ELEMS_LANE-1:0] lane_mask_r  [LANES];
+  logic     [  MAX_ELEMS_EG-1:0] elem_en_r;
+  logic     [         TAG_W-1:0] tag_r;
+  vrf_dst_t                      dst_r;
+  logic                          last_r;
 
-  logic      [          EG_W-1:0] opnd_a;
-  logic      [          EG_W-1:0] opnd_b;
-  logic      [          EG_W-1:0] result;
-  logic      [         LANES-1:0] lane_vxsat;
-  vrf_wr_t                        wr_nxt;
-  vrf_wr_t                        wr_r;
+  logic     [          EG_W-1:0] opnd_a;
+  logic     [          EG_W-1:0] opnd_b;
+  logic     [          EG_W-1:0] result;
+  logic     [         LANES-1:0] lane_vxsat;
+  vrf_wr_t                       wr_nxt;
+  vrf_wr_t                       wr_r;
 
   // op width, spreads, scalar and lane enables
   always_comb begin
@@ -60,6 +63,11 @@ module aly_alu_cluster
       a_spread = 2'd0;
     end
     width = (wide && (i_op.sew != SEW64)) ? sew_e'(2'(i_op.sew) + 2'd1) : i_op.sew;
+
+    for (int unsigned p = 0; p < VRF_RD_PORTS; p++) begin
+      a_pick[p] = i_op.opa.valid && (i_op.opa.port == 2'(p));
+      b_pick[p] = i_op.opb.valid && (i_op.opb.port == 2'(p));
+    end
 
     unique case (i_op.sew)
       SEW8:  scalar_bcast = {8{i_op.scalar[7:0]}};
@@ -101,8 +109,11 @@ module aly_alu_cluster
       a_spread_r <= a_spread;
       b_narrow_r <= wide;
       scalar_r <= scalar_bcast;
-      opa_r <= i_op.opa;
-      opb_r <= i_op.opb;
+      for (int unsigned l = 0; l < LANES; l++) begin
+        a_pick_r[l]   <= a_pick;
+        b_pick_r[l]   <= b_pick;
+        b_scalar_r[l] <= !(|b_pick);
+      end
       lane_en_r <= lane_en;
       lane_mask_r <= lane_mask;
       elem_en_r <= i_op.elem_en;
@@ -113,15 +124,14 @@ module aly_alu_cluster
   end
 
   // operand pick, the scalar stands in for vs1
+  // the port selects are decoded at issue and copied per lane to keep their load small
   always_comb begin
-    opnd_a = '0;
-    opnd_b = {LANES{scalar_r}};
-    for (int unsigned p = 0; p < VRF_RD_PORTS; p++) begin
-      if (opa_r.valid && (opa_r.port == 2'(p))) begin
-        opnd_a = i_rd_data[p];
-      end
-      if (opb_r.valid && (opb_r.port == 2'(p))) begin
-        opnd_b = i_rd_data[p];
+    for (int unsigned l = 0; l < LANES; l++) begin
+      opnd_a[l*LANE_W+:LANE_W] = '0;
+      opnd_b[l*LANE_W+:LANE_W] = scalar_r & {LANE_W{b_scalar_r[l]}};
+      for (int unsigned p = 0; p < VRF_RD_PORTS; p++) begin
+        opnd_a[l*LANE_W+:LANE_W] |= i_rd_data[p][l*LANE_W+:LANE_W] & {LANE_W{a_pick_r[l][p]}};
+        opnd_b[l*LANE_W+:LANE_W] |= i_rd_data[p][l*LANE_W+:LANE_W] & {LANE_W{b_pick_r[l][p]}};
       end
     end
   end

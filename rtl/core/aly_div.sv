@@ -9,7 +9,6 @@ module aly_div
     input  logic              i_finish,
     input  sew_e              i_load_sew,
     input  logic              i_signed,
-    input  sew_e              i_sew,
     input  logic              i_rem,
     input  logic [LANE_W-1:0] i_dividend,
     input  logic [LANE_W-1:0] i_divisor,
@@ -43,8 +42,11 @@ module aly_div
     return ((a & ~top) + (b & ~top)) ^ ((a ^ b) & top);
   endfunction
 
-  logic [LANE_W-1:0] lsb_mask;
-  logic [LANE_W-1:0] msb_mask;
+  logic [  SEWS-1:0] sew_r;
+  logic [LANE_W-1:0] lsb_mask_r;
+  logic [LANE_W-1:0] msb_mask_r;
+  logic [LANE_W-1:0] carry_in;
+  logic [LANE_W-1:0] quo_in;
 
   logic [LANE_W-1:0] rem_r;
   logic [LANE_W-1:0] quo_r;
@@ -78,8 +80,14 @@ module aly_div
   logic [LANE_W-1:0] picked_neg;
   logic [LANE_W-1:0] negate;
 
-  assign lsb_mask = low_bits(i_sew);
-  assign msb_mask = top_bits(i_sew);
+  // element width, decoded once at load so no step waits for it
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      sew_r <= SEWS'(1) << i_load_sew;
+      lsb_mask_r <= low_bits(i_load_sew);
+      msb_mask_r <= top_bits(i_load_sew);
+    end
+  end
 
   // per-width wiring: sign and zero fills, shifts across one element
   for (genvar s = 0; s < SEWS; s++) begin : g_sew
@@ -104,20 +112,30 @@ module aly_div
   assign divisor_zero = zero_fill[i_load_sew];
 
   // prepare: magnitudes, a cycle of its own to keep the negation away from the operand select
-  assign quo_abs = (element_add(~quo_r, lsb_mask, msb_mask) & rem_neg_r) | (quo_r & ~rem_neg_r);
+  assign quo_abs = (element_add(~quo_r, lsb_mask_r, msb_mask_r) & rem_neg_r) | (quo_r & ~rem_neg_r);
   assign divisor_abs = (element_add(
-      ~divisor_r, lsb_mask, msb_mask
+      ~divisor_r, lsb_mask_r, msb_mask_r
   ) & divisor_neg_r) | (divisor_r & ~divisor_neg_r);
 
   // step: one quotient bit per element, restoring
-  assign partial = ((rem_r << 1) & ~lsb_mask) | carry_in_bits[i_sew];
+  assign partial = ((rem_r << 1) & ~lsb_mask_r) | carry_in;
   assign partial_inv = ~partial;
-  assign masked_sum = (partial_inv & ~msb_mask) + (divisor_r & ~msb_mask);
-  assign difference = ~(masked_sum ^ ((partial_inv ^ divisor_r) & msb_mask));
+  assign masked_sum = (partial_inv & ~msb_mask_r) + (divisor_r & ~msb_mask_r);
+  assign difference = ~(masked_sum ^ ((partial_inv ^ divisor_r) & msb_mask_r));
   assign carry_out = ((partial_inv & divisor_r) | ((partial_inv ^ divisor_r) & masked_sum)) &
-      msb_mask;
-  assign take_top = (rem_r | ~carry_out) & msb_mask;
-  assign take = take_fill[i_sew];
+      msb_mask_r;
+  assign take_top = (rem_r | ~carry_out) & msb_mask_r;
+
+  always_comb begin
+    carry_in = '0;
+    quo_in = '0;
+    take = '0;
+    for (int unsigned w = 0; w < SEWS; w++) begin
+      carry_in = carry_in | (carry_in_bits[w] & {LANE_W{sew_r[w]}});
+      quo_in = quo_in | (quo_shift_in[w] & {LANE_W{sew_r[w]}});
+      take = take | (take_fill[w] & {LANE_W{sew_r[w]}});
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (i_load) begin
@@ -132,14 +150,14 @@ module aly_div
       divisor_r <= divisor_abs;
     end else if (i_step) begin
       rem_r <= (difference & take) | (partial & ~take);
-      quo_r <= ((quo_r << 1) & ~lsb_mask) | quo_shift_in[i_sew];
+      quo_r <= ((quo_r << 1) & ~lsb_mask_r) | quo_in;
     end
   end
 
   // finish: restore the signs
   assign picked = i_rem ? rem_r : quo_r;
   assign negate = i_rem ? rem_neg_r : quo_neg_r;
-  assign picked_neg = element_add(~picked, lsb_mask, msb_mask);
+  assign picked_neg = element_add(~picked, lsb_mask_r, msb_mask_r);
 
   always_ff @(posedge i_clk) begin
     if (i_finish) begin
@@ -149,6 +167,10 @@ module aly_div
 
   assign o_result = result_r;
 
+  a_sew_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_prepare || i_step) |-> $onehot(
+      sew_r
+  ));
   a_one_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {i_load, i_prepare, i_step, i_finish}

@@ -41,67 +41,67 @@ module aly_fpu_cluster
     return LAT_FMA;
   endfunction
 
-  sew_e                         width;
-  logic      [      LANE_W-1:0] scalar_bcast;
-  logic      [             1:0] lane_en        [LANES];
-  logic      [             1:0] lane_mask      [LANES];
+  sew_e                        width;
+  logic     [      LANE_W-1:0] scalar_bcast;
+  logic     [             1:0] lane_en        [LANES];
+  logic     [             1:0] lane_mask      [LANES];
 
   // operand stage
-  logic                         op_valid_r;
-  logic                         div_start_r;
-  logic                         op_wr_r;
-  fpu_op_e                      func_r;
-  sew_e                         sew_r;
-  sew_e                         width_r;
-  logic      [             2:0] frm_r;
-  logic                         vm_r;
-  logic      [      LANE_W-1:0] scalar_r;
-  opnd_sel_t                    opa_r;
-  opnd_sel_t                    opb_r;
-  opnd_sel_t                    opc_r;
-  logic      [             1:0] lane_en_r      [LANES];
-  logic      [             1:0] lane_mask_r    [LANES];
-  logic      [MAX_ELEMS_EG-1:0] elem_en_r;
-  logic      [       TAG_W-1:0] tag_r;
-  vrf_dst_t                     dst_r;
-  logic                         last_r;
+  logic                        op_valid_r;
+  logic                        div_start_r;
+  logic                        op_wr_r;
+  fpu_op_e                     func_r;
+  sew_e                        width_r;
+  logic     [             2:0] frm_r;
+  logic                        vm_r;
+  logic     [      LANE_W-1:0] scalar_r;
+  logic     [VRF_RD_PORTS-1:0] a_pick_r       [LANES];
+  logic     [VRF_RD_PORTS-1:0] b_pick_r       [LANES];
+  logic     [VRF_RD_PORTS-1:0] c_pick_r       [LANES];
+  logic     [       LANES-1:0] b_scalar_r;
+  logic     [             1:0] lane_en_r      [LANES];
+  logic     [             1:0] lane_mask_r    [LANES];
+  logic     [MAX_ELEMS_EG-1:0] elem_en_r;
+  logic     [       TAG_W-1:0] tag_r;
+  vrf_dst_t                    dst_r;
+  logic                        last_r;
 
-  logic      [        EG_W-1:0] opnd_a;
-  logic      [        EG_W-1:0] opnd_b;
-  logic      [        EG_W-1:0] opnd_c;
-  logic      [        EG_W-1:0] result;
-  logic      [             4:0] lane_fflags    [LANES];
-  logic      [        EG_W-1:0] div_result;
-  logic      [             4:0] div_fflags     [LANES];
-  logic      [       LANES-1:0] div_busy;
-  logic      [       LANES-1:0] div_done;
-  logic      [             4:0] fflags_any;
-  logic      [             4:0] div_fflags_any;
+  logic     [        EG_W-1:0] opnd_a;
+  logic     [        EG_W-1:0] opnd_b;
+  logic     [        EG_W-1:0] opnd_c;
+  logic     [        EG_W-1:0] result;
+  logic     [             4:0] lane_fflags    [LANES];
+  logic     [        EG_W-1:0] div_result;
+  logic     [             4:0] div_fflags     [LANES];
+  logic     [       LANES-1:0] div_busy;
+  logic     [       LANES-1:0] div_done;
+  logic     [             4:0] fflags_any;
+  logic     [             4:0] div_fflags_any;
 
   // write record pipe, one entry per stage after the operand stage
-  logic      [        PIPE-1:0] pipe_wr_r;
-  logic      [        PIPE-1:0] pipe_valid_r;
-  sew_e                         pipe_width_r   [ PIPE];
-  logic      [MAX_ELEMS_EG-1:0] pipe_elem_en_r [ PIPE];
-  logic      [       TAG_W-1:0] pipe_tag_r     [ PIPE];
-  vrf_dst_t                     pipe_dst_r     [ PIPE];
-  logic                         pipe_last_r    [ PIPE];
+  logic     [        PIPE-1:0] pipe_wr_r;
+  logic     [        PIPE-1:0] pipe_valid_r;
+  sew_e                        pipe_width_r   [ PIPE];
+  logic     [MAX_ELEMS_EG-1:0] pipe_elem_en_r [ PIPE];
+  logic     [       TAG_W-1:0] pipe_tag_r     [ PIPE];
+  vrf_dst_t                    pipe_dst_r     [ PIPE];
+  logic                        pipe_last_r    [ PIPE];
 
   // divide record
-  logic                         div_pending_r;
-  logic                         div_write_r;
-  logic                         div_wr_r;
-  sew_e                         div_width_r;
-  logic      [MAX_ELEMS_EG-1:0] div_elem_en_r;
-  logic      [       TAG_W-1:0] div_tag_r;
-  vrf_dst_t                     div_dst_r;
-  logic                         div_last_r;
-  logic                         div_issue;
-  logic                         pipe_issue;
-  logic      [       LAT_W-1:0] issue_lat;
+  logic                        div_pending_r;
+  logic                        div_write_r;
+  logic                        div_wr_r;
+  sew_e                        div_width_r;
+  logic     [MAX_ELEMS_EG-1:0] div_elem_en_r;
+  logic     [       TAG_W-1:0] div_tag_r;
+  vrf_dst_t                    div_dst_r;
+  logic                        div_last_r;
+  logic                        div_issue;
+  logic                        pipe_issue;
+  logic     [       LAT_W-1:0] issue_lat;
 
-  vrf_wr_t                      wr_nxt;
-  vrf_wr_t                      wr_r;
+  vrf_wr_t                     wr_nxt;
+  vrf_wr_t                     wr_r;
 
   // issue stage: element width, scalar and per-lane enables
   always_comb begin
@@ -133,14 +133,18 @@ module aly_fpu_cluster
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       func_r <= fpu_op_e'(i_op.func);
-      sew_r <= i_op.sew;
       width_r <= width;
       frm_r <= i_op.frm;
       vm_r <= i_op.vm;
       scalar_r <= scalar_bcast;
-      opa_r <= i_op.opa;
-      opb_r <= i_op.opb;
-      opc_r <= i_op.opc;
+      for (int unsigned l = 0; l < LANES; l++) begin
+        for (int unsigned p = 0; p < VRF_RD_PORTS; p++) begin
+          a_pick_r[l][p] <= i_op.opa.valid && (i_op.opa.port == 2'(p));
+          b_pick_r[l][p] <= i_op.opb.valid && (i_op.opb.port == 2'(p));
+          c_pick_r[l][p] <= i_op.opc.valid && (i_op.opc.port == 2'(p));
+        end
+        b_scalar_r[l] <= !(i_op.opb.valid && (i_op.opb.port < 2'(VRF_RD_PORTS)));
+      end
       lane_en_r <= lane_en;
       lane_mask_r <= lane_mask;
       elem_en_r <= i_op.elem_en;
@@ -150,20 +154,16 @@ module aly_fpu_cluster
     end
   end
 
-  // operand pick, the scalar stands in for vs1
+  // operand pick by selects decoded at issue, one copy per lane, the scalar standing in for vs1
   always_comb begin
-    opnd_a = '0;
-    opnd_b = {LANES{scalar_r}};
-    opnd_c = '0;
-    for (int unsigned p = 0; p < VRF_RD_PORTS; p++) begin
-      if (opa_r.valid && (opa_r.port == 2'(p))) begin
-        opnd_a = i_rd_data[p];
-      end
-      if (opb_r.valid && (opb_r.port == 2'(p))) begin
-        opnd_b = i_rd_data[p];
-      end
-      if (opc_r.valid && (opc_r.port == 2'(p))) begin
-        opnd_c = i_rd_data[p];
+    for (int unsigned l = 0; l < LANES; l++) begin
+      opnd_a[l*LANE_W+:LANE_W] = '0;
+      opnd_b[l*LANE_W+:LANE_W] = scalar_r & {LANE_W{b_scalar_r[l]}};
+      opnd_c[l*LANE_W+:LANE_W] = '0;
+      for (int unsigned p = 0; p < VRF_RD_PORTS; p++) begin
+        opnd_a[l*LANE_W+:LANE_W] |= i_rd_data[p][l*LANE_W+:LANE_W] & {LANE_W{a_pick_r[l][p]}};
+        opnd_b[l*LANE_W+:LANE_W] |= i_rd_data[p][l*LANE_W+:LANE_W] & {LANE_W{b_pick_r[l][p]}};
+        opnd_c[l*LANE_W+:LANE_W] |= i_rd_data[p][l*LANE_W+:LANE_W] & {LANE_W{c_pick_r[l][p]}};
       end
     end
   end
@@ -174,8 +174,10 @@ module aly_fpu_cluster
         .i_rst_n     (i_rst_n),
         .i_valid     (op_valid_r),
         .i_div_start (div_start_r),
+        .i_issue     (i_valid),
+        .i_issue_func(fpu_op_e'(i_op.func)),
+        .i_issue_sew (i_op.sew),
         .i_func      (func_r),
-        .i_sew       (sew_r),
         .i_rm        (frm_r),
         .i_vm        (vm_r),
         .i_a         (opnd_a[l*LANE_W+:LANE_W]),

@@ -34,6 +34,7 @@ module aly_fpu_cvt
   logic    [ 63:0] int_mag;
   logic    [  6:0] int_zeros;
   logic    [  6:0] sig_zeros;
+  exp_t            exp_biased;
   logic            special;
   logic    [ 63:0] special_value;
   logic    [  4:0] special_flags;
@@ -49,6 +50,15 @@ module aly_fpu_cvt
   logic            b_int_negative_r;
   logic    [  6:0] b_int_zeros_r;
   logic    [  6:0] b_sig_zeros_r;
+  exp_t            b_exp_biased_r;
+  exp_t            b_denorm_limit_r;
+  exp_t            b_flush_limit_r;
+  logic            b_shift_left_r;
+  logic            b_too_big_r;
+  logic            b_whole_left_r;
+  logic            b_whole_none_r;
+  logic    [  6:0] b_whole_shift_r;
+  logic    [  6:0] b_denorm_shift_r;
   logic            b_dst32_r;
   logic    [  1:0] b_int_log2_r;
   logic            b_signed_r;
@@ -58,12 +68,15 @@ module aly_fpu_cvt
   logic    [ 63:0] b_special_value_r;
   logic    [  4:0] b_special_flags_r;
   fp_raw_t         raw;
+  logic    [ 63:0] sig_full;
+  logic            denorm;
+  logic            flush;
+  logic    [127:0] denorm_wide;
   logic    [ 63:0] whole;
   logic            guard;
   logic            rest;
   logic            too_big;
   logic    [116:0] shifted;
-  exp_t            right;
 
   // stage c: rounding and range
   logic            c_valid_r;
@@ -82,7 +95,8 @@ module aly_fpu_cvt
   logic            c_special_r;
   logic    [ 63:0] c_special_value_r;
   logic    [  4:0] c_special_flags_r;
-  logic    [ 64:0] int_rounded;
+  logic            int_up;
+  logic    [ 63:0] int_rounded;
   logic    [ 63:0] int_max;
   logic    [ 63:0] int_min;
   logic    [ 64:0] int_limit;
@@ -103,6 +117,7 @@ module aly_fpu_cvt
     int_mag = int_negative ? ((~int_value + 64'd1) & int_mask) : int_value;
     int_zeros = lzc64(int_mag);
     sig_zeros = lzc64({value.sig, 11'd0});
+    exp_biased = value.exp + (i_dst32 ? exp_t'(BIAS32) : exp_t'(BIAS64));
 
     special = 1'b0;
     special_value = '0;
@@ -140,6 +155,17 @@ module aly_fpu_cvt
       b_int_negative_r <= int_negative;
       b_int_zeros_r <= int_zeros;
       b_sig_zeros_r <= sig_zeros;
+      b_exp_biased_r <= exp_biased;
+      b_denorm_limit_r <= exp_biased - exp_t'(1);
+      b_flush_limit_r <= exp_biased + exp_t'(64);
+      b_shift_left_r <= exp_biased > exp_t'(1);
+      b_too_big_r <= value.exp > exp_t'(63);
+      b_whole_left_r <= value.exp >= exp_t'(52);
+      b_whole_none_r <= (exp_t'(52) - value.exp) > exp_t'(54);
+      b_whole_shift_r <= 7'((value.exp >= exp_t'(52)) ? (value.exp - exp_t'(52)) :
+                            (exp_t'(52) - value.exp));
+      b_denorm_shift_r <= 7'((exp_biased > exp_t'(1)) ? (exp_biased - exp_t'(1)) :
+                             (exp_t'(1) - exp_biased));
       b_dst32_r <= i_dst32;
       b_int_log2_r <= i_int_log2;
       b_signed_r <= i_signed;
@@ -151,6 +177,19 @@ module aly_fpu_cvt
     end
   end
 
+  // a result below the smallest normal is shifted right from the unnormalized fraction in one
+  // step, by the distance of its biased exponent from 1, instead of normalizing first
+  always_comb begin
+    sig_full = {b_value_r.sig, 11'd0};
+    denorm = exp_t'(b_sig_zeros_r) > b_denorm_limit_r;
+    flush = exp_t'(b_sig_zeros_r) > b_flush_limit_r;
+    if (b_shift_left_r) begin
+      denorm_wide = {sig_full << b_denorm_shift_r, 64'd0};
+    end else begin
+      denorm_wide = {sig_full, 64'd0} >> b_denorm_shift_r;
+    end
+  end
+
   always_comb begin
     raw.sign   = b_value_r.sign;
     raw.sticky = 1'b0;
@@ -159,26 +198,33 @@ module aly_fpu_cvt
       raw.exp  = exp_t'(63) - exp_t'(b_int_zeros_r) + (b_dst32_r ? exp_t'(BIAS32) : exp_t'(BIAS64));
       raw.sig  = b_int_mag_r << b_int_zeros_r;
     end else begin
-      raw.exp = b_value_r.exp - exp_t'(b_sig_zeros_r) +
-          (b_dst32_r ? exp_t'(BIAS32) : exp_t'(BIAS64));
-      raw.sig = {b_value_r.sig, 11'd0} << b_sig_zeros_r;
-      raw = fp_denormalize(raw);
+      raw.exp = b_exp_biased_r - exp_t'(b_sig_zeros_r);
+      raw.sig = sig_full << b_sig_zeros_r;
+      if (denorm) begin
+        raw.exp = exp_t'(1);
+        if (flush) begin
+          raw.sig = '0;
+          raw.sticky = sig_full != '0;
+        end else begin
+          raw.sig = denorm_wide[127:64];
+          raw.sticky = denorm_wide[63:0] != '0;
+        end
+      end
     end
 
     // integer part with guard and sticky
-    too_big = b_value_r.exp > exp_t'(63);
-    right   = exp_t'(52) - b_value_r.exp;
+    too_big = b_too_big_r;
     shifted = '0;
-    if (b_value_r.exp >= exp_t'(52)) begin
-      whole = 64'(b_value_r.sig) << (b_value_r.exp - exp_t'(52));
+    if (b_whole_left_r) begin
+      whole = 64'(b_value_r.sig) << b_whole_shift_r;
       guard = 1'b0;
       rest  = 1'b0;
-    end else if (right > exp_t'(54)) begin
+    end else if (b_whole_none_r) begin
       whole = '0;
       guard = 1'b0;
       rest  = b_value_r.sig != '0;
     end else begin
-      shifted = {b_value_r.sig, 64'd0} >> right;
+      shifted = {b_value_r.sig, 64'd0} >> b_whole_shift_r;
       whole = 64'(shifted[116:64]);
       guard = shifted[63];
       rest = shifted[62:0] != '0;
@@ -207,8 +253,8 @@ module aly_fpu_cvt
 
   // integer rounding and saturation
   always_comb begin
-    int_rounded = 65'(c_whole_r) +
-        65'(round_up(c_rm_r, c_sign_r, c_whole_r[0], c_guard_r, c_rest_r));
+    int_up = round_up(c_rm_r, c_sign_r, c_whole_r[0], c_guard_r, c_rest_r);
+    int_rounded = c_whole_r + 64'(int_up);
     int_max = 64'hffff_ffff_ffff_ffff >> (7'd64 - (7'd8 << c_int_log2_r));
     if (c_int_log2_r == 2'd3) begin
       int_max = '1;
@@ -218,13 +264,15 @@ module aly_fpu_cvt
     end
     int_min = c_signed_r ? ~int_max : '0;
     int_limit = c_sign_r ? (c_signed_r ? 65'(int_max) + 65'd1 : 65'd0) : 65'(int_max);
-    int_overflow = c_too_big_r || (int_rounded > int_limit);
+    // the limit and the negation are taken from the value before rounding, beside the add
+    int_overflow = c_too_big_r || (65'(c_whole_r) > int_limit) ||
+        (int_up && (65'(c_whole_r) == int_limit));
     int_res.flags = '0;
     if (int_overflow) begin
       int_res.value = c_sign_r ? int_min : int_max;
       int_res.flags[FFLAG_NV] = 1'b1;
     end else begin
-      int_res.value = c_sign_r ? (~int_rounded[63:0] + 64'd1) : int_rounded[63:0];
+      int_res.value = c_sign_r ? (~c_whole_r + 64'(!int_up)) : int_rounded;
       int_res.flags[FFLAG_NX] = c_guard_r || c_rest_r;
     end
 

@@ -46,7 +46,6 @@ module aly_fpu_divsqrt
 
   // iteration
   logic    [COUNT_W-1:0] count_r;
-  logic    [COUNT_W-1:0] steps_r;
   logic                  sqrt_r;
   logic                  is32_r;
   logic    [        2:0] rm_r;
@@ -65,6 +64,17 @@ module aly_fpu_divsqrt
   logic                  take;
 
   // finish
+  logic                  short_r;
+  exp_t                  exp_biased_r;
+  exp_t                  exp_lower_r;
+  logic    [        6:0] denorm_shift_r;
+  logic                  exp_below_r;
+  logic                  exp_one_r;
+  logic                  flush_top_r;
+  logic                  flush_low_r;
+  logic                  top;
+  logic                  denorm;
+  logic    [      127:0] wide;
   logic                  finish_r;
   logic                  round_r;
   logic    [       63:0] quo_sig;
@@ -151,7 +161,7 @@ module aly_fpu_divsqrt
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      steps_r <= (i_is32 || (MAN_W != 52)) ? COUNT_W'(DIV_STEPS32) : COUNT_W'(STEPS);
+      short_r <= i_is32 || (MAN_W != 52);
       sqrt_r <= i_sqrt;
       is32_r <= i_is32;
       rm_r <= i_rm;
@@ -175,18 +185,41 @@ module aly_fpu_divsqrt
     end
   end
 
+  // the exponent stays put while the bits are found, so its forms for the finish are
+  // registered during the iteration
+  always_ff @(posedge i_clk) begin
+    exp_biased_r <= exp_r + (is32_r ? exp_t'(BIAS32) : exp_t'(BIAS_NATIVE));
+    exp_lower_r <= exp_r + (is32_r ? exp_t'(BIAS32 - 1) : exp_t'(BIAS_NATIVE - 1));
+    denorm_shift_r <= 7'(exp_t'(1) - exp_r - (is32_r ? exp_t'(BIAS32) : exp_t'(BIAS_NATIVE)));
+    exp_below_r <= exp_r < (is32_r ? exp_t'(1 - BIAS32) : exp_t'(1 - BIAS_NATIVE));
+    exp_one_r <= exp_r == (is32_r ? exp_t'(1 - BIAS32) : exp_t'(1 - BIAS_NATIVE));
+    flush_top_r <= exp_r < (is32_r ? exp_t'(-64 - BIAS32) : exp_t'(-64 - BIAS_NATIVE));
+    flush_low_r <= exp_r < (is32_r ? exp_t'(-63 - BIAS32) : exp_t'(-63 - BIAS_NATIVE));
+  end
+
   // place the quotient, normalize by one place and denormalize below the smallest exponent
+  // a quotient one place low would be shifted up and down again, so the denormalizing shift
+  // starts from the placed quotient with an amount known before the top bit
   always_comb begin
-    quo_sig = {quo_r, (64 - STEPS)'(0)} << (COUNT_W'(STEPS) - steps_r);
+    quo_sig = short_r ? {quo_r, (64 - STEPS)'(0)} << (STEPS - DIV_STEPS32) :
+        {quo_r, (64 - STEPS)'(0)};
+    top = quo_sig[63];
+    denorm = exp_below_r || (exp_one_r && !top);
+    wide = {quo_sig, 64'd0} >> denorm_shift_r;
     raw.sign = sign_r;
     raw.sticky = (rem_r != '0) || (sqrt_r && (bits_r != '0));
-    raw.exp = exp_r + (is32_r ? exp_t'(BIAS32) : exp_t'(BIAS_NATIVE));
-    raw.sig = quo_sig;
-    if (!quo_sig[63]) begin
-      raw.sig = quo_sig << 1;
-      raw.exp = raw.exp - exp_t'(1);
+    raw.exp = top ? exp_biased_r : exp_lower_r;
+    raw.sig = top ? quo_sig : (quo_sig << 1);
+    if (denorm) begin
+      raw.exp = exp_t'(1);
+      if (top ? flush_top_r : flush_low_r) begin
+        raw.sticky = raw.sticky || (quo_sig != '0);
+        raw.sig = '0;
+      end else begin
+        raw.sticky = raw.sticky || (wide[63:0] != '0);
+        raw.sig = wide[127:64];
+      end
     end
-    raw = fp_denormalize(raw);
   end
 
   always_ff @(posedge i_clk) begin

@@ -79,6 +79,9 @@ module aly_fpu_fma
   exp_t                  add_exp;
   exp_t                  prod_min;
   exp_t                  distance;
+  exp_t                  distance_raw;
+  exp_t                  distance_min;
+  logic                  clamp;
   logic                  prod_sign;
   logic                  add_sign;
   logic                  prod_zero;
@@ -207,13 +210,21 @@ module aly_fpu_fma
     // a product far below the smallest subnormal only counts as sticky, so its exponent is
     // clamped to keep the normalization shift inside the window; the clamped product stays
     // below the guard bit of the tininess check as well
+    // the distance is summed for the product exponent and for the clamp at once, so the clamp
+    // does not wait for the product exponent
     prod_min = (i_res32 ? exp_t'(-149) : exp_t'(1 - BIAS_NATIVE - int'(MAN_W))) - exp_t'(2 * P + 3);
-    if (prod_exp < prod_min) begin
+    clamp = prod_exp < prod_min;
+    distance_raw = exp_t'(ADD_POS) + val_a.exp + val_b.exp - exp_t'(lz_a) - exp_t'(lz_b) -
+        exp_t'(2 * MAN_W) - val_c.exp + exp_t'(lz_c) + exp_t'(MAN_W);
+    distance_min = exp_t'(ADD_POS) + prod_min - val_c.exp + exp_t'(lz_c) + exp_t'(MAN_W);
+    if (clamp) begin
       prod_exp = prod_min;
+      distance = distance_min;
+    end else begin
+      distance = distance_raw;
     end
 
-    distance = exp_t'(ADD_POS) + prod_exp - add_exp;
-    add_top  = !add_zero && (prod_zero || (distance < exp_t'(0)));
+    add_top = !add_zero && (prod_zero || (distance < exp_t'(0)));
     if (add_zero) begin
       align = SHIFT_W'(D_MAX);
       base_exp = prod_exp;

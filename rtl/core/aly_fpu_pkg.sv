@@ -111,27 +111,6 @@ package aly_fpu_pkg;
     return up;
   endfunction
 
-  // right shift below the smallest normal exponent, the shifted-out bits go to sticky
-  function automatic fp_raw_t fp_denormalize(fp_raw_t raw);
-    fp_raw_t out;
-    logic signed [EXP_I_W-1:0] amount;
-    logic [127:0] wide;
-    out = raw;
-    if (raw.exp < EXP_I_W'(1)) begin
-      amount = EXP_I_W'(1) - raw.exp;
-      if (amount > EXP_I_W'(65)) begin
-        out.sig = '0;
-        out.sticky = raw.sticky || (raw.sig != '0);
-      end else begin
-        wide = {raw.sig, 64'd0} >> amount[6:0];
-        out.sig = wide[127:64];
-        out.sticky = raw.sticky || (wide[63:0] != '0);
-      end
-      out.exp = EXP_I_W'(1);
-    end
-    return out;
-  endfunction
-
   // round and pack; exp >= 1, and exp == 1 with sig[63] clear is the subnormal range
   function automatic fp_res_t fp_round(fp_raw_t raw, logic [2:0] rm, logic is32, logic odd);
     fp_res_t res;
@@ -148,9 +127,9 @@ package aly_fpu_pkg;
     logic overflow;
     logic to_inf;
     logic [EXP_I_W-1:0] exp_field;
-    logic [EXP_I_W+51:0] packed_mag;
-    logic [EXP_I_W+51:0] rounded;
-    logic [EXP_I_W-1:0] exp_out;
+    logic [62:0] packed_mag;
+    logic [62:0] rounded;
+    logic carry_out;
 
     if (is32) begin
       kept = {29'd0, raw.sig[62:40]};
@@ -178,16 +157,23 @@ package aly_fpu_pkg;
 
     exp_field = raw.sig[63] ? raw.exp : '0;
     if (is32) begin
-      packed_mag = (EXP_I_W + 52)'({exp_field, kept[22:0]});
+      packed_mag = 63'({exp_field, kept[22:0]});
     end else begin
-      packed_mag = {exp_field, kept};
+      packed_mag = 63'({exp_field, kept});
     end
-    rounded = packed_mag + (EXP_I_W + 52)'(up);
+    rounded = packed_mag + 63'(up);
     if (odd && inexact) begin
       rounded[0] = 1'b1;
     end
-    exp_out  = is32 ? rounded[EXP_I_W+22:23] : rounded[EXP_I_W+51:52];
-    overflow = is32 ? (exp_out >= EXP_I_W'(255)) : (exp_out >= EXP_I_W'(2047));
+
+    // overflow from the exponent before rounding and the carry out of the fraction, so it
+    // does not wait for the increment
+    carry_out = up && (is32 ? (&kept[22:0]) : (&kept));
+    if (is32) begin
+      overflow = (exp_field >= EXP_I_W'(255)) || ((exp_field == EXP_I_W'(254)) && carry_out);
+    end else begin
+      overflow = (exp_field >= EXP_I_W'(2047)) || ((exp_field == EXP_I_W'(2046)) && carry_out);
+    end
 
     case (rm)
       FRM_RNE, FRM_RMM: to_inf = !odd;

@@ -39,76 +39,77 @@ module aly_mul_cluster
     return is_div(func) ? div_latency(sew) : LAT_MUL;
   endfunction
 
-  logic                           wide;
-  sew_e                           width;
-  logic      [        LANE_W-1:0] scalar_bcast;
-  logic      [MAX_ELEMS_LANE-1:0] lane_en        [LANES];
+  logic                          wide;
+  sew_e                          width;
+  logic     [        LANE_W-1:0] scalar_bcast;
+  logic     [MAX_ELEMS_LANE-1:0] lane_en        [LANES];
 
   // operand stage
-  logic                           mul_valid_r;
-  logic                           div_start_r;
-  logic                           op_wr_r;
-  mul_op_e                        func_r;
-  sew_e                           sew_r;
-  sew_e                           width_r;
-  vxrm_e                          vxrm_r;
-  logic      [        LANE_W-1:0] scalar_r;
-  opnd_sel_t                      opa_r;
-  opnd_sel_t                      opb_r;
-  opnd_sel_t                      opc_r;
-  logic      [MAX_ELEMS_LANE-1:0] lane_en_r      [LANES];
-  logic      [  MAX_ELEMS_EG-1:0] elem_en_r;
-  logic      [         TAG_W-1:0] tag_r;
-  vrf_dst_t                       dst_r;
-  logic                           last_r;
+  logic                          mul_valid_r;
+  logic                          div_start_r;
+  logic                          op_wr_r;
+  mul_op_e                       func_r;
+  sew_e                          sew_r;
+  sew_e                          width_r;
+  vxrm_e                         vxrm_r;
+  logic     [        LANE_W-1:0] scalar_r;
+  logic     [  VRF_RD_PORTS-1:0] a_pick_r       [LANES];
+  logic     [  VRF_RD_PORTS-1:0] b_pick_r       [LANES];
+  logic     [  VRF_RD_PORTS-1:0] c_pick_r       [LANES];
+  logic     [         LANES-1:0] b_scalar_r;
+  logic     [MAX_ELEMS_LANE-1:0] lane_en_r      [LANES];
+  logic     [  MAX_ELEMS_EG-1:0] elem_en_r;
+  logic     [         TAG_W-1:0] tag_r;
+  vrf_dst_t                      dst_r;
+  logic                          last_r;
 
-  logic      [          EG_W-1:0] opnd_a;
-  logic      [          EG_W-1:0] opnd_b;
-  logic      [          EG_W-1:0] opnd_c;
-  logic      [          EG_W-1:0] mul_x;
-  logic      [          EG_W-1:0] mul_y;
-  logic      [          EG_W-1:0] addend;
+  logic     [          EG_W-1:0] opnd_a;
+  logic     [          EG_W-1:0] opnd_b;
+  logic     [          EG_W-1:0] opnd_c;
+  logic     [          EG_W-1:0] mul_x;
+  logic     [          EG_W-1:0] mul_y;
+  logic     [          EG_W-1:0] addend;
 
   // multiply pipe
-  logic                           s2_valid_r;
-  logic                           s2_wr_r;
-  sew_e                           s2_width_r;
-  logic      [  MAX_ELEMS_EG-1:0] s2_elem_en_r;
-  logic      [         TAG_W-1:0] s2_tag_r;
-  vrf_dst_t                       s2_dst_r;
-  logic                           s2_last_r;
-  logic                           s3_wr_r;
-  sew_e                           s3_width_r;
-  logic      [  MAX_ELEMS_EG-1:0] s3_elem_en_r;
-  logic      [         TAG_W-1:0] s3_tag_r;
-  vrf_dst_t                       s3_dst_r;
-  logic                           s3_last_r;
-  logic      [          EG_W-1:0] mul_result;
-  logic      [         LANES-1:0] lane_vxsat;
+  logic                          s2_valid_r;
+  logic                          s2_wr_r;
+  sew_e                          s2_width_r;
+  logic     [  MAX_ELEMS_EG-1:0] s2_elem_en_r;
+  logic     [         TAG_W-1:0] s2_tag_r;
+  vrf_dst_t                      s2_dst_r;
+  logic                          s2_last_r;
+  logic                          s3_wr_r;
+  sew_e                          s3_width_r;
+  logic     [  MAX_ELEMS_EG-1:0] s3_elem_en_r;
+  logic     [         TAG_W-1:0] s3_tag_r;
+  vrf_dst_t                      s3_dst_r;
+  logic                          s3_last_r;
+  logic     [          EG_W-1:0] mul_result;
+  logic     [         LANES-1:0] lane_vxsat;
 
   // divider
-  logic      [   DIV_COUNT_W-1:0] div_count_r;
-  logic                           div_step;
-  logic                           div_busy;
-  logic                           div_signed;
-  logic                           div_prepare_r;
-  logic                           div_finish_r;
-  logic                           div_write_r;
-  logic                           div_issue;
-  logic                           div_wr_pending;
-  logic      [         LAT_W-1:0] issue_lat;
-  logic                           mul_issue;
-  logic                           div_wr_r;
-  sew_e                           div_sew_r;
-  logic                           div_rem_r;
-  logic      [  MAX_ELEMS_EG-1:0] div_elem_en_r;
-  logic      [         TAG_W-1:0] div_tag_r;
-  vrf_dst_t                       div_dst_r;
-  logic                           div_last_r;
-  logic      [          EG_W-1:0] div_result;
+  logic     [   DIV_COUNT_W-1:0] div_count_r;
+  logic                          div_step;
+  logic                          div_busy;
+  logic                          div_signed;
+  logic                          div_prepare_r;
+  logic                          div_finish_r;
+  logic                          div_write_r;
+  logic                          div_issue;
+  logic                          div_wr_pending;
+  logic     [         LAT_W-1:0] issue_lat;
+  logic                          mul_issue;
+  logic                          div_wr_r;
+  sew_e                          div_sew_r;
+  logic                          div_rem_r;
+  logic     [  MAX_ELEMS_EG-1:0] div_elem_en_r;
+  logic     [         TAG_W-1:0] div_tag_r;
+  vrf_dst_t                      div_dst_r;
+  logic                          div_last_r;
+  logic     [          EG_W-1:0] div_result;
 
-  vrf_wr_t                        wr_nxt;
-  vrf_wr_t                        wr_r;
+  vrf_wr_t                       wr_nxt;
+  vrf_wr_t                       wr_r;
 
   // issue stage: op width, scalar and per-lane enables
   always_comb begin
@@ -164,9 +165,14 @@ module aly_mul_cluster
       width_r <= width;
       vxrm_r <= vxrm_e'(i_op.vxrm);
       scalar_r <= scalar_bcast;
-      opa_r <= i_op.opa;
-      opb_r <= i_op.opb;
-      opc_r <= i_op.opc;
+      for (int unsigned l = 0; l < LANES; l++) begin
+        for (int unsigned p = 0; p < VRF_RD_PORTS; p++) begin
+          a_pick_r[l][p] <= i_op.opa.valid && (i_op.opa.port == 2'(p));
+          b_pick_r[l][p] <= i_op.opb.valid && (i_op.opb.port == 2'(p));
+          c_pick_r[l][p] <= i_op.opc.valid && (i_op.opc.port == 2'(p));
+        end
+        b_scalar_r[l] <= !(i_op.opb.valid && (i_op.opb.port < 2'(VRF_RD_PORTS)));
+      end
       lane_en_r <= lane_en;
       elem_en_r <= i_op.elem_en;
       tag_r <= i_op.tag;
@@ -175,20 +181,17 @@ module aly_mul_cluster
     end
   end
 
-  // operand pick: the scalar stands in for vs1, and vmadd/vnmsub swap vs2 and vd
+  // operand pick by selects decoded at issue, one copy per lane, the scalar standing in for vs1
+  // and vmadd/vnmsub swapping vs2 and vd
   always_comb begin
-    opnd_a = '0;
-    opnd_b = {LANES{scalar_r}};
-    opnd_c = '0;
-    for (int unsigned p = 0; p < VRF_RD_PORTS; p++) begin
-      if (opa_r.valid && (opa_r.port == 2'(p))) begin
-        opnd_a = i_rd_data[p];
-      end
-      if (opb_r.valid && (opb_r.port == 2'(p))) begin
-        opnd_b = i_rd_data[p];
-      end
-      if (opc_r.valid && (opc_r.port == 2'(p))) begin
-        opnd_c = i_rd_data[p];
+    for (int unsigned l = 0; l < LANES; l++) begin
+      opnd_a[l*LANE_W+:LANE_W] = '0;
+      opnd_b[l*LANE_W+:LANE_W] = scalar_r & {LANE_W{b_scalar_r[l]}};
+      opnd_c[l*LANE_W+:LANE_W] = '0;
+      for (int unsigned p = 0; p < VRF_RD_PORTS; p++) begin
+        opnd_a[l*LANE_W+:LANE_W] |= i_rd_data[p][l*LANE_W+:LANE_W] & {LANE_W{a_pick_r[l][p]}};
+        opnd_b[l*LANE_W+:LANE_W] |= i_rd_data[p][l*LANE_W+:LANE_W] & {LANE_W{b_pick_r[l][p]}};
+        opnd_c[l*LANE_W+:LANE_W] |= i_rd_data[p][l*LANE_W+:LANE_W] & {LANE_W{c_pick_r[l][p]}};
       end
     end
     mul_x = opnd_b;
@@ -259,7 +262,6 @@ module aly_mul_cluster
         .i_div_prepare (div_prepare_r),
         .i_div_step    (div_step),
         .i_div_finish  (div_finish_r),
-        .i_div_sew     (div_sew_r),
         .i_div_signed  (div_signed),
         .i_div_load_sew(sew_r),
         .i_div_rem     (div_rem_r),

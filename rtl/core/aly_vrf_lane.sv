@@ -12,16 +12,40 @@ module aly_vrf_lane
     output logic [      LANE_W-1:0] o_v0_word [ EGS_PER_REG]
 );
 
-  logic [LANE_W-1:0] row_r  [NUM_EGS];
-  logic [LANE_W-1:0] row_nxt[NUM_EGS];
+  logic [      LANE_W-1:0] row_r        [     NUM_EGS];
+  logic [      LANE_W-1:0] row_nxt      [     NUM_EGS];
+  logic [VRF_WR_PORTS-1:0] held_valid_r;
+  logic [    EG_IDX_W-1:0] held_eg_r    [VRF_WR_PORTS];
+  logic [      LANE_W-1:0] held_data_r  [VRF_WR_PORTS];
+  logic [      LANE_W-1:0] held_bits_r  [VRF_WR_PORTS];
 
-  // bit-masked writes from both ports
+  // the write ports arrive late, so every row but v0 takes its write one cycle later from a
+  // copy held here, and reads see the held write through the forward below
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_valid_r <= '0;
+    end else begin
+      held_valid_r <= i_wr_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    held_eg_r   <= i_wr_eg;
+    held_data_r <= i_wr_data;
+    held_bits_r <= i_wr_bits;
+  end
+
+  // bit-masked writes from both ports, v0 at once for the mask shadow
   always_comb begin
     for (int unsigned e = 0; e < NUM_EGS; e++) begin
       row_nxt[e] = row_r[e];
       for (int unsigned p = 0; p < VRF_WR_PORTS; p++) begin
-        if (i_wr_valid[p] && (i_wr_eg[p] == EG_IDX_W'(e))) begin
-          row_nxt[e] = (row_nxt[e] & ~i_wr_bits[p]) | (i_wr_data[p] & i_wr_bits[p]);
+        if (e < EGS_PER_REG) begin
+          if (i_wr_valid[p] && (i_wr_eg[p] == EG_IDX_W'(e))) begin
+            row_nxt[e] = (row_nxt[e] & ~i_wr_bits[p]) | (i_wr_data[p] & i_wr_bits[p]);
+          end
+        end else if (held_valid_r[p] && (held_eg_r[p] == EG_IDX_W'(e))) begin
+          row_nxt[e] = (row_nxt[e] & ~held_bits_r[p]) | (held_data_r[p] & held_bits_r[p]);
         end
       end
     end
@@ -39,10 +63,16 @@ module aly_vrf_lane
     end
   end
 
-  // reads with write-through
+  // reads with the held write, then the new one, forwarded
+  // a held write to v0 is in its row already and forwards the same value again
   always_comb begin
     for (int unsigned r = 0; r < VRF_RD_PORTS; r++) begin
       o_rd_word[r] = row_r[i_rd_eg[r]];
+      for (int unsigned p = 0; p < VRF_WR_PORTS; p++) begin
+        if (held_valid_r[p] && (held_eg_r[p] == i_rd_eg[r])) begin
+          o_rd_word[r] = (o_rd_word[r] & ~held_bits_r[p]) | (held_data_r[p] & held_bits_r[p]);
+        end
+      end
       for (int unsigned p = 0; p < VRF_WR_PORTS; p++) begin
         if (i_wr_valid[p] && (i_wr_eg[p] == i_rd_eg[r])) begin
           o_rd_word[r] = (o_rd_word[r] & ~i_wr_bits[p]) | (i_wr_data[p] & i_wr_bits[p]);
@@ -65,5 +95,13 @@ module aly_vrf_lane
   endproperty
   a_wr_disjoint :
   assert property (p_wr_disjoint);
+
+  // a held write lands in its row
+  for (genvar p = 0; p < VRF_WR_PORTS; p++) begin : g_held_check
+    a_held_lands :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        held_valid_r[p] && (held_eg_r[p] >= EG_IDX_W'(EGS_PER_REG)) |->
+        ((row_nxt[held_eg_r[p]] & held_bits_r[p]) == (held_data_r[p] & held_bits_r[p])));
+  end
 
 endmodule
