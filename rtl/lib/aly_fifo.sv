@@ -61,7 +61,7 @@ module aly_fifo #(
       rd_ptr_r <= '0;
       count_r  <= '0;
     end else begin
-      rd_ptr_r <= rd_ptr_r + PTR_W'(i_pop_n);
+      rd_ptr_r <= rd_ptr_r + PTR_W'({1'b0, i_pop_n});
       count_r  <= count_r + push_count - CNT_W'(i_pop_n);
     end
   end

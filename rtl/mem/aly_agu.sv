@@ -18,6 +18,8 @@ module aly_agu
     output agu_check_t                                    o_check,
     output logic                                          o_take,
     input  logic                                          i_accept,
+    input  logic                                          i_kill,
+    input  logic       [       TAG_W-1:0]                 i_kill_tag,
     output logic                                          o_idle
 );
 
@@ -88,16 +90,35 @@ module aly_agu
     end
   end
 
+  // port 3 does not exist, the window never selects it
+  function automatic logic [EG_W-1:0] port_data(logic [1:0] port);
+    case (port)
+      2'd1:    return i_rd_data[1];
+      2'd2:    return i_rd_data[2];
+      default: return i_rd_data[0];
+    endcase
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (i_op_valid && o_op_ready) begin
       op_r <= i_op;
     end
     if (op_valid_r) begin
       opq_op_r[wr_ptr_r[OPQ_PTR_W-1:0]]    <= op_r;
-      opq_index_r[wr_ptr_r[OPQ_PTR_W-1:0]] <= i_rd_data[op_r.opa.port];
-      opq_data_r[wr_ptr_r[OPQ_PTR_W-1:0]]  <= i_rd_data[op_r.opc.port];
+      opq_index_r[wr_ptr_r[OPQ_PTR_W-1:0]] <= port_data(op_r.opa.port);
+      opq_data_r[wr_ptr_r[OPQ_PTR_W-1:0]]  <= port_data(op_r.opc.port);
     end
   end
+
+  // an aborted instruction loses every op still here or still to come
+  logic             kill_r;
+  logic [TAG_W-1:0] kill_tag_r;
+  logic             killing;
+  logic [TAG_W-1:0] killing_tag;
+  logic             s2_killed;
+
+  assign killing     = i_kill || kill_r;
+  assign killing_tag = i_kill ? i_kill_tag : kill_tag_r;
 
   // current op and its shape
   // the op record is shared with the other units, the AGU reads its memory fields
@@ -136,7 +157,7 @@ module aly_agu
   assign size_bytes = 64'd1 << size_log;
   assign seg_bytes = ({4'd0, fields} + 7'd1) << size_log;
   assign elem_base = VL_W'(chunk_r) << chunk_log;
-  assign op_dead = dead_r && op.tag == dead_tag_r;
+  assign op_dead = (dead_r && op.tag == dead_tag_r) || (killing && op.tag == killing_tag);
   assign elem_op = !unit_class || elem_mode_r;
 
   // narrow data under wider indices fills part of the destination group
@@ -219,6 +240,8 @@ module aly_agu
     beat.fof        = op.mem_mode == MM_FOF;
     beat.segment    = fields != '0;
     beat.field0     = field_r == '0;
+    beat.field      = field_r;
+    beat.chunk_end  = field_r == fields;
     beat.op_first   = op.first;
     beat.op_last    = op.last;
     beat.unit       = !elem_op;
@@ -513,8 +536,9 @@ module aly_agu
       end
       if (valid && !stop) begin
         if (s2_r.unit) begin
-          if (bad || !in_tcm) check.replay = 1'b1;
-          check.go_tcm[k] = 1'b1;
+          if (bad) check.replay = 1'b1;
+          check.go_tcm[k] = in_tcm;
+          check.go_axi[k] = !in_tcm;
         end else if (bad) begin
           stop             = 1'b1;
           check.fault      = 1'b1;
@@ -531,14 +555,27 @@ module aly_agu
 
   assign o_beat = s2_r;
   assign o_check = check;
-  assign o_take = s2_r.valid && !s2_r.discard && !check.replay;
+  assign s2_killed = killing && s2_r.tag == killing_tag;
+  assign o_take = s2_r.valid && !s2_r.discard && !s2_killed && !check.replay;
 
-  assign redirect_replay = s2_r.valid && !s2_r.discard && check.replay;
+  assign redirect_replay = s2_r.valid && !s2_r.discard && !s2_killed && check.replay;
   assign redirect_fault = o_take && i_accept && check.fault && !s2_r.segment;
-  assign s2_done = s2_r.valid && (s2_r.discard || check.replay || i_accept);
+  assign s2_done = s2_r.valid && (s2_r.discard || s2_killed || check.replay || i_accept);
   assign s2_ready = !s2_r.valid || s2_done;
   assign free_op         = s2_done && !redirect_replay &&
       (s2_r.discard || s2_r.beat_last || redirect_fault);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      kill_r     <= 1'b0;
+      kill_tag_r <= '0;
+    end else if (i_kill) begin
+      kill_r     <= 1'b1;
+      kill_tag_r <= i_kill_tag;
+    end else if (s1_emit && op_dead && op.last && op.tag == kill_tag_r) begin
+      kill_r <= 1'b0;
+    end
+  end
 
   // a faulting segment access keeps running its other fields below the fault
   always_ff @(posedge i_clk) begin
@@ -583,6 +620,9 @@ module aly_agu
   unit_beat_no_fault_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     s2_r.valid && s2_r.unit |-> !check.fault);
+  killed_never_taken_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    s2_r.valid && killing && s2_r.tag == killing_tag |-> !o_take);
   ready_in_reset_a :
   assert property (@(posedge i_clk) !i_rst_n |=> !op_valid_r);
 

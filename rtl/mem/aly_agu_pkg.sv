@@ -13,20 +13,22 @@ package aly_agu_pkg;
   localparam int unsigned BQ_IDX_W = $clog2(BQ_DEPTH);
   localparam int unsigned SDQ_DEPTH = 16;
   localparam int unsigned ALQ_DEPTH = 8;
-  localparam int unsigned RSP_PORTS = TCM_BANKS + 1;
+  localparam int unsigned RSP_PORTS = TCM_BANKS + 2;
   localparam int unsigned CNT_W = 7;
 
   // request bookkeeping carried through the bank queues and the AXI queues
   typedef struct packed {
-    logic [IQ_IDX_W-1:0]   iq;
+    logic [IQ_IDX_W-1:0] iq;
     logic [HOLD_IDX_W-1:0] hold;
-    logic [5:0]            shift;       // destination byte of word byte 0, plus 8
-    logic [4:0]            first;       // first destination byte taken from the word
-    logic [4:0]            final_byte;  // last destination byte taken from the word
-    logic                  partial;
-    logic [2:0]            size;
-    logic [VL_W-1:0]       elem;
-    logic [PA_WIDTH-1:0]   addr;
+    logic [5:0] shift;  // destination byte of word byte 0, plus 8
+    logic [4:0] first;  // first destination byte taken from the word
+    logic [4:0] final_byte;  // last destination byte taken from the word
+    logic partial;
+    logic word;  // a whole word of a unit-stride group, addr is its first byte
+    logic [2:0] size;
+    logic [VL_W-1:0] elem;
+    logic [2:0] field;
+    logic [PA_WIDTH-1:0] addr;
   } mem_meta_t;
 
   typedef struct packed {
@@ -47,6 +49,7 @@ package aly_agu_pkg;
   typedef struct packed {
     logic        valid;
     logic        err;
+    logic        dropped;  // never read, the instruction was aborted
     logic [63:0] data;
     mem_meta_t   meta;
   } load_rsp_t;
@@ -81,6 +84,8 @@ package aly_agu_pkg;
     logic                      fof;
     logic                      segment;
     logic                      field0;
+    logic [2:0]                field;
+    logic                      chunk_end;   // last field of its segments
     logic                      op_first;
     logic                      op_last;
     logic                      beat_first;
@@ -112,6 +117,7 @@ package aly_agu_pkg;
     cause_e          cause;
     fault_src_e      src;
     logic [VL_W-1:0] elem;
+    logic [2:0]      field;  // lower fields of the same segment are written
     logic [63:0]     tval;
   } mem_fault_t;
 

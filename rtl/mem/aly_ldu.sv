@@ -11,6 +11,7 @@ module aly_ldu
     input  logic                                   i_ld_fire,
     output logic                                   o_ld_ok,
     input  bank_push_t [AGU_SLOTS-1:0]             i_st_push,
+    input  logic                                   i_st_maybe,
     output logic       [TCM_BANKS-1:0][BQ_IDX_W:0] o_bank_free,
 
     // hold buffer bookkeeping
@@ -21,6 +22,8 @@ module aly_ldu
     input  logic     [MAX_ELEMS_EG-1:0] i_hold_en,
     input  logic     [        VL_W-1:0] i_hold_bit0_elem,
     input  logic     [        VL_W-1:0] i_hold_op_elem,
+    input  logic     [             2:0] i_hold_field,
+    input  logic                        i_hold_chunk_end,
     input  logic     [    IQ_IDX_W-1:0] i_hold_iq,
     output logic                        o_hold_full,
     output logic     [  HOLD_IDX_W-1:0] o_hold_tail,
@@ -33,6 +36,13 @@ module aly_ldu
     output logic                        o_hold_done,
     output logic     [    IQ_IDX_W-1:0] o_hold_done_iq,
 
+    // watchdog abort of the oldest instruction
+    input logic                  i_abort,
+    input logic                  i_aborting,
+    input logic [  IQ_IDX_W-1:0] i_abort_iq,
+    input logic                  i_abort_close,
+    input logic [HOLD_IDX_W-1:0] i_abort_hold,
+
     // AXI reads
     input  logic      [          AGU_SLOTS-1:0] i_alq_push,
     input  logic      [              TAG_W-1:0] i_alq_tag,
@@ -43,10 +53,7 @@ module aly_ldu
     output axi_areq_t                           o_ar,
     input  logic                                i_r_valid,
     output logic                                o_r_ready,
-    // reads are single transfers, so the last flag carries nothing
-    /* verilator lint_off UNUSEDSIGNAL */
     input  axi_rrsp_t                           i_r,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // completion
     input  logic       [   WINDOW-1:0]               i_mem_clear,
@@ -69,6 +76,7 @@ module aly_ldu
   typedef struct packed {
     logic                    closed;
     logic                    last;
+    logic                    chunk_end;
     logic [CNT_W-1:0]        pending;
     logic [TAG_W-1:0]        tag;
     vrf_dst_t                dst;
@@ -76,11 +84,13 @@ module aly_ldu
     logic [MAX_ELEMS_EG-1:0] en;
     logic [VL_W-1:0]         bit0_elem;
     logic [VL_W-1:0]         op_elem;
+    logic [2:0]              field;
     logic [IQ_IDX_W-1:0]     iq;
   } hold_t;
 
   typedef struct packed {
     logic      epoch;
+    logic      last;
     mem_meta_t meta;
   } flight_t;
 
@@ -90,10 +100,11 @@ module aly_ldu
   } alq_t;
 
   // bank queues, released stores first
-  logic      [TCM_BANKS-1:0][AGU_SLOTS-1:0] bank_push;
-  bank_req_t [AGU_SLOTS-1:0]                push_req;
-  load_rsp_t [TCM_BANKS-1:0]                bank_load_rsp;
-  logic                                     store_any;
+  logic       [TCM_BANKS-1:0][AGU_SLOTS-1:0] bank_push;
+  bank_req_t  [AGU_SLOTS-1:0]                push_req;
+  load_rsp_t  [TCM_BANKS-1:0]                bank_load_rsp;
+  store_rsp_t [TCM_BANKS-1:0]                bank_store_rsp;
+  logic                                      store_any;
 
   always_comb begin
     store_any = 1'b0;
@@ -102,8 +113,9 @@ module aly_ldu
     end
   end
 
+  // loads wait on the predicted store push, so a release never gates the AGU in the same cycle
   always_comb begin
-    o_ld_ok = !store_any;
+    o_ld_ok = !i_st_maybe;
     for (int unsigned b = 0; b < TCM_BANKS; b++) begin
       logic [BQ_IDX_W:0] wanted;
       wanted = '0;
@@ -132,6 +144,8 @@ module aly_ldu
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_flush    (i_flush),
+        .i_drop     (i_abort),
+        .i_drop_iq  (i_abort_iq),
         .i_push     (bank_push[b]),
         .i_req      (push_req),
         .o_free     (o_bank_free[b]),
@@ -139,23 +153,34 @@ module aly_ldu
         .i_tcm_ready(i_tcm_ready[b]),
         .i_tcm_rsp  (i_tcm_rsp[b]),
         .o_load_rsp (bank_load_rsp[b]),
-        .o_store_rsp(o_store_rsp[b])
+        .o_store_rsp(bank_store_rsp[b])
     );
   end
 
   // AXI read queue and reads in flight
-  logic       [                 AGU_SLOTS-1:0][$bits(alq_t)-1:0] alq_in;
-  alq_t                                                          alq_head;
-  logic       [       $clog2(ALQ_DEPTH+1)-1:0]                   alq_count;
-  logic       [$clog2(MAXI_OUTSTANDING+1)-1:0]                   flight_count;
-  logic                                                          alq_valid;
-  logic                                                          ar_fire;
-  flight_t                                                       flight_head;
-  logic                                                          flight_valid;
-  logic       [$clog2(MAXI_OUTSTANDING+1)-1:0]                   flight_free;
-  logic                                                          epoch_r;
-  load_rsp_t                                                     axi_rsp;
-  fault_src_e                                                    axi_src;
+  localparam int unsigned FLIGHT_DEPTH = MAXI_OUTSTANDING * AGU_SLOTS;
+  localparam int unsigned TXN_W = $clog2(MAXI_OUTSTANDING + 1);
+
+  logic       [             AGU_SLOTS-1:0][   $bits(alq_t)-1:0] alq_in;
+  alq_t       [             AGU_SLOTS-1:0]                      alq_head;
+  logic       [             AGU_SLOTS-1:0]                      alq_valid;
+  logic       [   $clog2(ALQ_DEPTH+1)-1:0]                      alq_count;
+  logic       [   $clog2(AGU_SLOTS+1)-1:0]                      alq_pop;
+  logic       [   $clog2(AGU_SLOTS+1)-1:0]                      group;
+  logic                                                         ar_fire;
+  logic       [             AGU_SLOTS-1:0]                      flight_push;
+  logic       [             AGU_SLOTS-1:0][$bits(flight_t)-1:0] flight_in;
+  flight_t    [                       1:0]                      flight_head;
+  logic       [                       1:0]                      flight_valid;
+  logic       [$clog2(FLIGHT_DEPTH+1)-1:0]                      flight_count;
+  logic       [$clog2(FLIGHT_DEPTH+1)-1:0]                      flight_free;
+  logic       [                       1:0]                      flight_pop;
+  logic                                                         beat_pair;
+  logic       [                 TXN_W-1:0]                      txn_r;
+  logic                                                         epoch_r;
+  load_rsp_t  [                       1:0]                      axi_rsp;
+  fault_src_e                                                   axi_src;
+  logic                                                         alq_drop;
 
   always_comb begin
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
@@ -167,60 +192,128 @@ module aly_ldu
       .WIDTH ($bits(alq_t)),
       .DEPTH (ALQ_DEPTH),
       .PUSH_N(AGU_SLOTS),
-      .POP_N (1)
+      .POP_N (AGU_SLOTS)
   ) u_alq (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(i_flush),
       .i_push (i_alq_push),
       .i_data (alq_in),
-      .i_pop_n(ar_fire),
+      .i_pop_n(alq_pop),
       .o_valid(alq_valid),
       .o_data (alq_head),
       .o_count(alq_count),
       .o_free (o_alq_free)
   );
 
-  assign o_ar_valid = alq_valid && i_mem_clear[alq_head.tag] && flight_free != '0;
-  assign o_ar.addr  = alq_head.meta.addr;
-  assign o_ar.len   = 8'd0;
-  assign o_ar.size  = alq_head.meta.size;
-  assign ar_fire    = o_ar_valid && i_ar_ready;
-  assign o_r_ready  = i_rst_n;
+  // consecutive words of a unit-stride run share one INCR burst inside a 4 KiB page
+  always_comb begin
+    logic joined;
+    group  = 1;
+    joined = alq_head[0].meta.word;
+    for (int unsigned k = 1; k < AGU_SLOTS; k++) begin
+      joined = joined && alq_valid[k] && alq_head[k].meta.word &&
+          alq_head[k].tag == alq_head[0].tag &&
+          alq_head[k].meta.addr[PA_WIDTH-1:12] == alq_head[k-1].meta.addr[PA_WIDTH-1:12] &&
+          {1'b0, alq_head[k].meta.addr[11:3]} == {1'b0, alq_head[k-1].meta.addr[11:3]} + 10'd1;
+      if (joined) group = group + 1'b1;
+    end
+  end
+
+  // reads of an aborted instruction never reach the bus, they return as dropped
+  assign alq_drop   = alq_valid[0] && i_aborting && alq_head[0].meta.iq == i_abort_iq &&
+      !(i_r_valid && flight_valid[0]);
+  assign o_ar_valid = alq_valid[0] && i_mem_clear[alq_head[0].tag] &&
+      txn_r != TXN_W'(MAXI_OUTSTANDING) && flight_free >= ($clog2(
+      FLIGHT_DEPTH + 1
+  ))'(group) && !(i_aborting && alq_head[0].meta.iq == i_abort_iq);
+  assign ar_fire = o_ar_valid && i_ar_ready;
+  assign alq_pop = ar_fire ? group : ($clog2(AGU_SLOTS + 1))'(alq_drop);
+  assign o_r_ready = i_rst_n;
+
+  always_comb begin
+    logic [3:0] blocks;
+    blocks    = ({3'd0, alq_head[0].meta.addr[3]} + 4'(group) + 4'd1) >> 1;
+    o_ar.addr = alq_head[0].meta.addr;
+    o_ar.len  = 8'd0;
+    o_ar.size = alq_head[0].meta.size;
+    if (alq_head[0].meta.word) begin
+      o_ar.addr = {alq_head[0].meta.addr[PA_WIDTH-1:3], 3'd0};
+      o_ar.size = group == 1 ? 3'd3 : 3'd4;
+      if (group != 1) o_ar.len = 8'(blocks - 4'd1);
+    end
+    for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+      flight_push[k] = ar_fire && k < group;
+      flight_in[k]   = {epoch_r, k + 1 == 32'(group), alq_head[k].meta};
+    end
+  end
 
   // reads of flushed instructions keep their place so responses stay matched
   aly_fifo #(
       .WIDTH ($bits(flight_t)),
-      .DEPTH (MAXI_OUTSTANDING),
-      .PUSH_N(1),
-      .POP_N (1)
+      .DEPTH (FLIGHT_DEPTH),
+      .PUSH_N(AGU_SLOTS),
+      .POP_N (2)
   ) u_flight (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(1'b0),
-      .i_push (ar_fire),
-      .i_data ({epoch_r, alq_head.meta}),
-      .i_pop_n(i_r_valid && flight_valid),
+      .i_push (flight_push),
+      .i_data (flight_in),
+      .i_pop_n(flight_pop),
       .o_valid(flight_valid),
       .o_data (flight_head),
       .o_count(flight_count),
       .o_free (flight_free)
   );
 
+  // a beat carries the head word, and the next one when both halves belong to the burst
+  assign beat_pair  = flight_valid[1] && !flight_head[0].last && flight_head[0].meta.word &&
+      !flight_head[0].meta.addr[3];
+  assign flight_pop = i_r_valid && flight_valid[0] ? (beat_pair ? 2'd2 : 2'd1) : 2'd0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      txn_r <= '0;
+    end else begin
+      txn_r <= txn_r + TXN_W'(ar_fire) - TXN_W'(i_r_valid && flight_valid[0] && i_r.last);
+    end
+  end
+
   always_comb begin
-    axi_rsp       = '0;
-    axi_rsp.valid = i_r_valid && flight_valid && flight_head.epoch == epoch_r;
-    axi_rsp.err   = i_r.err != AXR_OKAY;
-    axi_rsp.data  = flight_head.meta.addr[3] ? i_r.data[127:64] : i_r.data[63:0];
-    axi_rsp.meta  = flight_head.meta;
-    axi_src       = FSRC_TIMEOUT;
+    axi_rsp          = '0;
+    axi_rsp[0].valid = i_r_valid && flight_valid[0] && flight_head[0].epoch == epoch_r;
+    axi_rsp[0].err   = i_r.err != AXR_OKAY;
+    axi_rsp[0].data  = flight_head[0].meta.addr[3] ? i_r.data[127:64] : i_r.data[63:0];
+    axi_rsp[0].meta  = flight_head[0].meta;
+    axi_rsp[1].valid = i_r_valid && beat_pair && flight_head[1].epoch == epoch_r;
+    axi_rsp[1].err   = i_r.err != AXR_OKAY;
+    axi_rsp[1].data  = i_r.data[127:64];
+    axi_rsp[1].meta  = flight_head[1].meta;
+    axi_src          = FSRC_TIMEOUT;
     if (i_r.err == AXR_SLVERR) axi_src = FSRC_SLVERR;
     if (i_r.err == AXR_DECERR) axi_src = FSRC_DECERR;
+    if (alq_drop) begin
+      axi_rsp[0].valid   = 1'b1;
+      axi_rsp[0].err     = 1'b1;
+      axi_rsp[0].dropped = 1'b1;
+      axi_rsp[0].meta    = alq_head[0].meta;
+      axi_src            = FSRC_WATCHDOG;
+    end
   end
 
   // registered responses
   load_rsp_t  [RSP_PORTS-1:0] rsp_r;
   fault_src_e [RSP_PORTS-1:0] rsp_src_r;
+
+  // write responses are registered like reads, so each bank offers one fault per cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      o_store_rsp <= '0;
+    end else begin
+      o_store_rsp <= bank_store_rsp;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -229,10 +322,12 @@ module aly_ldu
     end else begin
       for (int unsigned b = 0; b < TCM_BANKS; b++) begin
         rsp_r[b]     <= bank_load_rsp[b];
-        rsp_src_r[b] <= FSRC_ECC;
+        rsp_src_r[b] <= bank_load_rsp[b].dropped ? FSRC_WATCHDOG : FSRC_ECC;
       end
-      rsp_r[TCM_BANKS]     <= axi_rsp;
-      rsp_src_r[TCM_BANKS] <= axi_src;
+      rsp_r[TCM_BANKS]       <= axi_rsp[0];
+      rsp_src_r[TCM_BANKS]   <= axi_src;
+      rsp_r[TCM_BANKS+1]     <= axi_rsp[1];
+      rsp_src_r[TCM_BANKS+1] <= axi_src;
     end
   end
 
@@ -244,6 +339,7 @@ module aly_ldu
       o_load_fault_info[p].cause = CAUSE_LOAD_ACCESS;
       o_load_fault_info[p].src   = rsp_src_r[p];
       o_load_fault_info[p].elem  = rsp_r[p].meta.elem;
+      o_load_fault_info[p].field = rsp_r[p].meta.field;
       o_load_fault_info[p].tval  = 64'(rsp_r[p].meta.addr);
     end
   end
@@ -288,36 +384,68 @@ module aly_ldu
   end
 
   // write port 1, element order, after the barrier
+  // the completion flags of the head are read through the group check below
+  /* verilator lint_off UNUSEDSIGNAL */
   hold_t                    head;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                     head_fault;
   logic  [        VL_W-1:0] head_fault_elem;
+  logic  [             2:0] head_fault_field;
+  logic                     chunk_ready;
   logic                     head_complete;
   logic                     head_skip;
   logic  [MAX_ELEMS_EG-1:0] head_en;
   logic                     hold_pop;
 
-  assign head            = hold_r[hold_head_r[HOLD_IDX_W-1:0]];
-  assign head_fault      = i_iq_fault[head.iq].valid;
-  assign head_fault_elem = i_iq_fault[head.iq].elem;
+  assign head             = hold_r[hold_head_r[HOLD_IDX_W-1:0]];
+  assign head_fault       = i_iq_fault[head.iq].valid;
+  assign head_fault_elem  = i_iq_fault[head.iq].elem;
+  assign head_fault_field = i_iq_fault[head.iq].field;
+
+  // the fields of a group of segments are written together, once every field has returned,
+  // because a later field's fault still stops the earlier fields at the faulting segment
+  always_comb begin
+    logic found;
+    chunk_ready = 1'b1;
+    found       = 1'b0;
+    for (int unsigned j = 0; j < HOLD_DEPTH; j++) begin
+      logic [HOLD_IDX_W-1:0] h;
+      h = hold_head_r[HOLD_IDX_W-1:0] + HOLD_IDX_W'(j);
+      if (!found) begin
+        chunk_ready = chunk_ready && hold_valid_r[h] && hold_r[h].closed && hold_r[h].pending == '0;
+        found = hold_r[h].chunk_end;
+      end
+    end
+    chunk_ready = chunk_ready && found;
+  end
 
   always_comb begin
-    head_complete = hold_valid_r[hold_head_r[HOLD_IDX_W-1:0]] && head.closed && head.pending == '0;
-    head_skip     = head_fault && head_fault_elem <= head.op_elem;
+    head_complete = chunk_ready;
+    head_skip     = head_fault && {head_fault_elem, head_fault_field} <= {head.op_elem, head.field};
     for (int unsigned p = 0; p < MAX_ELEMS_EG; p++) begin
-      head_en[p] = head.en[p] && (!head_fault || (head.bit0_elem + VL_W'(p)) < head_fault_elem);
+      head_en[p] = head.en[p] && (!head_fault ||
+          {head.bit0_elem + VL_W'(p), head.field} < {head_fault_elem, head_fault_field});
     end
-    o_wr           = '0;
-    o_wr.valid     = head_complete && !head_skip && i_mem_clear[head.tag];
-    o_wr.tag       = head.tag;
-    o_wr.dst       = head.dst;
-    o_wr.sew       = head.eew;
-    o_wr.elem_en   = head_en;
-    o_wr.data      = hold_data_r[hold_head_r[HOLD_IDX_W-1:0]];
-    o_wr.last      = head.last;
-    hold_pop       = head_complete && (head_skip || (o_wr.valid && i_wr_gnt));
-    o_hold_done    = hold_pop && head.last;
-    o_hold_done_iq = head.iq;
+    o_wr         = '0;
+    o_wr.valid   = head_complete && !head_skip && i_mem_clear[head.tag];
+    o_wr.tag     = head.tag;
+    o_wr.dst     = head.dst;
+    o_wr.sew     = head.eew;
+    o_wr.elem_en = head_en;
+    o_wr.data    = hold_data_r[hold_head_r[HOLD_IDX_W-1:0]];
+    o_wr.last    = head.last;
+    hold_pop     = head_complete && (head_skip || (o_wr.valid && i_wr_gnt));
   end
+
+  // the open EG of an aborted load is closed as its last
+  logic abort_open;
+
+  assign abort_open = hold_valid_r[i_abort_hold] && hold_r[i_abort_hold].iq == i_abort_iq &&
+      !(hold_pop && hold_head_r[HOLD_IDX_W-1:0] == i_abort_hold);
+
+  // an aborted load whose EGs have all left ends here
+  assign o_hold_done = (hold_pop && head.last) || (i_abort_close && !abort_open);
+  assign o_hold_done_iq = i_abort_close ? i_abort_iq : head.iq;
 
   always_ff @(posedge i_clk) begin
     hold_data_r <= merged;
@@ -328,19 +456,23 @@ module aly_ldu
       hold_r[hold_tail_r[HOLD_IDX_W-1:0]].en        <= i_hold_en;
       hold_r[hold_tail_r[HOLD_IDX_W-1:0]].bit0_elem <= i_hold_bit0_elem;
       hold_r[hold_tail_r[HOLD_IDX_W-1:0]].op_elem   <= i_hold_op_elem;
+      hold_r[hold_tail_r[HOLD_IDX_W-1:0]].field     <= i_hold_field;
       hold_r[hold_tail_r[HOLD_IDX_W-1:0]].iq        <= i_hold_iq;
     end
     for (int unsigned h = 0; h < HOLD_DEPTH; h++) begin
       logic [CNT_W-1:0] pending;
       logic             closed;
       logic             last;
-      pending = hold_r[h].pending;
-      closed  = hold_r[h].closed;
-      last    = hold_r[h].last;
+      logic             chunk_end;
+      pending   = hold_r[h].pending;
+      closed    = hold_r[h].closed;
+      last      = hold_r[h].last;
+      chunk_end = hold_r[h].chunk_end;
       if (i_hold_alloc && hold_tail_r[HOLD_IDX_W-1:0] == HOLD_IDX_W'(h)) begin
-        pending = '0;
-        closed  = 1'b0;
-        last    = 1'b0;
+        pending   = '0;
+        closed    = 1'b0;
+        last      = 1'b0;
+        chunk_end = i_hold_chunk_end;
       end
       if (i_hold_add && i_hold_add_idx == HOLD_IDX_W'(h)) begin
         pending = pending + CNT_W'(i_hold_add_count);
@@ -349,9 +481,15 @@ module aly_ldu
         closed = 1'b1;
         last   = i_hold_close_last;
       end
-      hold_r[h].pending <= pending - returned[h];
-      hold_r[h].closed  <= closed;
-      hold_r[h].last    <= last;
+      if (i_abort_close && abort_open && i_abort_hold == HOLD_IDX_W'(h)) begin
+        closed    = 1'b1;
+        last      = 1'b1;
+        chunk_end = 1'b1;
+      end
+      hold_r[h].pending   <= pending - returned[h];
+      hold_r[h].closed    <= closed;
+      hold_r[h].last      <= last;
+      hold_r[h].chunk_end <= chunk_end;
     end
   end
 
@@ -395,14 +533,21 @@ module aly_ldu
   write_barrier_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr.valid |-> i_mem_clear[o_wr.tag]);
   axi_barrier_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ar_valid |-> i_mem_clear[alq_head.tag]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ar_valid |-> i_mem_clear[alq_head[0].tag]);
   queues_bounded_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alq_count <= ($clog2(
       ALQ_DEPTH + 1
-  ))'(ALQ_DEPTH) && flight_count <= ($clog2(
-      MAXI_OUTSTANDING + 1
-  ))'(MAXI_OUTSTANDING));
+  ))'(ALQ_DEPTH) && txn_r <= TXN_W'(MAXI_OUTSTANDING) && flight_count <= ($clog2(
+      FLIGHT_DEPTH + 1
+  ))'(FLIGHT_DEPTH));
   rsp_expected_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_valid |-> flight_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_valid |-> flight_valid[0]);
+  burst_end_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_r_valid |-> i_r.last == (beat_pair ? flight_head[1].last : flight_head[0].last));
+  burst_page_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ar_valid && o_ar.len != '0 |->
+      ({1'b0, o_ar.addr[11:4]} + 9'(o_ar.len)) < 9'd256);
 
 endmodule

@@ -22,11 +22,8 @@ module aly_lsu
     output logic               o_checked_valid,
     output logic  [ TAG_W-1:0] o_checked_tag,
     input  logic  [WINDOW-1:0] i_mem_clear,
-    // watchdog inputs, not used by this revision
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic               i_oldest_valid,
     input  logic  [ TAG_W-1:0] i_oldest_tag,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic               i_flush,
 
     // PMP mirror
@@ -58,6 +55,7 @@ module aly_lsu
     output logic      o_axi_abort,
 
     // control and status
+    // the AXI timeout belongs to the manager
     /* verilator lint_off UNUSEDSIGNAL */
     input  mem_ctrl_t  i_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -69,22 +67,53 @@ module aly_lsu
     logic [TAG_W-1:0] tag;
     logic             store;
     logic             fof;
+    logic             segment;
     logic             agu_done;
     logic             load_done;
+    logic             aborted;
     logic [CNT_W-1:0] outstanding;
+    logic [VL_W-1:0]  vstart;
+    logic [VL_W-1:0]  cursor;       // one past the highest element sent to memory
+    logic [VL_W:0]    unsure;       // elements of abandoned AXI writes
   } iq_t;
+
+  // one candidate per bank, two AXI reads, two AXI writes and the abort
+  localparam int unsigned CANDS = TCM_BANKS + 5;
+  localparam int unsigned TREE = 1 << $clog2(CANDS);
 
   // address pipeline
   // both records are shared by the two AGU stages, this side reads part of them
   /* verilator lint_off UNUSEDSIGNAL */
-  agu_beat_t  beat;
-  agu_check_t check;
+  agu_beat_t              beat;
+  agu_check_t             check;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       take;
-  logic       accept;
-  logic       fire;
-  logic       stop;
-  logic       agu_idle;
+  logic                   take;
+  logic                   accept;
+  logic                   fire;
+  logic                   stop;
+  logic                   agu_idle;
+
+  // watchdog abort, declared here because every unit below takes part
+  logic                   abort_r;
+  logic       [TAG_W-1:0] abort_tag_r;
+  logic                   abort_go;
+  logic                   aborting_r;
+  logic                   aborting;
+  logic                   agu_kill;
+  logic                   abort_in_iq;
+  logic                   abort_close;
+  logic                   stu_abort_valid;
+  logic       [ VL_W-1:0] stu_abort_elem;
+
+  // queue head and its completion
+  iq_t                    head;
+  // the field only orders faults inside one segment, it is not reported
+  /* verilator lint_off UNUSEDSIGNAL */
+  mem_fault_t             head_fault;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   head_complete;
+  logic                   head_fault_real;
+  logic                   head_wdog;
 
   aly_agu #(
       .TCM_BASE(TCM_BASE)
@@ -103,6 +132,8 @@ module aly_lsu
       .o_check   (check),
       .o_take    (take),
       .i_accept  (accept),
+      .i_kill    (agu_kill),
+      .i_kill_tag(abort_tag_r),
       .o_idle    (agu_idle)
   );
 
@@ -154,8 +185,10 @@ module aly_lsu
       slot_meta[k].first      = beat.slot[k].first;
       slot_meta[k].final_byte = beat.slot[k].final_byte;
       slot_meta[k].partial    = beat.slot[k].wstrb != 8'hff;
+      slot_meta[k].word       = beat.unit;
       slot_meta[k].size       = {1'b0, beat.eew};
       slot_meta[k].elem       = beat.slot[k].elem;
+      slot_meta[k].field      = beat.field;
       slot_meta[k].addr       = beat.slot[k].addr[PA_WIDTH-1:0];
       slot_push[k].valid      = go[k];
       slot_push[k].bank       = beat.slot[k].addr[3+:TCM_BANK_W];
@@ -192,6 +225,7 @@ module aly_lsu
 
   // loads
   bank_push_t [AGU_SLOTS-1:0]               st_push;
+  logic                                     st_maybe;
   logic       [TCM_BANKS-1:0][  BQ_IDX_W:0] bank_free;
   logic       [RSP_PORTS-1:0]               load_fault;
   mem_fault_t [RSP_PORTS-1:0]               load_fault_info;
@@ -206,6 +240,7 @@ module aly_lsu
       .i_ld_fire        (fire),
       .o_ld_ok          (ld_ok),
       .i_st_push        (st_push),
+      .i_st_maybe       (st_maybe),
       .o_bank_free      (bank_free),
       .i_hold_alloc     (hold_alloc),
       .i_hold_tag       (beat.tag),
@@ -214,6 +249,8 @@ module aly_lsu
       .i_hold_en        (beat.wr_en),
       .i_hold_bit0_elem (beat.bit0_elem),
       .i_hold_op_elem   (beat.op_elem),
+      .i_hold_field     (beat.field),
+      .i_hold_chunk_end (beat.chunk_end || beat.op_last),
       .i_hold_iq        (beat_iq),
       .o_hold_full      (hold_full),
       .o_hold_tail      (hold_tail),
@@ -225,6 +262,11 @@ module aly_lsu
       .i_hold_close_last(beat.op_last || stop),
       .o_hold_done      (hold_done),
       .o_hold_done_iq   (hold_done_iq),
+      .i_abort          (abort_go),
+      .i_aborting       (aborting),
+      .i_abort_iq       (iq_head_r[IQ_IDX_W-1:0]),
+      .i_abort_close    (abort_close),
+      .i_abort_hold     (cur_hold_r),
       .i_alq_push       (fire && !beat.store ? check.go_axi : '0),
       .i_alq_tag        (beat.tag),
       .i_alq_meta       (slot_meta),
@@ -250,92 +292,290 @@ module aly_lsu
 
   // stores
   logic       [ IQ_DEPTH-1:0][   CNT_W-1:0] finished;
+  logic       [ IQ_DEPTH-1:0][   CNT_W-1:0] finished_r;
   logic       [RSP_PORTS-1:0]               store_fault;
   mem_fault_t [RSP_PORTS-1:0]               store_fault_info;
   logic       [RSP_PORTS-1:0][IQ_IDX_W-1:0] store_fault_iq;
+  logic                                     unsure;
+  logic       [ IQ_IDX_W-1:0]               unsure_iq;
+  logic       [          5:0]               unsure_count;
   logic                                     stu_idle;
 
   aly_stu u_stu (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_flush),
-      .i_push      (fire && beat.store ? go : '0),
-      .i_push_tag  (beat.tag),
-      .i_push_axi  (check.go_axi),
-      .i_push_req  (slot_push),
-      .o_free      (sdq_free),
-      .i_probe     (ld_push),
-      .o_overlap   (overlap),
-      .i_mem_clear (i_mem_clear),
-      .i_iq_fault  (iq_fault_r),
-      .i_bank_free (bank_free),
-      .o_st_push   (st_push),
-      .i_store_rsp (store_rsp),
-      .o_aw_valid  (o_aw_valid),
-      .i_aw_ready  (i_aw_ready),
-      .o_aw        (o_aw),
-      .o_w_valid   (o_w_valid),
-      .i_w_ready   (i_w_ready),
-      .o_w         (o_w),
-      .i_b_valid   (i_b_valid),
-      .o_b_ready   (o_b_ready),
-      .i_b_err     (i_b_err),
-      .o_finished  (finished),
-      .o_fault     (store_fault),
-      .o_fault_info(store_fault_info),
-      .o_fault_iq  (store_fault_iq),
-      .o_idle      (stu_idle)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_flush           (i_flush),
+      .i_push            (fire && beat.store ? go : '0),
+      .i_push_tag        (beat.tag),
+      .i_push_axi        (check.go_axi),
+      .i_push_req        (slot_push),
+      .o_free            (sdq_free),
+      .i_probe           (ld_push),
+      .o_overlap         (overlap),
+      .i_mem_clear       (i_mem_clear),
+      .i_iq_fault        (iq_fault_r),
+      .i_bank_free       (bank_free),
+      .o_st_push         (st_push),
+      .o_st_maybe        (st_maybe),
+      .i_store_rsp       (store_rsp),
+      .i_abort           (abort_go),
+      .i_aborting        (aborting),
+      .i_abort_iq        (iq_head_r[IQ_IDX_W-1:0]),
+      .o_abort_elem_valid(stu_abort_valid),
+      .o_abort_elem      (stu_abort_elem),
+      .i_posted          (i_ctrl.posted_writes),
+      .o_aw_valid        (o_aw_valid),
+      .i_aw_ready        (i_aw_ready),
+      .o_aw              (o_aw),
+      .o_w_valid         (o_w_valid),
+      .i_w_ready         (i_w_ready),
+      .o_w               (o_w),
+      .i_b_valid         (i_b_valid),
+      .o_b_ready         (o_b_ready),
+      .i_b_err           (i_b_err),
+      .o_finished        (finished),
+      .o_fault           (store_fault),
+      .o_fault_info      (store_fault_info),
+      .o_fault_iq        (store_fault_iq),
+      .o_unsure          (unsure),
+      .o_unsure_iq       (unsure_iq),
+      .o_unsure_count    (unsure_count),
+      .o_idle            (stu_idle)
   );
 
-  // first fault of each instruction in element order
-  mem_fault_t [IQ_DEPTH-1:0] fault_nxt;
+  // performed and dropped stores count a cycle late, after their faults are recorded, which keeps
+  // the store release logic off the queue update
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      finished_r <= '0;
+    end else begin
+      finished_r <= finished;
+    end
+  end
 
-  always_comb begin
-    fault_nxt = iq_fault_r;
-    for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
-      if (fire && check.fault && beat_iq == IQ_IDX_W'(i)) begin
-        if (!fault_nxt[i].valid || beat.slot[check.fault_slot].elem < fault_nxt[i].elem) begin
-          fault_nxt[i].valid = 1'b1;
-          fault_nxt[i].cause = check.cause;
-          fault_nxt[i].src   = check.src;
-          fault_nxt[i].elem  = beat.slot[check.fault_slot].elem;
-          fault_nxt[i].tval  = beat.slot[check.fault_slot].addr;
-        end
-      end
-      for (int unsigned p = 0; p < RSP_PORTS; p++) begin
-        if (load_fault[p] && load_fault_iq[p] == IQ_IDX_W'(i) &&
-            (!fault_nxt[i].valid || load_fault_info[p].elem < fault_nxt[i].elem)) begin
-          fault_nxt[i] = load_fault_info[p];
-        end
-        if (store_fault[p] && store_fault_iq[p] == IQ_IDX_W'(i) &&
-            (!fault_nxt[i].valid || store_fault_info[p].elem < fault_nxt[i].elem)) begin
-          fault_nxt[i] = store_fault_info[p];
-        end
-      end
-      if (iq_alloc && fire && iq_tail_r[IQ_IDX_W-1:0] == IQ_IDX_W'(i)) begin
-        fault_nxt[i] = '0;
-        if (check.fault) begin
-          fault_nxt[i].valid = 1'b1;
-          fault_nxt[i].cause = check.cause;
-          fault_nxt[i].src   = check.src;
-          fault_nxt[i].elem  = beat.slot[check.fault_slot].elem;
-          fault_nxt[i].tval  = beat.slot[check.fault_slot].addr;
+  // watchdog: the oldest window entry, while it is an unchecked memory instruction of ours
+  logic [WINDOW-1:0]           mine_r;
+  logic [WINDOW-1:0]           mine_store_r;
+  logic [WINDOW-1:0][VL_W-1:0] mine_vstart_r;
+  logic                        watching;
+  logic                        wd_valid_r;
+  logic [ TAG_W-1:0]           wd_tag_r;
+  logic [      31:0]           wd_count_r;
+  logic                        wd_fired_r;
+
+  assign watching = i_oldest_valid && mine_r[i_oldest_tag];
+
+  always_ff @(posedge i_clk) begin
+    if (i_op_valid && o_op_ready && i_op.first) begin
+      mine_store_r[i_op.tag]  <= i_op.unit == U_ST;
+      mine_vstart_r[i_op.tag] <= i_op.vstart;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      mine_r      <= '0;
+      wd_valid_r  <= 1'b0;
+      wd_tag_r    <= '0;
+      wd_count_r  <= '0;
+      wd_fired_r  <= 1'b0;
+      abort_r     <= 1'b0;
+      abort_tag_r <= '0;
+    end else begin
+      if (head_complete) mine_r[head.tag] <= 1'b0;
+      if (i_op_valid && o_op_ready && i_op.first) mine_r[i_op.tag] <= 1'b1;
+      abort_r <= 1'b0;
+      if (!watching) begin
+        wd_valid_r <= 1'b0;
+      end else if (!wd_valid_r || wd_tag_r != i_oldest_tag) begin
+        wd_valid_r <= 1'b1;
+        wd_tag_r   <= i_oldest_tag;
+        wd_count_r <= 32'd1;
+        wd_fired_r <= 1'b0;
+      end else begin
+        if (wd_count_r != '1) wd_count_r <= wd_count_r + 32'd1;
+        if (!wd_fired_r && wd_count_r >= i_ctrl.wdog_budget) begin
+          abort_r     <= 1'b1;
+          abort_tag_r <= wd_tag_r;
+          wd_fired_r  <= 1'b1;
         end
       end
     end
   end
 
-  // completion in program order
-  iq_t        head;
-  mem_fault_t head_fault;
-  logic       head_complete;
-  logic       head_fault_real;
+  // the aborted instruction is the oldest, so it is the queue head once allocated
+  assign abort_in_iq = iq_valid_r[iq_head_r[IQ_IDX_W-1:0]] && head.tag == abort_tag_r;
+  assign abort_go    = abort_r && mine_r[abort_tag_r] && !i_flush &&
+      !(head_complete && head.tag == abort_tag_r);
+  assign aborting = aborting_r || abort_go;
+  assign agu_kill = abort_go && !(abort_in_iq && head.agu_done);
+  assign abort_close = abort_go && abort_in_iq && !head.store && !head.agu_done;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      aborting_r <= 1'b0;
+    end else if (abort_go) begin
+      aborting_r <= 1'b1;
+    end else if (head_complete && head.aborted) begin
+      aborting_r <= 1'b0;
+    end
+  end
+
+  // the fault an abort records: the first element not sent, or the first store element held back
+  mem_fault_t abort_fault;
+
+  always_comb begin
+    logic [VL_W-1:0] elem;
+    elem = head.cursor;
+    if (head.store && stu_abort_valid && (head.agu_done || stu_abort_elem < elem)) begin
+      elem = stu_abort_elem;
+    end
+    abort_fault = '0;
+    abort_fault.valid = abort_go && abort_in_iq &&
+        (!head.agu_done || (head.store && stu_abort_valid));
+    abort_fault.cause = head.store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+    abort_fault.src = FSRC_WATCHDOG;
+    // segment fields are sent field by field, so only vstart is safe
+    abort_fault.elem = head.segment ? head.vstart : elem;
+  end
+
+  // element after the last one a beat sends
+  logic            beat_any;
+  logic [VL_W-1:0] beat_end;
+
+  always_comb begin
+    beat_any = 1'b0;
+    beat_end = '0;
+    for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+      logic [3:0] bytes;
+      bytes = {1'b0, beat.slot[k].addr_end[2:0]} - {1'b0, beat.slot[k].addr[2:0]} + 4'd1;
+      if (beat.slot[k].valid) begin
+        beat_any = 1'b1;
+        beat_end = beat.slot[k].elem + (beat.unit ? VL_W'(bytes >> beat.eew) : VL_W'(1'b1));
+      end
+    end
+  end
+
+  // first fault of each instruction in element order, a tree per queue entry
+  logic       [   CANDS-1:0]               cand_valid;
+  logic       [   CANDS-1:0][IQ_IDX_W-1:0] cand_iq;
+  mem_fault_t [   CANDS-1:0]               cand;
+  mem_fault_t [IQ_DEPTH-1:0]               fault_nxt;
+  mem_fault_t                              agu_fault;
+  logic                                    agu_record;
+  logic                                    agu_alloc;
+
+  function automatic mem_fault_t earlier(mem_fault_t a, mem_fault_t b);
+    if (!b.valid) return a;
+    if (!a.valid) return b;
+    return ({b.elem, b.field} < {a.elem, a.field}) ? b : a;
+  endfunction
+
+  // the beat's own fault is kept from the cycle it is offered, it never moves below that element
+  assign agu_record = take && check.fault && (!iq_alloc || !iq_full);
+  assign agu_alloc  = take && iq_alloc && !iq_full;
+
+  always_comb begin
+    cand_valid = '0;
+    cand_iq    = '0;
+    cand       = '0;
+    // a bank answers a read or a write in a cycle, never both
+    for (int unsigned b = 0; b < TCM_BANKS; b++) begin
+      cand_valid[b] = load_fault[b] || store_fault[b];
+      cand_iq[b]    = load_fault[b] ? load_fault_iq[b] : store_fault_iq[b];
+      cand[b]       = load_fault[b] ? load_fault_info[b] : store_fault_info[b];
+    end
+    for (int unsigned p = 0; p < 2; p++) begin
+      cand_valid[TCM_BANKS+p]   = load_fault[TCM_BANKS+p];
+      cand_iq[TCM_BANKS+p]      = load_fault_iq[TCM_BANKS+p];
+      cand[TCM_BANKS+p]         = load_fault_info[TCM_BANKS+p];
+      cand_valid[TCM_BANKS+2+p] = store_fault[TCM_BANKS+p];
+      cand_iq[TCM_BANKS+2+p]    = store_fault_iq[TCM_BANKS+p];
+      cand[TCM_BANKS+2+p]       = store_fault_info[TCM_BANKS+p];
+    end
+    cand_valid[CANDS-1] = abort_fault.valid;
+    cand_iq[CANDS-1]    = iq_head_r[IQ_IDX_W-1:0];
+    cand[CANDS-1]       = abort_fault;
+  end
+
+  // the tree compares elements only, the winning record is selected once at its end
+  localparam int unsigned CAND_W = $clog2(TREE);
+
+  mem_fault_t [IQ_DEPTH-1:0]                other_fault;
+  logic       [IQ_DEPTH-1:0][AGU_SLOTS-1:0] slot_first;
+
+  always_comb begin
+    for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
+      logic       [TREE-1:0]             valid;
+      logic       [TREE-1:0][  VL_W+2:0] elem;
+      logic       [TREE-1:0][CAND_W-1:0] pick;
+      mem_fault_t                        best;
+      mem_fault_t                        base;
+      valid = '0;
+      elem  = '0;
+      pick  = '0;
+      for (int unsigned c = 0; c < CANDS; c++) begin
+        valid[c] = cand_valid[c] && cand_iq[c] == IQ_IDX_W'(i);
+        elem[c]  = {cand[c].elem, cand[c].field};
+        pick[c]  = CAND_W'(c);
+      end
+      for (int unsigned width = TREE / 2; width >= 1; width = width / 2) begin
+        for (int unsigned c = 0; c < width; c++) begin
+          if (!valid[2*c] || (valid[2*c+1] && elem[2*c+1] < elem[2*c])) begin
+            valid[c] = valid[2*c+1];
+            elem[c]  = elem[2*c+1];
+            pick[c]  = pick[2*c+1];
+          end else begin
+            valid[c] = valid[2*c];
+            elem[c]  = elem[2*c];
+            pick[c]  = pick[2*c];
+          end
+        end
+      end
+      best       = cand[pick[0]];
+      best.valid = valid[0];
+      base       = iq_fault_r[i];
+      if (agu_alloc && iq_tail_r[IQ_IDX_W-1:0] == IQ_IDX_W'(i)) base = '0;
+      other_fault[i] = earlier(base, best);
+      for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+        slot_first[i][k] = !other_fault[i].valid ||
+            {beat.slot[k].elem, beat.field} < {other_fault[i].elem, other_fault[i].field};
+      end
+    end
+  end
+
+  always_comb begin
+    agu_fault       = '0;
+    agu_fault.valid = 1'b1;
+    agu_fault.cause = check.cause;
+    agu_fault.src   = check.src;
+    agu_fault.elem  = beat.slot[check.fault_slot].elem;
+    agu_fault.field = beat.field;
+    agu_fault.tval  = beat.slot[check.fault_slot].addr;
+    for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
+      fault_nxt[i] = other_fault[i];
+      if (agu_record && beat_iq == IQ_IDX_W'(i) && slot_first[i][check.fault_slot]) begin
+        fault_nxt[i] = agu_fault;
+      end
+      // an abort before the first element allocates its entry with the fault at vstart
+      if (abort_go && !abort_in_iq && iq_tail_r[IQ_IDX_W-1:0] == IQ_IDX_W'(i)) begin
+        fault_nxt[i]       = '0;
+        fault_nxt[i].valid = 1'b1;
+        fault_nxt[i].cause = mine_store_r[abort_tag_r] ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+        fault_nxt[i].src   = FSRC_WATCHDOG;
+        fault_nxt[i].elem  = mine_vstart_r[abort_tag_r];
+      end
+    end
+  end
+
+  // completion in program order
   assign head = iq_r[iq_head_r[IQ_IDX_W-1:0]];
   assign head_fault = iq_fault_r[iq_head_r[IQ_IDX_W-1:0]];
   assign head_complete   = iq_valid_r[iq_head_r[IQ_IDX_W-1:0]] && head.agu_done &&
       (head.store ? head.outstanding == '0 : head.load_done);
-  assign head_fault_real = head_fault.valid && !(head.fof && head_fault.elem != '0);
+  // an aborted fault-only-first load faults, it does not trim
+  assign head_fault_real = head_fault.valid && !(head.fof && head_fault.elem != '0 && !head.aborted);
+  assign head_wdog = head.aborted && (head_fault.src == FSRC_WATCHDOG || head_fault.src == FSRC_TIMEOUT);
 
   always_ff @(posedge i_clk) begin
     for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
@@ -345,16 +585,39 @@ module aly_lsu
         next.tag         = beat.tag;
         next.store       = beat.store;
         next.fof         = beat.fof;
+        next.segment     = beat.segment;
         next.agu_done    = 1'b0;
         next.load_done   = 1'b0;
+        next.aborted     = 1'b0;
         next.outstanding = '0;
+        next.vstart      = mine_vstart_r[beat.tag];
+        next.cursor      = mine_vstart_r[beat.tag];
+        next.unsure      = '0;
       end
       if (fire && beat_iq == IQ_IDX_W'(i)) begin
         if (beat.store) next.outstanding = next.outstanding + CNT_W'(go_count);
         if ((beat.op_last && beat.beat_last) || stop) next.agu_done = 1'b1;
+        if (beat_any) next.cursor = beat_end;
+      end
+      if (abort_go && iq_head_r[IQ_IDX_W-1:0] == IQ_IDX_W'(i)) begin
+        if (!abort_in_iq) begin
+          next.tag         = abort_tag_r;
+          next.store       = mine_store_r[abort_tag_r];
+          next.fof         = 1'b0;
+          next.segment     = 1'b0;
+          next.load_done   = 1'b1;
+          next.outstanding = '0;
+          next.vstart      = mine_vstart_r[abort_tag_r];
+          next.cursor      = mine_vstart_r[abort_tag_r];
+          next.unsure      = '0;
+        end
+        next.agu_done = 1'b1;
+        next.aborted  = 1'b1;
       end
       if (hold_done && hold_done_iq == IQ_IDX_W'(i)) next.load_done = 1'b1;
-      next.outstanding = next.outstanding - finished[i];
+      if (unsure && unsure_iq == IQ_IDX_W'(i))
+        next.unsure = next.unsure + (VL_W + 1)'(unsure_count);
+      next.outstanding = next.outstanding - finished_r[i];
       iq_r[i] <= next;
     end
     iq_fault_r <= fault_nxt;
@@ -373,6 +636,10 @@ module aly_lsu
         iq_valid_r[iq_tail_r[IQ_IDX_W-1:0]] <= 1'b1;
         cur_iq_r                            <= iq_tail_r[IQ_IDX_W-1:0];
       end
+      if (abort_go && !abort_in_iq) begin
+        iq_tail_r                           <= iq_tail_r + (IQ_IDX_W + 1)'(1'b1);
+        iq_valid_r[iq_tail_r[IQ_IDX_W-1:0]] <= 1'b1;
+      end
       if (hold_alloc) cur_hold_r <= hold_tail;
       if (head_complete) begin
         iq_head_r                           <= iq_head_r + (IQ_IDX_W + 1)'(1'b1);
@@ -382,8 +649,9 @@ module aly_lsu
   end
 
   // done, checked and events, registered
-  logic ecc_corrected;
-  logic ecc_uncorrected;
+  logic          ecc_corrected;
+  logic          ecc_uncorrected;
+  logic [VL_W:0] head_written;
 
   always_comb begin
     ecc_corrected   = 1'b0;
@@ -391,6 +659,11 @@ module aly_lsu
     for (int unsigned b = 0; b < TCM_BANKS; b++) begin
       ecc_corrected   = ecc_corrected || (i_tcm_rsp[b].valid && i_tcm_rsp[b].corrected);
       ecc_uncorrected = ecc_uncorrected || (i_tcm_rsp[b].valid && i_tcm_rsp[b].err);
+    end
+    // an aborted segment store may have written any element it sent
+    head_written = head.unsure;
+    if (head.aborted && head.segment && head.store) begin
+      head_written = head.unsure + (VL_W + 1)'(head.cursor - head.vstart);
     end
   end
 
@@ -407,25 +680,28 @@ module aly_lsu
       o_event.ecc_corrected   <= ecc_corrected;
       o_event.ecc_uncorrected <= ecc_uncorrected;
       if (head_complete && !i_flush) begin
-        o_done.valid    <= 1'b1;
-        o_done.tag      <= head.tag;
-        o_done.fault    <= head_fault_real;
-        o_done.trim     <= head_fault.valid && !head_fault_real;
-        o_done.elem     <= head_fault.elem;
-        o_done.tval     <= head_fault.tval;
-        o_done.cause    <= head_fault_real ? head_fault.cause : CAUSE_NONE;
-        o_done.src      <= head_fault_real ? head_fault.src : FSRC_NONE;
+        o_done.valid <= 1'b1;
+        o_done.tag <= head.tag;
+        o_done.fault <= head_fault_real;
+        o_done.trim <= head_fault.valid && !head_fault_real;
+        o_done.elem <= head_fault.elem;
+        o_done.tval <= head_wdog ? '0 : head_fault.tval;
+        o_done.cause     <= !head_fault_real ? CAUSE_NONE :
+            head_wdog ? (head.store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS) : head_fault.cause;
+        o_done.src <= !head_fault_real ? FSRC_NONE : head_wdog ? FSRC_WATCHDOG : head_fault.src;
         o_checked_valid <= !head_fault_real;
-        o_checked_tag   <= head.tag;
+        o_checked_tag <= head.tag;
+        o_event.watchdog <= head.aborted;
         if (head_fault_real) begin
-          o_event.fault   <= 1'b1;
-          o_event.cause   <= head_fault.cause;
-          o_event.src     <= head_fault.src;
-          o_event.elem    <= head_fault.elem;
-          o_event.addr    <= head_fault.tval;
-          o_event.written <= {1'b0, head_fault.elem};
-          o_event.slverr  <= head_fault.src == FSRC_SLVERR;
-          o_event.decerr  <= head_fault.src == FSRC_DECERR;
+          o_event.fault <= 1'b1;
+          o_event.cause   <= head_wdog ? (head.store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS) :
+              head_fault.cause;
+          o_event.src <= head_wdog ? FSRC_WATCHDOG : head_fault.src;
+          o_event.elem <= head_fault.elem;
+          o_event.addr <= head_wdog ? '0 : head_fault.tval;
+          o_event.written <= head_written;
+          o_event.slverr <= {1'b0, head_fault.src == FSRC_SLVERR};
+          o_event.decerr <= {1'b0, head_fault.src == FSRC_DECERR};
         end
       end
     end
@@ -439,8 +715,8 @@ module aly_lsu
     end
   end
 
-  // the abort path is not built, the manager is never told to abandon
-  assign o_axi_abort = 1'b0;
+  // every transaction still open belongs to the aborted instruction or to a flushed one
+  assign o_axi_abort = abort_go;
 
   iq_overflow_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
@@ -450,11 +726,19 @@ module aly_lsu
     fire && !iq_alloc |-> iq_valid_r[cur_iq_r] && iq_r[cur_iq_r].tag == beat.tag);
   outstanding_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    iq_valid_r[iq_head_r[IQ_IDX_W-1:0]] |-> head.outstanding >= finished[iq_head_r[IQ_IDX_W-1:0]]);
+    iq_valid_r[iq_head_r[IQ_IDX_W-1:0]] |-> head.outstanding >= finished_r[iq_head_r[IQ_IDX_W-1:0]]);
   idle_when_empty_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     iq_head_r == iq_tail_r && agu_idle |-> !o_wr.valid);
   checked_only_done_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_checked_valid |-> o_done.valid);
+  abort_is_oldest_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    abort_go && !abort_in_iq |-> iq_head_r == iq_tail_r);
+  abort_stops_agu_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    aborting && take |-> beat.tag != abort_tag_r);
+  abort_once_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) abort_go |-> !aborting_r);
 
 endmodule

@@ -23,29 +23,47 @@ module aly_pmp
   localparam logic [1:0] A_NA4 = 2'd2;
   localparam logic [1:0] PRIV_M = 2'd3;
 
-  logic [PMP_REGIONS-1:0][BOUND_W-1:0] base_nxt;
-  logic [PMP_REGIONS-1:0][BOUND_W-1:0] top_nxt;
-  logic [PMP_REGIONS-1:0][BOUND_W-1:0] base_r;
-  logic [PMP_REGIONS-1:0][BOUND_W-1:0] top_r;
-  logic [PMP_REGIONS-1:0]              on_r;
-  logic [PMP_REGIONS-1:0]              read_r;
-  logic [PMP_REGIONS-1:0]              write_r;
-  logic [PMP_REGIONS-1:0]              lock_r;
-  logic                                machine_r;
+  logic [PMP_REGIONS-1:0][   BOUND_W-1:0] base_nxt;
+  logic [PMP_REGIONS-1:0][   BOUND_W-1:0] top_nxt;
+  logic [PMP_REGIONS-1:0][   BOUND_W-1:0] base_r;
+  logic [PMP_REGIONS-1:0][   BOUND_W-1:0] top_r;
+  logic [PMP_REGIONS-1:0]                 on_r;
+  logic [PMP_REGIONS-1:0]                 read_r;
+  logic [PMP_REGIONS-1:0]                 write_r;
+  logic [PMP_REGIONS-1:0]                 lock_r;
+  logic                                   machine_r;
 
-  // region bounds, registered because the mirror changes only while idle
+  // the mirror changes only while idle, so it is registered at the port and the bounds a
+  // cycle later, and the adders never meet the port's input delay
+  logic [PMP_REGIONS-1:0][           7:0] cfg_r;
+  logic [PMP_REGIONS-1:0][PMP_ADDR_W-1:0] addr_r;
+  logic [            1:0]                 priv_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_r  <= '0;
+      addr_r <= '0;
+      priv_r <= '0;
+    end else begin
+      cfg_r  <= i_pmp_cfg;
+      addr_r <= i_pmp_addr;
+      priv_r <= i_priv;
+    end
+  end
+
+  // region bounds
   always_comb begin
     for (int unsigned r = 0; r < PMP_REGIONS; r++) begin
       logic [BOUND_W-1:0] addr;
       logic [BOUND_W-1:0] mask;
-      addr = BOUND_W'(i_pmp_addr[r]);
+      addr = BOUND_W'(addr_r[r]);
       mask = addr ^ (addr + BOUND_W'(1'b1));
-      if (i_pmp_addr[r] == '1) begin
+      if (addr_r[r] == '1) begin
         mask = BOUND_W'({PMP_ADDR_W{1'b1}});
       end
-      case (i_pmp_cfg[r][4:3])
+      case (cfg_r[r][4:3])
         A_TOR: begin
-          base_nxt[r] = (r == 0) ? '0 : BOUND_W'(i_pmp_addr[(r==0)?0 : r-1]) << 2;
+          base_nxt[r] = (r == 0) ? '0 : BOUND_W'(addr_r[(r==0)?0 : r-1]) << 2;
           top_nxt[r]  = addr << 2;
         end
         A_NA4: begin
@@ -71,12 +89,12 @@ module aly_pmp
       top_r     <= '0;
     end else begin
       for (int unsigned r = 0; r < PMP_REGIONS; r++) begin
-        on_r[r]    <= i_pmp_cfg[r][4:3] != A_OFF;
-        read_r[r]  <= i_pmp_cfg[r][CFG_R];
-        write_r[r] <= i_pmp_cfg[r][CFG_W];
-        lock_r[r]  <= i_pmp_cfg[r][CFG_L];
+        on_r[r]    <= cfg_r[r][4:3] != A_OFF;
+        read_r[r]  <= cfg_r[r][CFG_R];
+        write_r[r] <= cfg_r[r][CFG_W];
+        lock_r[r]  <= cfg_r[r][CFG_L];
       end
-      machine_r <= i_priv == PRIV_M;
+      machine_r <= priv_r == PRIV_M;
       base_r    <= base_nxt;
       top_r     <= top_nxt;
     end

@@ -52,6 +52,8 @@ module tb_lsu;
   mem_ctrl_t                                     ctrl;
   mem_event_t                                    event_out;
   logic                                          store_busy;
+  logic                                          oldest_valid;
+  logic       [       TAG_W-1:0]                 oldest_tag;
 
   assign wr_gnt = wr.valid && gnt_en;
 
@@ -70,8 +72,8 @@ module tb_lsu;
       .o_checked_valid(checked_valid),
       .o_checked_tag  (checked_tag),
       .i_mem_clear    (mem_clear),
-      .i_oldest_valid (1'b0),
-      .i_oldest_tag   ('0),
+      .i_oldest_valid (oldest_valid),
+      .i_oldest_tag   (oldest_tag),
       .i_flush        (flush),
       .i_pmp_cfg      (pmp_cfg),
       .i_pmp_addr     (pmp_addr),
@@ -143,7 +145,7 @@ module tb_lsu;
     int unsigned     tag;
     bit              cancelled;
     bit              checked;
-    eg_op_t          ops         [$];
+    eg_op_t          ops          [$];
     int unsigned     next_wr;
     bit              exp_fault;
     bit              exp_trim;
@@ -153,15 +155,26 @@ module tb_lsu;
     bit              seen_done;
     longint unsigned issue_cycle;
     longint unsigned done_cycle;
+    // a watchdog run: any first element not performed is accepted and checked afterwards
+    bit              wdog;
+    bit              got_fault;
+    int unsigned     got_elem;
+    bit              got_watchdog;
+    int unsigned     got_written;
+    bit              oldest_seen;
+    longint unsigned oldest_cycle;
   endclass
 
-  insn_c       inflight          [$];
-  eg_op_t      op_queue          [$];
-  insn_c       op_owner          [$];
-  int unsigned next_tag = 0;
-  int unsigned flush_wait = 0;
-  int unsigned flush_recent = 0;
-  bit          hold_clear = 1'b0;
+  insn_c           inflight          [$];
+  eg_op_t          op_queue          [$];
+  insn_c           op_owner          [$];
+  int unsigned     next_tag = 0;
+  int unsigned     flush_wait = 0;
+  int unsigned     flush_recent = 0;
+  bit              hold_clear = 1'b0;
+  int unsigned     fake_oldest = 0;
+  bit              axi_loose = 1'b0;
+  longint unsigned wdog_worst = 0;
 
   // reference helpers
   function automatic bit v0_bit(int unsigned e);
@@ -296,10 +309,13 @@ module tb_lsu;
     x.exp_trim  = 1'b0;
     for (int unsigned e = x.vstart; e < evl; e++) begin
       bit              bad;
+      int unsigned     bad_field;
       cause_e          cause;
       longint unsigned tval;
       if (!x.vm && !v0_bit(e)) continue;
-      bad = 1'b0;
+      // the address checks cover the whole segment, data faults stop at their own field
+      bad       = 1'b0;
+      bad_field = 0;
       for (int unsigned f = 0; f < fields && !bad; f++) begin
         longint unsigned a;
         a    = elem_addr(x, e, f);
@@ -312,17 +328,24 @@ module tb_lsu;
             )) begin
           bad   = 1'b1;
           cause = x.store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
-        end else if (in_tcm(
-                a
-            ) && ecc_bad[(a-TCM_BASE)/8] && (!x.store || !store_full_word(
-                x, e, a
-            ))) begin
-          bad   = 1'b1;
-          cause = x.store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
-        end else if (in_axi(a) && axi_bad(a)) begin
-          bad   = 1'b1;
-          cause = x.store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
         end
+      end
+      for (int unsigned f = 0; f < fields && !bad; f++) begin
+        longint unsigned a;
+        a    = elem_addr(x, e, f);
+        tval = a;
+        if (in_tcm(a) && ecc_bad[(a-TCM_BASE)/8] && (!x.store || !store_full_word(x, e, a))) begin
+          bad       = 1'b1;
+          bad_field = f;
+          cause     = x.store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+        end else if (in_axi(a) && axi_bad(a)) begin
+          bad       = 1'b1;
+          bad_field = f;
+          cause     = x.store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+        end
+      end
+      if (bad) begin
+        for (int unsigned f = 0; f < bad_field; f++) ref_field(x, e, f);
       end
       if (bad) begin
         if (x.mode == MM_FOF && e != 0) begin
@@ -335,31 +358,36 @@ module tb_lsu;
         x.exp_elem = e;
         return;
       end
-      for (int unsigned f = 0; f < fields; f++) begin
-        longint unsigned a;
-        a = elem_addr(x, e, f);
-        for (int b = 0; b < eb; b++) begin
-          if (x.store) begin
-            byte unsigned value;
-            value = vreg_byte(x.vd + f * x.dregs, longint'(e) * eb + b);
-            if (in_tcm(a)) begin
-              ref_tcm[a-TCM_BASE+b] = value;
-            end else if (in_axi(a)) begin
-              ref_axi[a-AXI_BASE+b] = value;
-            end
-          end else begin
-            byte unsigned    value;
-            longint unsigned pos;
-            value = 8'h00;
-            if (in_tcm(a)) value = ref_tcm[a-TCM_BASE+b];
-            else if (in_axi(a)) value = ref_axi[a-AXI_BASE+b];
-            pos = longint'(x.vd + f * x.dregs) * 64 + longint'(e) * eb + b;
-            ref_vrf[pos/32][(pos%32)*8+:8] = value;
-          end
+      for (int unsigned f = 0; f < fields; f++) ref_field(x, e, f);
+    end
+  endfunction
+
+  // one field of one element, performed in the reference copies
+  function automatic void ref_field(insn_c x, int unsigned e, int unsigned f);
+    int unsigned     eb;
+    longint unsigned a;
+    eb = 1 << x.eew;
+    a  = elem_addr(x, e, f);
+    for (int b = 0; b < eb; b++) begin
+      if (x.store) begin
+        byte unsigned value;
+        value = vreg_byte(x.vd + f * x.dregs, longint'(e) * eb + b);
+        if (in_tcm(a)) begin
+          ref_tcm[a-TCM_BASE+b] = value;
+        end else if (in_axi(a)) begin
+          ref_axi[a-AXI_BASE+b] = value;
         end
-        if (x.store && in_tcm(a) && store_full_word(x, e, a)) ecc_bad[(a-TCM_BASE)/8] = 1'b0;
+      end else begin
+        byte unsigned    value;
+        longint unsigned pos;
+        value = 8'h00;
+        if (in_tcm(a)) value = ref_tcm[a-TCM_BASE+b];
+        else if (in_axi(a)) value = ref_axi[a-AXI_BASE+b];
+        pos = longint'(x.vd + f * x.dregs) * 64 + longint'(e) * eb + b;
+        ref_vrf[pos/32][(pos%32)*8+:8] = value;
       end
     end
+    if (x.store && in_tcm(a) && store_full_word(x, e, a)) ecc_bad[(a-TCM_BASE)/8] = 1'b0;
   endfunction
 
   // EG ops in the window's order
@@ -560,7 +588,27 @@ module tb_lsu;
           x.seen_done = 1'b1;
           x.done_cycle = cycle;
           checks++;
-          if (done.fault != x.exp_fault || done.trim != x.exp_trim ||
+          x.got_written = event_out.written;
+          if (x.wdog) begin
+            x.got_fault    = done.fault;
+            x.got_elem     = done.elem;
+            x.got_watchdog = event_out.watchdog;
+            x.got_written  = event_out.written;
+            if (done.fault && (done.src != FSRC_WATCHDOG || done.tval != 0 ||
+                done.cause != (x.store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS) ||
+                !event_out.fault || event_out.src != FSRC_WATCHDOG || event_out.elem != done.elem)) begin
+              fail($sformatf(
+                   "tag %0d: watchdog fault reported as cause %0d src %0d tval %h",
+                   x.tag,
+                   done.cause,
+                   done.src,
+                   done.tval
+                   ));
+            end
+            if (done.trim) fail($sformatf("tag %0d: an aborted instruction trimmed vl", x.tag));
+          end else if (event_out.watchdog) begin
+            fail($sformatf("tag %0d: watchdog fired on a healthy instruction", x.tag));
+          end else if (done.fault != x.exp_fault || done.trim != x.exp_trim ||
               ((x.exp_fault || x.exp_trim) && done.elem != VL_W'(x.exp_elem)) ||
               (x.exp_fault && (done.cause != x.exp_cause || done.tval != x.exp_tval))) begin
             fail($sformatf(
@@ -601,6 +649,25 @@ module tb_lsu;
       if (!inflight[k].checked) older_clear = 1'b0;
     end
     mem_clear <= rst_n ? clear : '0;
+  end
+
+  // oldest window entry: a long arithmetic instruction first when asked, then the oldest memory one
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      oldest_valid <= 1'b0;
+      oldest_tag   <= '0;
+    end else if (fake_oldest != 0) begin
+      fake_oldest--;
+      oldest_valid <= 1'b1;
+      oldest_tag   <= TAG_W'(next_tag + 8);
+    end else begin
+      oldest_valid <= inflight.size() != 0;
+      oldest_tag   <= inflight.size() != 0 ? TAG_W'(inflight[0].tag) : '0;
+      if (inflight.size() != 0 && !inflight[0].oldest_seen) begin
+        inflight[0].oldest_seen  = 1'b1;
+        inflight[0].oldest_cycle = cycle;
+      end
+    end
   end
 
   // write port 1 with random grants, checked for order and barrier
@@ -653,9 +720,11 @@ module tb_lsu;
     tcm_rsp_t        rsp;
   } pend_t;
 
-  pend_t pend[TCM_BANKS][$];
-  bit    bank_busy[TCM_BANKS];
-  int unsigned bank_writes[TCM_SIZE/8];
+  pend_t       pend                 [ TCM_BANKS] [$];
+  bit          bank_busy            [ TCM_BANKS];
+  int unsigned bank_writes          [TCM_SIZE/8];
+  int unsigned byte_writes          [  TCM_SIZE];
+  bit          tcm_slot_mode = 1'b0;
 
   always @(posedge clk) begin
     for (int b = 0; b < TCM_BANKS; b++) begin
@@ -682,6 +751,7 @@ module tb_lsu;
             p.rsp.corrected = $urandom_range(15) == 0;
           end else if (tcm_req[b].wstrb == 8'hff) begin
             for (int k = 0; k < 8; k++) tcm_mem[offset+k] = tcm_req[b].wdata[k*8+:8];
+            for (int k = 0; k < 8; k++) byte_writes[offset+k]++;
             ecc_bad_model[offset/8] = 1'b0;
             bank_writes[offset/8]++;
           end else begin
@@ -692,6 +762,7 @@ module tb_lsu;
             end else begin
               for (int k = 0; k < 8; k++) begin
                 if (tcm_req[b].wstrb[k]) tcm_mem[offset+k] = tcm_req[b].wdata[k*8+:8];
+                if (tcm_req[b].wstrb[k]) byte_writes[offset+k]++;
               end
               bank_writes[offset/8]++;
             end
@@ -707,22 +778,46 @@ module tb_lsu;
         if (pend[b].size() != 0 && pend[b][0].due == cycle + 1) begin
           next = pend[b].pop_front().rsp;
         end
-        tcm_rsp[b]   <= next;
-        tcm_ready[b] <= !bank_busy[b] && $urandom_range(99) < tcm_ready_pct;
+        tcm_rsp[b] <= next;
+        // the subordinate port owns bank b in every cycle t with t mod 8 = b
+        tcm_ready[b] <= !bank_busy[b] && $urandom_range(
+            99
+        ) < tcm_ready_pct && !(tcm_slot_mode && (cycle + 1) % 8 == b);
       end
     end
   end
 
-  // AXI target: in-order reads and writes with random latency
+  // AXI manager as the memory pipe sees it: in order, every accepted address owes its W beats,
+  // a hung target never answers, and an abort answers every open transaction with a timeout
   typedef struct {
     longint unsigned due;
     axi_areq_t       req;
+    bit              lost;
+    int unsigned     beats;
   } axi_pend_t;
 
-  axi_pend_t rq[$];
-  axi_pend_t wq[$];
-  axi_areq_t aw_hold[$];
-  axi_wreq_t w_hold[$];
+  axi_pend_t   rq                    [$];
+  axi_pend_t   wq                    [$];
+  axi_pend_t   aw_hold               [$];
+  bit          axi_hang = 1'b0;
+  bit          axi_quarantine = 1'b0;
+  int unsigned axi_reads_max = 0;
+  int unsigned axi_writes_max = 0;
+  int unsigned axi_aborts = 0;
+
+  int unsigned axi_bursts = 0;
+
+  // bursts carry 16-byte beats and stay inside one 4 KiB page
+  function automatic void axi_burst_check(axi_areq_t a);
+    if (a.len != 0) begin
+      axi_bursts++;
+      if (a.size != 3'd4) fail($sformatf("burst of %0d beats with size %0d", a.len + 1, a.size));
+      if ((a.addr & 40'hfff) / 16 + a.len >= 256)
+        fail($sformatf("burst at %h of %0d beats crosses 4 KiB", a.addr, a.len + 1));
+    end
+    if (a.size > 3'd4 || (a.addr & ((40'd1 << a.size) - 1)) != 0 && a.len == 0)
+      fail($sformatf("transfer at %h of size %0d is not aligned", a.addr, a.size));
+  endfunction
 
   function automatic axi_err_e axi_status(longint unsigned a);
     if (axi_bad(a)) return AXR_SLVERR;
@@ -734,59 +829,96 @@ module tb_lsu;
       rq.delete();
       wq.delete();
       aw_hold.delete();
-      w_hold.delete();
+      axi_quarantine = 1'b0;
       r_valid  <= 1'b0;
       b_valid  <= 1'b0;
       ar_ready <= 1'b0;
       aw_ready <= 1'b0;
       w_ready  <= 1'b0;
     end else begin
-      if (ar_valid && ar_ready) begin
-        axi_pend_t p;
-        p.due = cycle + 2 + $urandom_range(6);
-        p.req = ar;
-        rq.push_back(p);
+      if (axi_abort && (rq.size() != 0 || wq.size() != 0 || aw_hold.size() != 0)) begin
+        axi_quarantine = 1'b1;
+        axi_aborts++;
+        foreach (rq[k]) rq[k].lost = 1'b1;
+        foreach (wq[k]) wq[k].lost = 1'b1;
+        foreach (aw_hold[k]) aw_hold[k].lost = 1'b1;
       end
-      if (aw_valid && aw_ready) aw_hold.push_back(aw);
-      if (w_valid && w_ready) w_hold.push_back(w);
-      if (aw_hold.size() != 0 && w_hold.size() != 0) begin
-        axi_pend_t       p;
-        axi_wreq_t       beat;
+      if (ar_valid && ar_ready && !axi_abort) begin
+        axi_pend_t p;
+        p.due   = cycle + 2 + $urandom_range(6);
+        p.req   = ar;
+        p.lost  = axi_quarantine;
+        p.beats = 0;
+        rq.push_back(p);
+        if (rq.size() > axi_reads_max) axi_reads_max = rq.size();
+        if (rq.size() > MAXI_OUTSTANDING) fail($sformatf("%0d reads in flight", rq.size()));
+        axi_burst_check(ar);
+      end
+      if (ar_valid && ar_ready && axi_abort) fail("read address taken in the abort cycle");
+      if (aw_valid && aw_ready) begin
+        axi_pend_t p;
+        if (axi_abort) fail("write address taken in the abort cycle");
+        axi_burst_check(aw);
+        p.req   = aw;
+        p.lost  = axi_quarantine;
+        p.beats = 0;
+        aw_hold.push_back(p);
+      end
+      if (w_valid && w_ready) begin
+        int unsigned     n;
         longint unsigned block;
-        p.req = aw_hold.pop_front();
-        beat  = w_hold.pop_front();
-        p.due = cycle + 2 + $urandom_range(6);
-        block = longint'(p.req.addr) & ~64'hf;
-        if (axi_status(p.req.addr) == AXR_OKAY && in_axi(p.req.addr)) begin
-          for (int k = 0; k < 16; k++) begin
-            if (beat.strb[k]) axi_mem[block+k-AXI_BASE] = beat.data[k*8+:8];
+        n = 0;
+        while (n < aw_hold.size() && aw_hold[n].beats > int'(aw_hold[n].req.len)) n++;
+        if (n == aw_hold.size()) begin
+          fail("W beat without an address");
+        end else begin
+          if (w.last != (aw_hold[n].beats == int'(aw_hold[n].req.len)))
+            fail($sformatf(
+                 "WLAST %0d on beat %0d of %0d", w.last, aw_hold[n].beats, aw_hold[n].req.len + 1));
+          block = (longint'(aw_hold[n].req.addr) & ~64'hf) + 16 * aw_hold[n].beats;
+          if (!aw_hold[n].lost && !axi_hang && axi_status(block) == AXR_OKAY) begin
+            for (int k = 0; k < 16; k++) begin
+              if (w.strb[k] && in_axi(block + k)) axi_mem[block+k-AXI_BASE] = w.data[k*8+:8];
+            end
           end
+          aw_hold[n].beats++;
         end
+      end
+      while (aw_hold.size() != 0 && aw_hold[0].beats > int'(aw_hold[0].req.len)) begin
+        axi_pend_t p;
+        p     = aw_hold.pop_front();
+        p.due = cycle + 2 + $urandom_range(6);
         wq.push_back(p);
       end
+      if (wq.size() + aw_hold.size() > axi_writes_max) axi_writes_max = wq.size() + aw_hold.size();
+      if (wq.size() + aw_hold.size() > MAXI_OUTSTANDING)
+        fail($sformatf("%0d writes in flight", wq.size() + aw_hold.size()));
+      if (!ctrl.posted_writes && wq.size() + aw_hold.size() > 1)
+        fail("a second write in flight without posted writes");
       r_valid <= 1'b0;
-      if (rq.size() != 0 && rq[0].due <= cycle) begin
-        axi_pend_t       p;
+      if (rq.size() != 0 && (rq[0].lost || (!axi_hang && rq[0].due <= cycle))) begin
         longint unsigned block;
-        p     = rq.pop_front();
-        block = longint'(p.req.addr) & ~64'hf;
+        block = (longint'(rq[0].req.addr) & ~64'hf) + 16 * rq[0].beats;
         r_valid <= 1'b1;
-        r.err   <= axi_status(p.req.addr);
-        r.last  <= 1'b1;
+        r.err   <= rq[0].lost ? AXR_TIMEOUT : axi_status(block);
+        r.last  <= rq[0].beats == int'(rq[0].req.len);
         for (int k = 0; k < 16; k++) begin
           r.data[k*8+:8] <= in_axi(block + k) ? axi_mem[block+k-AXI_BASE] : 8'h00;
         end
+        rq[0].beats++;
+        if (rq[0].beats > int'(rq[0].req.len)) void'(rq.pop_front());
       end
       b_valid <= 1'b0;
-      if (wq.size() != 0 && wq[0].due <= cycle) begin
+      if (wq.size() != 0 && (wq[0].lost || (!axi_hang && wq[0].due <= cycle))) begin
         axi_pend_t p;
         p = wq.pop_front();
         b_valid <= 1'b1;
-        b_err   <= axi_status(p.req.addr);
+        b_err   <= p.lost ? AXR_TIMEOUT : axi_status(p.req.addr);
       end
       ar_ready <= $urandom_range(99) < 70;
       aw_ready <= $urandom_range(99) < 70;
-      w_ready  <= $urandom_range(99) < 70;
+      // beats are taken only for an address already accepted
+      w_ready  <= $urandom_range(99) < 70 && (aw_hold.size() != 0 || (aw_valid && aw_ready));
     end
   end
 
@@ -991,7 +1123,7 @@ module tb_lsu;
           fail($sformatf("%s: TCM byte %h is %h, expected %h", name, a, tcm_mem[a], ref_tcm[a]));
       end
     end
-    for (int unsigned a = 0; a < AXI_SIZE; a++) begin
+    for (int unsigned a = 0; a < AXI_SIZE && !axi_loose; a++) begin
       if (axi_mem[a] != ref_axi[a]) begin
         bad++;
         if (bad < 4)
@@ -1051,7 +1183,11 @@ module tb_lsu;
   task automatic test_random(int unsigned batches, int unsigned mix);
     for (int unsigned n = 0; n < batches; n++) begin
       int unsigned count;
-      count = $urandom_range(1, 10);
+      bit          scatter;
+      count   = $urandom_range(1, 10);
+      // every instruction of a batch reads the indices last written, which must keep the
+      // one scatter's targets apart, so that scatter writes them last
+      scatter = 1'b0;
       for (int unsigned k = 0; k < count; k++) begin
         mem_mode_e   mode;
         int unsigned pick;
@@ -1069,8 +1205,13 @@ module tb_lsu;
                         ));
         if (mode == MM_IDX_ORD || mode == MM_IDX_UNORD) begin
           batch[$].base = TCM_BASE + 4096 * $urandom_range(20);
-          if (batch[$].vd == 8 || !batch[$].store)
-            fill_index(batch[$], 4096, $urandom_range(7) == 0);
+          if (scatter && batch[$].store) begin
+            batch[$].store = 1'b0;
+            batch[$].vd    = 16;
+            batch[$].nf    = 0;
+          end
+          if (!scatter) fill_index(batch[$], 4096, $urandom_range(7) == 0);
+          if (batch[$].store) scatter = 1'b1;
         end
       end
       run_batch($sformatf("random %0d", n));
@@ -1264,6 +1405,27 @@ module tb_lsu;
     x.base = TCM_BASE + 45056 + 6;
     batch.push_back(x);
     run_batch("double-bit error on the first partial word");
+    // segment loads: a later field's error stops the earlier fields at the faulting segment
+    set_ecc(TCM_BASE + 49152 + 64);
+    x = new_insn(1'b0, MM_UNIT, 2);
+    x.nf = 2;
+    x.vl = 12;
+    x.base = TCM_BASE + 49152;
+    batch.push_back(x);
+    run_batch("double-bit error on field 1 of a segment");
+    x = new_insn(1'b0, MM_STRIDE, 1);
+    x.nf = 3;
+    x.vl = 20;
+    x.stride = 24;
+    x.base = TCM_BASE + 49152 + 64 - 24 * 2 - 4;
+    batch.push_back(x);
+    run_batch("double-bit error on field 2 of a strided segment");
+    x = new_insn(1'b0, MM_UNIT, 3);
+    x.nf = 1;
+    x.vl = 8;
+    x.base = TCM_BASE + 49152 + 64 - 32;
+    batch.push_back(x);
+    run_batch("double-bit error on field 0 of a segment");
     // scrub, so later random traffic meets no error it cannot order precisely
     for (int unsigned w = 0; w < TCM_SIZE / 8; w++) begin
       ecc_bad[w]       = 1'b0;
@@ -1413,6 +1575,103 @@ module tb_lsu;
     run_batch("gather across TCM and AXI");
   endtask
 
+  // unit-stride runs outside the TCM: bursts split at every 4 KiB page
+  task automatic test_axi_burst();
+    int unsigned bursts_seen;
+    bursts_seen = axi_bursts;
+    for (int unsigned n = 0; n < 16; n++) begin
+      insn_c st;
+      insn_c ld;
+      int unsigned eew;
+      eew = n % 4;
+      st = new_insn(1'b1, MM_UNIT, eew);
+      st.dregs = 1 << $urandom_range(3);
+      st.vl = $urandom_range(1) ? st.dregs * 64 / (1 << eew) :
+          $urandom_range(1, st.dregs * 64 / (1 << eew));
+      st.vstart = $urandom_range(3) == 0 ? $urandom_range(st.vl - 1) : 0;
+      st.vm = $urandom_range(2) != 0;
+      // start a little below a page boundary so the run crosses it
+      st.base = AXI_BASE + 4096 * $urandom_range(1, 6) -
+          (($urandom_range(300)) & ~((1 << eew) - 1));
+      batch.push_back(st);
+      ld = clone(st);
+      ld.store = 1'b0;
+      ld.vd = 16;
+      ld.vm = $urandom_range(1);
+      ld.vstart = 0;
+      batch.push_back(ld);
+      run_batch($sformatf("axi burst %0d", n));
+    end
+    // an error page in the middle of a burst run, for a load and a store
+    begin
+      insn_c x;
+      x = new_insn(1'b0, MM_UNIT, 1);
+      x.vl = 128;
+      x.dregs = 4;
+      x.base = AXI_ERR_BASE - 70;
+      batch.push_back(x);
+      run_batch("axi burst into an error page");
+      x = new_insn(1'b1, MM_UNIT, 3);
+      x.vl = 32;
+      x.dregs = 4;
+      x.base = AXI_ERR_BASE - 96;
+      batch.push_back(x);
+      run_batch("axi store into an error page");
+    end
+    if (axi_bursts == bursts_seen) fail("no AXI burst was seen");
+    $display("axi: %0d bursts, at most %0d reads in flight", axi_bursts - bursts_seen,
+             axi_reads_max);
+  endtask
+
+  // posted writes: up to 8 in flight, a failing write leaves later ones counted as possibly written
+  task automatic test_posted();
+    insn_c x;
+    ctrl.posted_writes = 1'b1;
+    axi_writes_max     = 0;
+    for (int unsigned n = 0; n < 6; n++) begin
+      x = new_insn(1'b1, n % 2 ? MM_STRIDE : MM_UNIT, $urandom_range(3));
+      x.dregs = 4;
+      x.vl = 4 * 64 / (1 << x.eew);
+      x.stride = 64'h40;
+      x.base = AXI_BASE + 4096 * $urandom_range(1, 6) - 40 * (1 << x.eew);
+      batch.push_back(x);
+      x = clone(x);
+      x.store = 1'b0;
+      x.vd = 16;
+      batch.push_back(x);
+      run_batch($sformatf("posted writes %0d", n));
+    end
+    if (axi_writes_max < 2) fail($sformatf("posted writes kept %0d in flight", axi_writes_max));
+    // element 1 fails, later elements above the error page may land before its response
+    for (int unsigned n = 0; n < 4; n++) begin
+      int unsigned extra;
+      x = new_insn(1'b1, MM_STRIDE, 3);
+      x.vl = 12;
+      x.stride = 4096;
+      x.base = AXI_ERR_BASE - 4096 + 8 * n;
+      batch.push_back(x);
+      axi_loose = 1'b1;
+      run_batch($sformatf("posted write error %0d", n));
+      axi_loose = 1'b0;
+      extra = 0;
+      for (int unsigned e = 2; e < x.vl; e++) begin
+        longint unsigned a;
+        a = x.base + e * x.stride;
+        if (in_axi(a) && axi_mem[a-AXI_BASE] != ref_axi[a-AXI_BASE]) extra++;
+      end
+      if (extra > x.got_written)
+        fail($sformatf(
+             "posted write error: %0d later elements written, %0d counted", extra, x.got_written));
+      if (verbose)
+        $display(
+            "posted write error: %0d written after the fault, %0d counted", extra, x.got_written
+        );
+      for (int unsigned a = 0; a < AXI_SIZE; a++) ref_axi[a] = axi_mem[a];
+    end
+    ctrl.posted_writes = 1'b0;
+    $display("posted writes: at most %0d in flight", axi_writes_max);
+  endtask
+
   // throughput of back-to-back unit-stride loads, printed for information
   task automatic test_perf();
     insn_c first;
@@ -1468,6 +1727,206 @@ module tb_lsu;
       compare($sformatf("flush %0d", n));
       test_random(1, 8);
     end
+  endtask
+
+  function automatic insn_c clone(insn_c x);
+    insn_c y;
+    y        = new_insn(x.store, x.mode, x.eew);
+    y.ieew   = x.ieew;
+    y.nf     = x.nf;
+    y.dregs  = x.dregs;
+    y.vl     = x.vl;
+    y.vstart = x.vstart;
+    y.vm     = x.vm;
+    y.base   = x.base;
+    y.stride = x.stride;
+    y.vd     = x.vd;
+    y.vs2    = x.vs2;
+    return y;
+  endfunction
+
+  // one instruction under a watchdog budget: the first element not performed is taken from the
+  // report, memory and registers must hold exactly the elements before it, and the resume from
+  // that element completes the instruction with every byte written once
+  int unsigned wdog_faults = 0;
+  int unsigned wdog_clean = 0;
+  int unsigned wdog_quiet = 0;
+
+  task automatic run_wdog(insn_c x, int unsigned budget, string name, bit hung, bit resume);
+    insn_c           y;
+    int unsigned     waited;
+    longint unsigned took;
+    for (int unsigned a = 0; a < TCM_SIZE; a++) byte_writes[a] = 0;
+    ctrl.wdog_budget = budget;
+    x.wdog           = 1'b1;
+    x.tag            = next_tag;
+    next_tag         = (next_tag + 1) % WINDOW;
+    make_ops(x);
+    @(posedge clk);
+    inflight.push_back(x);
+    foreach (x.ops[j]) begin
+      op_queue.push_back(x.ops[j]);
+      op_owner.push_back(x);
+    end
+    waited = 0;
+    while ((inflight.size() != 0 || op_queue.size() != 0 || flush_wait != 0 || flush) &&
+           waited < BATCH_TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (8) @(posedge clk);
+    ctrl.wdog_budget = WDOG_BUDGET_RESET;
+    if (!x.seen_done) begin
+      fail($sformatf("%s: never completed", name));
+      inflight.delete();
+      op_queue.delete();
+      op_owner.delete();
+      reset_dut(3);
+      sync_models();
+      return;
+    end
+    took = x.done_cycle - x.oldest_cycle;
+    // released TCM writes drain at the banks' pace, so the bound holds for banks that meet
+    // their own (the vector side gets 7 of every 8 cycles)
+    if (x.got_watchdog && tcm_ready_pct == 100) begin
+      if (took > budget && took - budget > wdog_worst) wdog_worst = took - budget;
+      if (took > budget + 32)
+        fail($sformatf("%s: abort took %0d cycles, budget %0d", name, took, budget));
+    end
+    if (x.got_fault && !x.got_watchdog) fail($sformatf("%s: fault without the watchdog", name));
+    if (hung && !x.got_fault) fail($sformatf("%s: completed against a hung target", name));
+    if (hung && x.got_fault && x.got_elem != x.vstart)
+      fail($sformatf("%s: fault at element %0d, nothing was acknowledged", name, x.got_elem));
+    if (hung && x.store && budget >= 16 && x.got_written == 0)
+      fail($sformatf("%s: the abandoned write is not counted as possibly written", name));
+    if (!x.store && x.got_written != 0)
+      fail($sformatf("%s: a load reports %0d elements written", name, x.got_written));
+    if (x.got_fault) wdog_faults++;
+    else if (x.got_watchdog) wdog_clean++;
+    else wdog_quiet++;
+    if (verbose)
+      $display(
+          "%0d: %s: budget %0d watchdog %0d fault %0d elem %0d of %0d written %0d in %0d cycles",
+          cycle,
+          name,
+          budget,
+          x.got_watchdog,
+          x.got_fault,
+          x.got_elem,
+          x.vl,
+          x.got_written,
+          took
+      );
+
+    // reference up to the reported element
+    y = clone(x);
+    if (x.got_fault) y.vl = x.got_elem;
+    ref_run(y);
+    if (hung) begin
+      reset_dut(3);
+      axi_hang = 1'b0;
+    end
+    compare(name);
+    for (int unsigned a = 0; a < TCM_SIZE; a++) begin
+      if (byte_writes[a] > 1)
+        fail($sformatf("%s: TCM byte %h written %0d times", name, a, byte_writes[a]));
+    end
+
+    // resume from the reported element
+    if (resume && x.got_fault) begin
+      y = clone(x);
+      y.vstart = x.got_elem;
+      batch.push_back(y);
+      run_batch({name, " resumed"});
+      for (int unsigned a = 0; a < TCM_SIZE; a++) begin
+        if (byte_writes[a] > 1)
+          fail($sformatf(
+               "%s: TCM byte %h written %0d times across the resume", name, a, byte_writes[a]));
+      end
+    end
+  endtask
+
+  task automatic test_watchdog();
+    insn_c x;
+    gnt_pct       = 100;
+    issue_pct     = 100;
+    tcm_ready_pct = 100;
+
+    // hung AXI target: load, load behind a long arithmetic instruction, store
+    axi_hang      = 1'b1;
+    x             = new_insn(1'b0, MM_STRIDE, 3);
+    x.vl          = 8;
+    x.stride      = 64'h40;
+    x.base        = AXI_BASE + 2048;
+    run_wdog(x, 40, "watchdog on a hung AXI load", 1'b1, 1'b1);
+    axi_hang = 1'b1;
+    fake_oldest = 240;
+    x = new_insn(1'b0, MM_UNIT, 2);
+    x.vl = 32;
+    x.dregs = 2;
+    x.base = AXI_BASE + 4096 + 12;
+    run_wdog(x, 64, "watchdog on a hung AXI load behind arithmetic", 1'b1, 1'b1);
+    axi_hang = 1'b1;
+    x = new_insn(1'b1, MM_STRIDE, 2);
+    x.vl = 6;
+    x.stride = 64'h24;
+    x.base = AXI_BASE + 8192;
+    run_wdog(x, 40, "watchdog on a hung AXI store", 1'b1, 1'b1);
+    axi_hang = 1'b1;
+    x = new_insn(1'b1, MM_UNIT, 3);
+    x.vl = 16;
+    x.dregs = 2;
+    x.vstart = 3;
+    x.base = AXI_BASE + 12288;
+    run_wdog(x, 0, "watchdog at once on a hung AXI store", 1'b1, 1'b1);
+    axi_hang = 1'b1;
+    x = new_insn(1'b0, MM_IDX_UNORD, 3);
+    x.vl = 16;
+    x.dregs = 4;
+    x.ieew = 3;
+    x.base = AXI_BASE;
+    for (int e = 0; e < 16; e++) begin
+      longint unsigned addr;
+      addr                         = 64 * e + 8 * (e % 3);
+      ref_vrf[8+e/4][(e%4)*64+:64] = addr;
+      vrf[8+e/4][(e%4)*64+:64]     = addr;
+    end
+    run_wdog(x, 24, "watchdog on a hung AXI gather", 1'b1, 1'b1);
+
+    // slow TCM: the subordinate port holds its slot and the banks stall at random
+    tcm_slot_mode = 1'b1;
+    for (int unsigned n = 0; n < 48; n++) begin
+      mem_mode_e   mode;
+      bit          store;
+      int unsigned budget;
+      mode = n % 3 == 0 ? MM_UNIT : (n % 3 == 1 ? MM_STRIDE : MM_IDX_UNORD);
+      store = n % 2 == 1;
+      x = rand_insn(store, mode, $urandom_range(3));
+      x.nf = 0;
+      if (x.vl == 0) x.vl = 1;
+      if (x.vstart >= x.vl) x.vstart = 0;
+      if (mode == MM_STRIDE) begin
+        x.stride = longint'((1 << x.eew) * $urandom_range(1, 4)) * ($urandom_range(1) ? 1 : -1);
+      end
+      if (mode == MM_IDX_UNORD && store && x.ieew == 0) x.store = 1'b0;
+      if (mode == MM_IDX_UNORD) begin
+        x.base = TCM_BASE + 4096 * $urandom_range(20);
+        x.vd   = x.store ? 8 : 16;
+        fill_index(x, 4096, 1'b0);
+        x.nf   = 0;
+        x.mode = MM_IDX_UNORD;
+      end
+      tcm_ready_pct = n % 4 < 2 ? 100 : $urandom_range(20, 99);
+      budget = $urandom_range(3) == 0 ? $urandom_range(4) : $urandom_range(5, 60);
+      run_wdog(x, budget, $sformatf("watchdog on slow TCM %0d", n), 1'b0, 1'b1);
+    end
+    tcm_slot_mode = 1'b0;
+    tcm_ready_pct = 80;
+    gnt_pct       = 60;
+    issue_pct     = 80;
+    $display(
+        "watchdog: %0d aborts with a fault, %0d without, %0d completed first, oldest to done at most budget + %0d cycles",
+        wdog_faults, wdog_clean, wdog_quiet, wdog_worst);
   endtask
 
   task automatic test_reset();
@@ -1575,8 +2034,13 @@ module tb_lsu;
         "random": test_random(40, 8);
         "flush": test_flush();
         "reset": test_reset();
-        "axi": test_axi();
+        "axi": begin
+          test_axi();
+          test_axi_burst();
+          test_posted();
+        end
         "perf": test_perf();
+        "watchdog": test_watchdog();
         default: ;
       endcase
       $display("tb_lsu only %s: %0d checks, %0d errors", only, checks, errors);
@@ -1592,6 +2056,9 @@ module tb_lsu;
     test_strided_segment();
     test_indexed();
     test_axi();
+    test_axi_burst();
+    test_posted();
+    test_watchdog();
     tcm_ready_pct = 40;
     gnt_pct = 30;
     test_random(20, 8);
