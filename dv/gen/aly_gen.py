@@ -24,6 +24,33 @@ ALL_CLASSES = [
 BUILT_CLASSES = ["int", "fixed", "mask", "mem", "vtype", "vstart", "illegal", "misalign", "pmp", "ecc"]
 NOT_ON_SPIKE = {"ecc", "axihang"}
 
+# OP-V function codes (funct3, funct6) that run on a unit other than the ALU; funct3 0, 3, 4 are
+# OPIVV, OPIVI, OPIVX, 2 and 6 are OPMVV and OPMVX, 1 and 5 are OPFVV and OPFVF
+OPI, OPM, OPF = (0, 3, 4), (2, 6), (1, 5)
+PERM_OPI = {0b001100, 0b001110, 0b001111, 0b110000, 0b110001}
+PERM_OPM = set(range(0b000000, 0b001000)) | {0b001110, 0b001111, 0b010000, 0b010100, 0b010111}
+MUL_OPM = set(range(0b100000, 0b101000)) | {0b101001, 0b101011, 0b101101, 0b101111} | \
+    {0b111000, 0b111010, 0b111011, 0b111100, 0b111101, 0b111110, 0b111111}
+PERM_OPF = {0b000001, 0b000011, 0b000101, 0b000111, 0b001110, 0b001111, 0b010000, 0b110001, 0b110011}
+
+
+def opv_classes(word):
+    """Classes an OP-V word needs beyond int: the units that would run it if it is legal."""
+    funct3, funct6 = (word >> 12) & 7, word >> 26
+    if funct3 in OPI:
+        if funct6 in PERM_OPI:
+            return {"perm"}
+        if funct6 == 0b100111 and funct3 != 3:
+            return {"mul"}
+    elif funct3 in OPM:
+        if funct6 in PERM_OPM:
+            return {"perm"}
+        if funct6 in MUL_OPM:
+            return {"mul"}
+    elif funct3 in OPF:
+        return {"fp", "perm"} if funct6 in PERM_OPF else {"fp"}
+    return set()
+
 SEWS = [8, 16, 32, 64]
 LMULS = ["mf8", "mf4", "mf2", "m1", "m2", "m4", "m8"]
 LMUL_REGS = {"mf8": 1, "mf4": 1, "mf2": 1, "m1": 1, "m2": 2, "m4": 4, "m8": 8}
@@ -277,10 +304,14 @@ class Program:
         rng = self.rng
         kind = rng.random()
         if kind < 0.4:
-            # OP-V words with random function fields, reserved ones among them
-            word = (rng.randrange(0, 1 << 25) << 7) | 0x57
-            if (word >> 12) & 7 == 7:
-                word &= ~(7 << 12)
+            # OP-V words with random function fields, reserved ones among them; a word that is an
+            # instruction of a class not selected is drawn again
+            while True:
+                word = (rng.randrange(0, 1 << 25) << 7) | 0x57
+                if (word >> 12) & 7 == 7:
+                    word &= ~(7 << 12)
+                if opv_classes(word) <= set(self.classes):
+                    break
             self.emit(f".word {word:#010x}")
         elif kind < 0.6:
             # misaligned register groups at LMUL 2 and above
@@ -446,7 +477,11 @@ class Program:
         if rng.random() < 0.2:
             self.emit(f"vmv.v.i v{index}, 0")
         else:
-            self.emit(f"vid.v v{index}")
+            # vid.v runs on the permutation unit; without it every index is the same
+            if "perm" in self.classes:
+                self.emit(f"vid.v v{index}")
+            else:
+                self.emit(f"vmv.v.i v{index}, {rng.randrange(0, 16)}")
             self.emit(f"vsll.vi v{index}, v{index}, {[0, 1, 2, 3][SEWS.index(eew)]}")
             if rng.random() < 0.5:
                 self.emit(f"vrsub.vi v{index}, v{index}, 0")

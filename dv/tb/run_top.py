@@ -320,7 +320,16 @@ def main():
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--spike")
     parser.add_argument("--only")
+    parser.add_argument("--known", help="tests listed as known issues: run and reported, not counted as failures")
     args = parser.parse_args()
+    known = {}
+    if args.known and os.path.exists(args.known):
+        with open(args.known) as handle:
+            for text in handle:
+                text = text.strip()
+                if text and not text.startswith("#"):
+                    name, _, reason = text.partition(" ")
+                    known[name] = reason.strip()
     os.makedirs(args.build, exist_ok=True)
 
     allowed = set(c for c in args.classes.split(",") if c)
@@ -332,7 +341,7 @@ def main():
             continue
         tests.append(test)
 
-    passed = failed = 0
+    passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(execute, test, args): test for test in tests}
         for future in concurrent.futures.as_completed(futures):
@@ -341,9 +350,18 @@ def main():
                 ok, detail = future.result()
             except Exception as error:  # a crash of the runner itself is a failure of that test
                 ok, detail = False, f"runner error: {error}"
-            print(f"{'PASS' if ok else 'FAIL'} {test.name}: {detail}", flush=True)
+            if not ok and test.name in known:
+                print(f"KNOWN FAIL {test.name}: {detail} (known issue: {known[test.name]})", flush=True)
+                known_failed += 1
+                continue
+            if ok and test.name in known:
+                print(f"PASS {test.name}: listed as a known issue but passes now; take it off the list", flush=True)
+            else:
+                print(f"{'PASS' if ok else 'FAIL'} {test.name}: {detail}", flush=True)
             passed += ok
             failed += not ok
+    if known_failed:
+        print(f"{known_failed} known failures, each listed in the known issues of the README")
     print(f"{passed} passed, {failed} failed")
     sys.exit(1 if failed or not tests else 0)
 

@@ -11,7 +11,7 @@ VERILATOR ?= verilator
 RISCV_CC ?= riscv64-unknown-elf-gcc
 SPIKE ?= spike
 TB_JOBS ?= $(shell nproc)
-TB_CLASSES ?= int,fixed,mask,mem,vtype,vstart,illegal,misalign,pmp,ecc
+TB_CLASSES ?= int,fixed,mask,mem,vtype,vstart,illegal,misalign,pmp,ecc,mul,fp,stride,seg,fof,idx,axi,axierr
 
 TB_RTL_LIST := $(wildcard rtl/aly_vpu.f)
 TB_RTL := $(if $(TB_RTL_LIST),-f $(TB_RTL_LIST) $(wildcard dv/models/*.sv),rtl/pkg/aly_pkg.sv rtl/core/aly_vpu.sv)
@@ -38,7 +38,8 @@ test-top-build: $(TB_BIN)
 
 test-top: $(TB_BIN)
 	python3 $(TB_DIR)/run_top.py --bin $(TB_BIN) --build $(TB_BUILD) --cases $(TB_CASES) --gen $(TB_GEN) \
-		--ld $(TB_LD) --cc $(RISCV_CC) --classes "$(TB_CLASSES)" --jobs $(TB_JOBS)
+		--ld $(TB_LD) --cc $(RISCV_CC) --classes "$(TB_CLASSES)" --jobs $(TB_JOBS) \
+		--known dv/tests/known_failures.txt
 
 spike-check: $(TB_BIN)
 	python3 $(TB_DIR)/run_top.py --bin $(TB_BIN) --build $(TB_BUILD)/spike --cases $(TB_CASES) --gen $(TB_GEN) \

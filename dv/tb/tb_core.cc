@@ -24,6 +24,7 @@ void Core::vpu_reset() {
   junk_kill_pending_ = false;
   junk_cooldown_ = false;
   waiting_result_ = false;
+  illegal_reported = 0;
   sub_wait_ = false;
   harness_.clear();
   pins_forced_ = false;
@@ -208,7 +209,10 @@ void Core::sample(Valy_vpu* top, bool in_reset) {
     if (!commit_kill_) {
       entry.committed = true;
     } else if (entry.kind == Kind::kJunk) {
+      // the kill ends the whole wrong path, so junk still on offer or not yet made is withdrawn too
       drop_from(commit_index_);
+      if (offer_ && offer_->kind == Kind::kJunk) offer_.reset();
+      junk_left_ = 0;
       junk_kill_pending_ = false;
     } else {
       ScalarState checkpoint = entry.checkpoint;
@@ -232,6 +236,7 @@ void Core::on_result(Entry& entry, const aly::Result& dut) {
   }
 
   check_program_result(entry, dut);
+  if (dut.exc && dut.cause == 2) illegal_reported++;
 
   if (dut.exc) {
     drop_from(0);

@@ -56,11 +56,12 @@ class Core {
   bool done() const { return started_ && state_ == State::kDone; }
   uint64_t exit_code() const { return exit_code_; }
   uint64_t last_progress() const { return last_progress_; }
-  bool waiting_on_vpu() const { return !inflight_.empty() || offer_.has_value(); }
+  bool waiting_on_vpu() const { return !inflight_.empty() || offer_.has_value() || waiting_result_; }
 
   // statistics
   uint64_t instructions = 0, vector_issued = 0, results = 0, traps = 0, junk_issued = 0, rekills = 0;
   uint64_t dumps = 0, fault_latency_worst = 0;   // exception result latency from the oldest entry's commit
+  uint64_t illegal_reported = 0;                  // since the last reset
 
  private:
   enum class Kind { kProgram, kJunk, kHarness };

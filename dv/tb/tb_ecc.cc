@@ -8,6 +8,8 @@ namespace {
 
 std::map<uint64_t, uint64_t> flips;
 uint64_t reads = 0;
+uint64_t corrected = 0;
+uint64_t uncorrected = 0;
 
 uint64_t key(uint32_t instance, uint32_t word) { return uint64_t(instance) << 32 | word; }
 
@@ -28,11 +30,16 @@ bool ecc_double_at(uint64_t tcm_offset) {
 }
 
 uint64_t ecc_reads() { return reads; }
+uint64_t ecc_corrected_reads() { return corrected; }
+uint64_t ecc_uncorrected_reads() { return uncorrected; }
 
 }  // namespace tb
 
 extern "C" unsigned long long aly_ram_xor(unsigned int inst, unsigned int addr) {
   tb::reads++;
   auto it = tb::flips.find(tb::key(inst, addr));
-  return it == tb::flips.end() ? 0 : (it->second & ((1ull << 39) - 1));
+  if (it == tb::flips.end()) return 0;
+  if (it->second == 0x1) tb::corrected++;
+  if (it->second == 0x3) tb::uncorrected++;
+  return it->second & ((1ull << 39) - 1);
 }

@@ -9,5 +9,7 @@ void ecc_inject(uint64_t tcm_offset, bool double_bit);
 void ecc_clear();
 bool ecc_double_at(uint64_t tcm_offset);
 uint64_t ecc_reads();
+uint64_t ecc_corrected_reads();     // macro reads that returned a single flipped bit
+uint64_t ecc_uncorrected_reads();
 
 }  // namespace tb

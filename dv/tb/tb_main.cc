@@ -1,4 +1,6 @@
+#include <algorithm>
 #include <cstdlib>
+#include <functional>
 #include <memory>
 #include <sstream>
 
@@ -70,12 +72,15 @@ ProgramConfig parse_config(const ElfImage& image) {
   return config;
 }
 
-// APB manager: one transfer at a time
+// APB manager: one transfer at a time, each access phase held until PREADY
 class Apb {
  public:
   explicit Apb(Rng& rng) : rng_(rng) {}
   void read(uint32_t addr, uint32_t expected) {
-    queue_.push_back({addr, expected});
+    queue_.push_back({addr, expected, nullptr});
+  }
+  void read(uint32_t addr, std::function<void(uint32_t)> done) {
+    queue_.push_back({addr, 0, std::move(done)});
   }
   void reset() {
     active_ = false;
@@ -109,7 +114,9 @@ class Apb {
     }
     if (top->o_apb_pready) {
       if (top->o_apb_pslverr) fail("APB read %03x: PSLVERR", current_.addr);
-      if (top->o_apb_prdata != current_.expected)
+      if (current_.done)
+        current_.done(top->o_apb_prdata);
+      else if (top->o_apb_prdata != current_.expected)
         fail("APB read %03x: %08x, expected %08x", current_.addr, top->o_apb_prdata, current_.expected);
       active_ = false;
       done++;
@@ -125,6 +132,7 @@ class Apb {
   struct Transfer {
     uint32_t addr;
     uint32_t expected;
+    std::function<void(uint32_t)> done;
   };
   Rng& rng_;
   std::deque<Transfer> queue_;
@@ -132,6 +140,17 @@ class Apb {
   bool active_ = false, access_ = false;
   uint64_t started_ = 0;
 };
+
+constexpr uint32_t APB_ERRCNT = 0x040;
+constexpr uint32_t APB_WCL = 0x080;
+constexpr unsigned ERRCNT_CAUSES = 11;
+constexpr unsigned ERRCNT_ILLEGAL = 0;
+constexpr unsigned ERRCNT_ECC_CORRECTED = 4;
+constexpr unsigned ERRCNT_ECC_UNCORRECTED = 5;
+constexpr unsigned ERRCNT_SUBORDINATE = 10;
+constexpr uint32_t FAULT_REPORT_LIMIT = 16;
+const char* const ERRCNT_NAMES[ERRCNT_CAUSES] = {"illegal", "misaligned", "pmp", "range", "ecc_corrected", "ecc_uncorrected",
+                                                 "slverr", "decerr", "axi_timeout", "watchdog", "subordinate"};
 
 void usage() {
   std::printf(
@@ -268,6 +287,14 @@ int main(int argc, char** argv) {
   queue_preload();
   apb.read(0x000, 0x414C5901);
 
+  // status registers read after the run, and the injected-error reads they must count since the last reset
+  uint32_t errcnt[ERRCNT_CAUSES] = {};
+  uint32_t worst[4] = {};
+  bool status_queued = false;
+  uint64_t quiet_since = 0;
+  uint64_t corrected_base = 0, uncorrected_base = 0;
+  uint64_t corrected_seen = 0, uncorrected_seen = 0, sub_errors = 0;
+
   while (true) {
     bool in_reset = reset_left > 0;
     top->i_rst_n = !in_reset;
@@ -295,6 +322,10 @@ int main(int argc, char** argv) {
     top->eval();
     context->timeInc(1);
     core.step(in_reset);
+    if (in_reset) {
+      corrected_base = ecc_corrected_reads();
+      uncorrected_base = ecc_uncorrected_reads();
+    }
 
     // the last reset cycle: the second program's first instruction is offered in the first cycle after reset
     if (in_reset && reset_left == 1 && started && !second_started && !options.then_elf.empty()) {
@@ -338,7 +369,21 @@ int main(int argc, char** argv) {
     }
 
     bool waiting_for_second = !options.then_elf.empty() && !second_started;
-    if (core.done() && !waiting_for_second && apb.idle()) break;
+    if (core.done() && !waiting_for_second && !status_queued) {
+      // background traffic stops first, so no TCM read is still on its way to the counters
+      sub.traffic = false;
+      if (!sub.idle() || !apb.idle() || !quiet_since) quiet_since = cycle;
+      if (cycle - quiet_since >= 32) {
+        status_queued = true;
+        corrected_seen = ecc_corrected_reads() - corrected_base;
+        uncorrected_seen = ecc_uncorrected_reads() - uncorrected_base;
+        sub_errors = sub.slverr_responses;
+        for (unsigned k = 0; k < ERRCNT_CAUSES; k++)
+          apb.read(APB_ERRCNT + 4 * k, [&errcnt, k](uint32_t value) { errcnt[k] = value; });
+        for (unsigned k = 0; k < 4; k++) apb.read(APB_WCL + 4 * k, [&worst, k](uint32_t value) { worst[k] = value; });
+      }
+    }
+    if (core.done() && !waiting_for_second && status_queued && apb.idle()) break;
     if (core.done() && waiting_for_second) {
       fail("first program ended before the reset point");
       break;
@@ -361,6 +406,33 @@ int main(int argc, char** argv) {
     fail("program reported failure code %llu", (unsigned long long)(core.exit_code() >> 1));
   if (!Reference::linked()) fail("reference model not linked");
   if (apb.done == 0) fail("no APB transfer completed");
+
+  // worst-case latencies and error counters
+  if (status_queued && apb.idle()) {
+    std::printf("worst gather %u cycles, worst scatter %u cycles, worst subordinate slot wait %u cycles\n", worst[0], worst[1],
+                worst[2]);
+    std::printf("worst fault report latency: %u cycles\n", worst[3]);
+    if (worst[3] > FAULT_REPORT_LIMIT)
+      fail("worst fault report latency %u cycles, above %u", worst[3], FAULT_REPORT_LIMIT);
+    std::printf("error counters:");
+    for (unsigned k = 0; k < ERRCNT_CAUSES; k++) std::printf(" %s %u", ERRCNT_NAMES[k], errcnt[k]);
+    std::printf("\n");
+    if (errcnt[ERRCNT_ILLEGAL] != core.illegal_reported)
+      fail("ERRCNT illegal %u, illegal-instruction exceptions reported %llu", errcnt[ERRCNT_ILLEGAL],
+           (unsigned long long)core.illegal_reported);
+    if (errcnt[ERRCNT_ECC_CORRECTED] != std::min<uint64_t>(corrected_seen, UINT32_MAX))
+      fail("ERRCNT ECC corrected %u, TCM reads of single-bit errors %llu", errcnt[ERRCNT_ECC_CORRECTED],
+           (unsigned long long)corrected_seen);
+    if (errcnt[ERRCNT_ECC_UNCORRECTED] != std::min<uint64_t>(uncorrected_seen, UINT32_MAX))
+      fail("ERRCNT ECC uncorrected %u, TCM reads of double-bit errors %llu", errcnt[ERRCNT_ECC_UNCORRECTED],
+           (unsigned long long)uncorrected_seen);
+
+    // whether a burst counts once or per beat is not specified, so only bounds are checked
+    if ((errcnt[ERRCNT_SUBORDINATE] != 0) != (sub_errors != 0) || errcnt[ERRCNT_SUBORDINATE] > sub_errors)
+      fail("ERRCNT subordinate %u, subordinate SLVERR beats %llu", errcnt[ERRCNT_SUBORDINATE], (unsigned long long)sub_errors);
+  } else {
+    fail("status registers not read at the end of the run");
+  }
 
   top->final();
   if (log) std::fclose(log);

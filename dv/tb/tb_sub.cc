@@ -10,6 +10,7 @@ void SubDriver::reset() {
   }
   active_ = false;
   queue_.clear();
+  slverr_responses = 0;
 }
 
 void SubDriver::start_traffic() {
@@ -129,6 +130,7 @@ void SubDriver::sample(Valy_vpu* top, bool in_reset) {
       if (beat_ < current_.beats) fail("subordinate B before the last W beat");
       if (top->o_saxi_bid != id_) fail("subordinate BID %02x, expected %02x", top->o_saxi_bid, id_);
       resp_.push_back(top->o_saxi_bresp);
+      if (top->o_saxi_bresp == 2) slverr_responses++;
       finished = true;
     }
   } else if (top->o_saxi_bvalid && b_ready_) {
@@ -144,6 +146,7 @@ void SubDriver::sample(Valy_vpu* top, bool in_reset) {
       if (top->o_saxi_rid != id_) fail("subordinate RID %02x, expected %02x", top->o_saxi_rid, id_);
       rdata_.push_back(top->o_saxi_rdata);
       resp_.push_back(top->o_saxi_rresp);
+      if (top->o_saxi_rresp == 2) slverr_responses++;
       bool last = rdata_.size() == current_.beats;
       if (bool(top->o_saxi_rlast) != last) fail("subordinate RLAST %d on beat %zu of %u", top->o_saxi_rlast, rdata_.size(), current_.beats);
       last_progress_ = cycle;

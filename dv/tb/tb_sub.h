@@ -46,6 +46,7 @@ class SubDriver {
   uint64_t timeout = 4000;
   uint64_t transfers_done = 0;
   uint64_t worst_wait = 0;
+  uint64_t slverr_responses = 0;   // beats since the last reset
   bool hung = false;
 
  private:

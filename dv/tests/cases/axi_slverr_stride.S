@@ -1,4 +1,4 @@
-# classes: int,mem,axi,stride,axierr
+# classes: int,mem,axi,stride,idx,axierr
 # a strided store whose third element gets SLVERR, then a TCM gather indexed by the destination of an AXI
 # load that fails, which must leave the gather's destination unchanged
 #include "tb.inc"

@@ -1,4 +1,4 @@
-# classes: int,mem,vtype,illegal,vstart
+# classes: int,mem,vtype,illegal,vstart,fixed
 # vl = 0 and vstart >= vl complete without touching an element, a nonzero vstart on arithmetic, then
 # reserved vtype values set vill: arithmetic traps while whole-register moves, loads and stores work
 #include "tb.inc"
