@@ -39,8 +39,9 @@ specification. A test marked planned does not exist yet.
      - The flush restores vstart together with vtype, vl and vxrm (Traps and
        flush).
      - ``dv/tests/cases/scatter_one_address.S``,
-       ``dv/tests/cases/ecc_resume.S``. Indexed load over its own index register
-       resumed at element 5: planned.
+       ``dv/tests/cases/ecc_resume.S``, ``dv/tests/cases/review_idx_resume.S``
+       (indexed load over its own index register, resumed at element 5),
+       ``dv/tests/cases/resume_vstart.S``.
    * - 3
      - A subordinate write to a word lands between the read and the write-back of
        a vector read-modify-write of that word, or the other way round. The
@@ -57,7 +58,8 @@ specification. A test marked planned does not exist yet.
      - High
      - Whole-group sources, masks included, count as read only when the reader's
        last EG op has left the window (Scoreboard and chaining).
-     - ``make test-window`` (mask producer, masked consumer, next mask producer).
+     - ``make test-window`` (mask producer, masked consumer, next mask producer),
+       ``dv/tests/cases/mask_hazard.S``.
    * - 5
      - With vill set or vl = 0, vs8r.v saves nothing or traps and vmv.x.s returns
        nothing. A resumed vs8r.v with vstart 40 and vl 16 stores nothing.
@@ -65,7 +67,7 @@ specification. A test marked planned does not exist yet.
      - vset{i}vl{i} and whole-register loads, stores and moves are legal with vill
        set. Early completion uses each instruction's own element count, and scalar
        reads of element 0 ignore vl (Traps and flush).
-     - ``dv/tests/cases/vtype_reserved.S``.
+     - ``dv/tests/cases/vtype_reserved.S``, ``dv/tests/cases/whole_mask_vill.S``.
    * - 6
      - A watchdog counting from the first request reports a load to a hung AXI
        target behind 240 cycles of FMAs (budget 64) after about 256 cycles instead
@@ -76,8 +78,8 @@ specification. A test marked planned does not exist yet.
        and a store is checked only when all its writes are performed or
        acknowledged (Watchdog).
      - Abort time against budget + 32 with a silent AXI target behind long
-       arithmetic, and a store behind a slow divide that is never aborted,
-       ``dv/tests/cases/watchdog_hung_axi.S``: planned.
+       arithmetic, and a store behind a slow divide that is never aborted: planned,
+       because the watchdog is not built yet.
    * - 7
      - vsoxei16 at SEW 16 with 256 elements in distinct words of bank 0 needs a
        read and a write slot per element, 586 cycles against a bound of 313.
@@ -123,7 +125,8 @@ specification. A test marked planned does not exist yet.
      - Medium
      - The 16 cycles count from the later of the instruction becoming the oldest
        and the fault being detected (Result).
-     - Worst exception result latency printed by ``make test-top``.
+     - WCL_FAULT read and checked against 16 cycles at the end of every
+       ``make test-top`` program.
    * - 13
      - A slow vfdiv writes v8 at LMUL 1 and a vadd writes v9. A reader of v8-v9 at
        LMUL 2 records only the vadd as its writer and reads v8 before the divide
@@ -133,7 +136,7 @@ specification. A test marked planned does not exist yet.
      - Each source and destination group records every older writer in flight
        that overlaps it, one bit per window entry, and the read-after-write and
        write-after-write rules apply to all of them (Scoreboard and chaining).
-     - ``make test-window`` (both directed hazards).
+     - ``make test-window`` (both directed hazards), ``dv/tests/cases/chain_alu.S``.
    * - 14
      - vse32 with vl = 7 starts at byte 4 of a bank-0 word. Banks 1 to 3 are
        written while bank 0 still reads for its read-modify-write, whose read then
@@ -144,7 +147,9 @@ specification. A test marked planned does not exist yet.
      - A store element is performed only when no earlier element of the store can
        still fault, and the flush and the abort drop held store bytes that are not
        released (rules M1 and M2 of Memory ordering).
-     - ``make model``. Tests T1 to T3 of Memory ordering: planned.
+     - ``make model``, ``dv/tests/cases/store_ecc_first_word.S`` (T1),
+       ``dv/tests/cases/review_idx_resume.S`` (T2). T3 (abort) is planned with the
+       watchdog.
    * - 15
      - A store sent behind a slow divide is still in the instruction buffer or
        the window when the core's fence samples store drained. A flag built from
@@ -164,7 +169,8 @@ specification. A test marked planned does not exist yet.
        must contain the whole element and grant the access, and in M mode an
        unlocked region's permissions are not applied (PMP mirror and interrupt).
      - ``make test-lsu`` (a hole inside an open region, locked region in machine
-       mode).
+       mode), ``dv/tests/cases/pmp_last_active.S``,
+       ``dv/tests/cases/pmp_priority_m.S``.
    * - 17
      - A four-beat write burst to AXI, the target takes AW and two beats and holds
        WREADY low until the timeout. Dropping the transaction withdraws WVALID and
@@ -183,5 +189,6 @@ specification. A test marked planned does not exist yet.
      - The address generator selects up to four next active elements from the
        mask and passes over inactive index groups, and the load and store units
        skip fully inactive data EGs.
-     - Gather and scatter with only the last element active in the bound harness:
-       planned.
+     - ``dv/tests/cases/review_sparse_gather.S`` checks the result only. The
+       skip over inactive elements is not built and the bound is not measured, so
+       the case stays open.

@@ -166,7 +166,7 @@ order, no earlier than the cycle after its issue. A commit with kill = 0 lets th
 instruction proceed. A commit with kill = 1 removes that instruction and every
 younger instruction that is issued and not yet committed, and the core sends no
 commit for the removed ones. An instruction issued in the same cycle as a kill is
-younger than the kill and is kept. Commit messages are always accepted. The
+younger than the killed one and is removed too. Commit messages are always accepted. The
 buffer holds at most four instructions, so ``o_cp_issue_ready`` is low while four
 are held, and a commit never finds the buffer full because it frees no entry and
 needs none. A commit whose id does not match the oldest uncommitted instruction is
@@ -402,7 +402,7 @@ APB4 registers
    * - ``o_apb_pready``
      - out
      - 1
-     - High in every access phase (no wait states); low in reset.
+     - Low in the first cycle of every access phase and high in the second, which completes the transfer. Low in reset.
    * - ``o_apb_prdata``
      - out
      - 32
@@ -412,7 +412,9 @@ APB4 registers
      - 1
      - Unmapped address.
 
-An access to an unmapped offset completes with PSLVERR and reads as zero. Writes
+Every transfer takes one wait state, and PRDATA and PSLVERR are driven from registers
+in the completing cycle. An access to an unmapped offset completes with PSLVERR and
+reads as zero. Writes
 to read-only registers are ignored without error. Byte strobes apply to RW fields.
 
 .. list-table:: Register map
@@ -462,7 +464,7 @@ to read-only registers are ignored without error. Byte strobes apply to RW field
      - FLOG_INFO
      - RO, W1C bit 0
      - 0
-     - bit 0 VALID, bits 7:4 CAUSE, bits 11:8 SOURCE. Writing 1 to bit 0 clears the log.
+     - bit 0 VALID, bits 7:4 CAUSE, bits 11:8 SOURCE. Writing 1 to bit 0 clears every field of the log.
    * - 0x024
      - FLOG_ELEM
      - RO
@@ -487,7 +489,7 @@ to read-only registers are ignored without error. Byte strobes apply to RW field
      - ERRCNT[k]
      - RO, write clears
      - 0
-     - Saturating 32-bit count per cause k: 0 illegal, 1 misaligned, 2 PMP, 3 address range, 4 ECC corrected, 5 ECC uncorrected, 6 SLVERR, 7 DECERR, 8 AXI timeout, 9 watchdog, 10 subordinate error.
+     - Saturating 32-bit count per cause k: 0 illegal, 1 misaligned, 2 PMP, 3 address range, 4 ECC corrected, 5 ECC uncorrected, 6 SLVERR, 7 DECERR, 8 AXI timeout, 9 watchdog, 10 subordinate error (a cycle in which the subordinate port returns SLVERR on R or B).
    * - 0x080
      - WCL_GATHER
      - RO, write clears
@@ -538,6 +540,10 @@ to read-only registers are ignored without error. Byte strobes apply to RW field
      - RO
      - 0
      - Captured bits 63:32.
+
+FLOG_INFO.SOURCE gives the reason of the logged fault: 1 illegal instruction,
+2 misaligned, 3 PMP, 4 address at or above 2^40, 5 double-bit error, 6 SLVERR,
+7 DECERR, 8 AXI timeout, 9 watchdog, 10 AXI access refused during quarantine.
 
 The fault log holds the first exception reported on the result channel since it
 was last cleared. ERRCNT entries count every event, including corrected ECC errors

@@ -268,9 +268,34 @@ message model.
 Tests derived from the models
 -----------------------------
 
-Only the program named for T6 and the case named for T11 exist. The other tests are planned, as directed
-cases in the load-store and TCM testbenches (``make test-lsu``, ``make test-tcm``)
-and as top-level programs in ``dv/tests/cases``.
+The tests marked planned do not exist yet. T3 and T4 need the watchdog, and T9
+needs the gather bound harness.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Status
+   * - T1
+     - ``dv/tests/cases/store_ecc_first_word.S``
+   * - T2
+     - ``dv/tests/cases/review_idx_resume.S`` (indexed load resumed over its index register); the scatter form is planned
+   * - T3, T4
+     - Planned
+   * - T5
+     - ``dv/tests/cases/load_fault_younger_loads.S``
+   * - T6
+     - ``dv/tests/cases/store_fence_dma.S``, ``dv/tests/cases/store_fence_immediate.S``
+   * - T7
+     - ``dv/tests/cases/store_fault_shadow_reads.S`` (scalar reads through the subordinate port)
+   * - T8, T10
+     - Planned as directed cases of ``make test-tcm``
+   * - T9
+     - Planned
+   * - T11
+     - ``make test-axi``
+
+The stimulus of each test is as follows.
 
 .. list-table::
    :header-rows: 1
@@ -300,7 +325,7 @@ and as top-level programs in ``dv/tests/cases``.
        subordinate partial write to element 1's word in between. The abort faults at
        element 0, element 1 is not in memory, the subordinate bytes are, and the
        resume writes every element once.
-     - ``dv/tests/cases/abort_scatter_resume.S``
+     - Top-level program, planned
    * - T4
      - M3
      - Watchdog abort timed to land while the last element's write is released but
@@ -318,8 +343,7 @@ and as top-level programs in ``dv/tests/cases``.
      - M5
      - Store issued behind a long divide, fence sampled while the store is still in
        the instruction buffer, then subordinate reads of the stored words.
-     - ``dv/tests/cases/store_fence_dma.S`` (exists), plus a variant with the
-       fence in the cycle after the issue handshake
+     - ``dv/tests/cases/store_fence_dma.S``, ``dv/tests/cases/store_fence_immediate.S``
    * - T7
      - M6
      - Subordinate reads in every slot of the words of a narrow store whose
@@ -349,4 +373,4 @@ and as top-level programs in ``dv/tests/cases``.
        holds WREADY low past the timeout. The remaining beats follow with
        WSTRB = 0 and WLAST on the fourth, and the quarantine ends with the
        response.
-     - ``make test-axi`` (exists)
+     - ``make test-axi``

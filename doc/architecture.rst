@@ -1,0 +1,268 @@
+Alytus-VPU architecture
+=======================
+
+Alytus-VPU executes RISC-V V 1.0 instructions for an RV64 scalar core with
+VLEN = 512 and ELEN = 64. Instructions arrive in program order, are decoded and
+checked in dispatch, wait in a 16-entry window, issue out of order to the
+execution units and the memory pipeline one element group at a time, and retire
+in order. Vector state is precise at every trap: registers, vstart, vl, vtype and
+memory equal the architectural state stopped at the faulting element.
+
+Data layout
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Meaning
+   * - VLEN
+     - 512
+     - Bits per vector register
+   * - LANES
+     - 4
+     - 64-bit datapath each
+   * - EG
+     - 256 bits
+     - Element group: one 64-bit word in every lane
+   * - EGS_PER_REG
+     - 2
+     - An LMUL = 8 group has 16 EGs
+   * - WINDOW
+     - 16
+     - Window and reorder-buffer entries
+   * - IBUF
+     - 4
+     - Instruction-buffer entries
+
+A register keeps its architectural byte layout. Word w of register r lies in lane
+w mod 4 at row w div 4, so an EG is 256 contiguous bits of a register and EG e of a
+group based at vd is register vd + e div 2, row e mod 2. The scoreboard names an
+EG by its absolute number 2r + row, which lets instructions that see the same
+registers with different EEW or EMUL compare correctly.
+
+Widening operations read one source EG for every two destination EGs. The read
+port spreads the source: destination lane l of destination half h takes 32-bit
+half l mod 2 of source lane 2h + l div 2. The same spread by 4 and 8 serves the
+integer extensions and narrow memory data. Narrowing writes use the inverse
+gather, and compares pack one bit per element into the destination through bit
+enables in the write path. Any other cross-lane movement belongs to the
+permutation unit.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Function
+     - Rate and latency
+   * - ``aly_dispatch``
+     - Instruction buffer, decode, legality, vset{i}vl{i}, vector CSRs, vtype/vl/vxrm/vstart stamping
+     - One instruction per cycle
+   * - ``aly_window``
+     - Window and reorder buffer, scoreboard, issue sequencers, read-port allocation, write-port reservation, retire, flush
+     - One EG op per unit per cycle, one retire per cycle
+   * - ``aly_vrf``
+     - Four 128-bit lane slices in flops, 3 reads and 2 writes per lane, v0 shadow, spread, gather and mask packing
+     - Read data registered, writes visible to reads in the same cycle
+   * - ``aly_alu``
+     - Per-lane integer and fixed-point ALU with a combinational shifter
+     - Write 2 cycles after issue
+   * - ``aly_mul``
+     - Per-lane 64x64 multiplier and multiply-add, fixed-point multiply, divider
+     - Write 4 cycles after issue; divide latency fixed per SEW
+   * - ``aly_fpu``
+     - Per-lane FP64 FMA or two FP32 FMAs, converts, compares, classify, sign injection, divide and square root
+     - Write 6 cycles after issue; divide and square root fixed per format
+   * - ``aly_perm``
+     - Slides, gathers, compress, reductions, mask population count and find-first, scalar moves
+     - Bounded by vl
+   * - ``aly_agu``
+     - Addresses for every mode, PMP, alignment and range checks, TCM or AXI routing
+     - Two stages; one unit-stride EG or four element addresses per cycle
+   * - ``aly_ldu``
+     - Bank queues and arbiter, hold buffer, EG assembly, registered realignment, load writeback
+     - Fixed latency from grant to writeback
+   * - ``aly_stu``
+     - Store data queue, unit-stride merging, ordered scatter, release to TCM and AXI, watchdog
+     - Four elements or one merged EG per cycle
+   * - ``aly_tcm``
+     - Eight banks of SRAM macros, SECDED, read-modify-write, subordinate slot, AXI4 subordinate
+     - One access per bank per cycle
+   * - ``aly_axi``
+     - AXI4 manager with timeout and quarantine
+     - 8 reads and 8 writes in flight
+   * - ``aly_csr``
+     - APB4 registers, fault log, error and latency counters, interrupt, performance counters
+     -
+
+The ALU, multiplier and FPU are instantiated once per lane. Types, opcodes and the
+EG-op record are defined in ``aly_pkg``.
+
+Instruction flow
+----------------
+
+#. The core issues an instruction with its scalar operands. Dispatch holds up to
+   four in its buffer until the core commits or kills them.
+#. A committed instruction is decoded and checked. Dispatch keeps a speculative
+   vtype, vl, vxrm and vstart, stamps them on the instruction and allocates a
+   window entry. vset{i}vl{i} update the speculative copy at once and enter the
+   window to carry their result. An illegal instruction enters the window as a
+   faulted entry and dispatch stops until the fault has been reported. Dispatch
+   also stops behind a fault-only-first load until its final vl is known, and a
+   CSR instruction runs only when the window is empty.
+#. Each unit has an in-order queue inside the window. Every cycle the oldest
+   active instruction of each unit offers its next EG op. The op issues when its
+   source EGs are ready, its destination EGs are free, its write slot and read
+   ports are available and, for an arithmetic unit, the write barrier allows it.
+   Ties go to the oldest instruction.
+#. Units read their operands from the register file in the cycle after issue,
+   write results, and report progress, flags, scalar results and faults.
+#. The oldest entry retires when it is complete. Retire updates the architectural
+   vtype, vl, vstart and vxsat and sends one result message in program order.
+
+Scoreboard and chaining
+-----------------------
+
+Each window entry counts the EGs it has read and written, in absolute EG numbers.
+Every unit reads and writes its EGs in ascending order, so one counter per
+direction suffices. When an instruction enters the window it records, for every
+source and destination group, each older instruction still in flight whose
+destination overlaps the group and each older reader of its destination.
+
+* Read after write: EG e of a source may be read once every recorded writer that
+  covers e has written it.
+* Write after read: EG e of a destination may be written once every recorded older
+  reader has read it.
+* Write after write: EG e may be written once every recorded older writer that
+  covers e has written it.
+
+Recording every overlapping writer, not only the latest, matters when groups of
+different LMUL overlap: a vadd to v9 that finishes early must not release a reader
+of v8 and v9 while an older divide still owes v8.
+
+Whole-group reads wait for the producer to finish and count as read only when the
+reader's last EG op has issued. They are the sources of gathers, slides, compress
+and reductions, mask operands and v0 used as a mask, segment accesses, and any
+source read with an EEW different from the one it was written with. Mask
+destinations count as written only when the instruction completes.
+
+Register-file ports
+-------------------
+
+Each lane slice has three read and two write ports, so no bank conflict exists.
+Read ports are granted per cycle across all units, oldest first. Write port 0
+serves the fixed-latency pipes (ALU, multiplier, divider, FPU), which reserve their
+write cycle at issue. Write port 1 serves the load unit and the permutation unit,
+oldest first, and both buffer their output. A write is forwarded to a read of the
+same word in the same cycle. The v0 shadow feeds the window's element enables.
+Load data reaches write port 1 only from the load unit's realignment register.
+
+Write barrier
+-------------
+
+Traps stay precise because no instruction writes a register or memory while an
+older memory instruction can still fault. A load is checked when every active
+element has passed the PMP, alignment and range checks and every read has returned
+without error. A store is checked when every write has been performed in the TCM
+or acknowledged on AXI. The barrier gates writes, not reads:
+
+* An arithmetic EG op does not issue while an older memory instruction is
+  unchecked, because a write cannot be held back once it is in a fixed pipe.
+* A TCM load reads as soon as the in-order address generator reaches it. Its data
+  waits in the load unit's hold buffer, and its register writes start only when no
+  older memory instruction is unchecked.
+* A store writes memory, and any AXI access is issued, only when no older memory
+  instruction is unchecked.
+
+A memory instruction writes its elements in element order and stops at its first
+fault. Arithmetic instructions cannot fault after dispatch, so chaining works
+between arithmetic units and from any producer into store data and indices, while
+a load does not chain into a younger arithmetic consumer.
+
+Memory system
+-------------
+
+Memory instructions enter the address generator in program order. Unit-stride,
+whole-register and mask accesses produce one EG (up to four bank words) per cycle.
+Strided, indexed and segment accesses produce up to four element addresses per
+cycle in element order. The second stage checks every active element against the
+PMP, its alignment to EEW and the 40-bit address range, and routes it to the TCM
+or to AXI.
+
+TCM requests enter per-bank queues, up to four per cycle. A load request enters a
+queue only with a reserved slot in the hold buffer, so a queued request never waits
+for buffer space. Each bank serves one request per cycle through the pipeline:
+queue, SRAM access, registered SECDED decode, EG assembly, realignment register,
+register write. A single-bit error is corrected and counted. A double-bit error
+becomes an access fault on that element.
+
+Stores read their data through the normal port allocation and hold checked
+element writes in the store data queue until the store may write memory.
+Unit-stride stores merge into whole words, so only the first and last words of a
+run need a read-modify-write. A write is performed only when no earlier element of
+the same store can still fault. Ordered scatters are performed in element order,
+elements to one word are performed in element order for every form, and each
+element is written exactly once. Younger load elements that overlap a word in the
+store data queue wait until that store has entered its bank queue, and each bank
+queue keeps program order per word. There is no store-to-load forwarding.
+
+Traps and flush
+---------------
+
+Fault causes and their report are given in the interface specification. When the
+faulting entry is the oldest, the window sends its result message, then drops every
+younger entry, every younger EG op in the units, every younger TCM read in flight,
+held load data and the instruction buffer, and restores dispatch's speculative
+vtype, vl, vxrm and vstart from the architectural copy. vstart is set to the
+faulting element.
+
+An instruction completes at once, touching no element, when vstart is at or beyond
+its own element count: vl for most instructions, ceil(vl / 8) for vlm and vsm, and
+NFIELDS x VLEN / EEW for whole-register accesses and moves. vset{i}vl{i} and
+whole-register loads, stores and moves do not depend on vtype and are legal with
+vill set. vmv.x.s and vfmv.f.s read element 0 whatever vl and vstart are.
+
+Tail and masked-off elements are left undisturbed.
+
+Choices left open by RVV 1.0
+----------------------------
+
+Where the vector specification leaves a choice, Alytus-VPU behaves as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Behaviour
+   * - Tail and masked-off elements, mask destination tails
+     - Left undisturbed.
+   * - AVL above VLMAX
+     - vl = VLMAX.
+   * - ``vsetvli x0, x0`` that would change VLMAX
+     - vill is set and vl becomes 0.
+   * - Nonzero vstart
+     - Illegal for reductions, vcompress, vcpop, vfirst, vmsbf, vmsif, vmsof and viota. Other instructions resume at vstart.
+   * - vill set
+     - Illegal for every instruction except vset{i}vl{i} and whole-register loads, stores and moves, which count vstart in bytes while vill is set.
+   * - FP legality
+     - Follows the width of each FP operand, so vfwcvt.f.x(u).v and vfncvt.(rtz.)x(u).f.w are legal at SEW 16. An invalid frm makes every OPFVV and OPFVF instruction illegal, vfmv.f.s and vfmv.s.f included.
+   * - vmv.s.x, vfmv.s.f
+     - Write element 0 whenever vstart < vl.
+   * - vfredusum, vfwredusum
+     - Summed in element order, as vfredosum is. With no active element and a NaN scalar they give the canonical NaN, raising NV if the NaN is signaling. vfredosum, vfredmin and vfredmax return such a scalar unchanged.
+   * - Overlaps
+     - The rules of RVV 1.0 section 5.2. A mask destination may overlap a source group only at its lowest register.
+   * - Segment access fault
+     - Fields before the faulting field of the faulting segment are written, and vstart is the segment index.
+   * - Fault-only-first
+     - vl is trimmed when the faulting element index is above 0, even if element 0 is masked off.
+   * - Check order of one element
+     - Misalignment (cause 4 or 6), then address bits at or above bit 40, then PMP, then bus errors and double-bit errors (cause 5 or 7).
+   * - Double-bit error under a store
+     - A store faults on such a word only when its merged writes do not cover the whole word. A full-word write replaces the word and its check bits.
+   * - vstart width
+     - 9 writable bits. CSR instructions leave vstart unchanged.

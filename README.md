@@ -1,0 +1,124 @@
+# Alytus-VPU
+
+Alytus-VPU is a RISC-V vector coprocessor for an RV64 scalar core: RVV 1.0 with
+VLEN 512 and ELEN 64, four 64-bit lanes, a 16-entry out-of-order window with
+in-order retire and precise traps, and 128 KiB of eight-bank SECDED tightly coupled
+memory. It is written in SystemVerilog for ASAP7 at 384 MHz.
+
+```
+               coprocessor port (issue, commit, result, store drained)
+                                   |
+                           +---------------+
+                           | aly_dispatch  |  buffer, decode, legality, vset, CSRs
+                           +---------------+
+                                   |
+   +------------------------ aly_window ------------------------+
+   | 16 entries, scoreboard, issue sequencers, barrier, retire   |
+   +-------------------------------------------------------------+
+      |            |             |               |          |
+  aly_alu x4   aly_mul x4    aly_fpu x4      aly_perm    aly_lsu (agu, ldu, stu)
+      |            |             |               |          |        |
+      +------------+-----+-------+---------------+----------+        |
+                         |                                           |
+                     aly_vrf (32 x 512, 3R 2W per lane)     aly_tcm  8 x 16 KiB  <- AXI4 subordinate (64-bit)
+                                                           aly_axi  AXI4 manager (128-bit)
+                                                           aly_csr  APB4 registers, irq
+```
+
+The port and register specification is in `doc/interface.rst`, the architecture in
+`doc/architecture.rst`, the memory ordering rules in `doc/memory_ordering.rst` and
+the review record in `doc/design_review.rst`. The tools used for each step are listed
+in `tools/README.rst`.
+
+## Status
+
+This build integrates dispatch, the window, the register file, the integer ALU, the
+multiplier and divider, the FPU, the memory pipeline with the TCM, the AXI manager
+and the APB registers. The permutation unit is built and passes its own testbench,
+but the window does not yet drive it, so its instructions trap as illegal
+instructions in this build. Everything that is missing or short of its target is in
+the known-issues list below.
+
+## Running
+
+```
+make ci          # lint, test, elab and mutants: the command CI runs (.ci/run)
+make test        # unit testbenches and the top-level programs
+make lint        # Verilator -Wall and slang
+make elab        # elaboration check for latches, loops and driver faults
+make mutants     # the planted faults of dv/mutants/mutants.tsv against their tests
+make synth       # whole-design synthesis and timing at the slow corner
+make model       # Murphi models of the memory ordering rules (outside CI)
+make spike-check # top-level programs compared with Spike
+```
+
+The top-level testbench needs `gcc-riscv64-unknown-elf` and `device-tree-compiler`
+from Debian and the `spike` package from PyPI; `.ci/run` installs them. The Spike
+build served by PyPI has no `--varch` option, so it runs with
+`--isa=rv64gcv_zvl512b` for VLEN 512.
+
+Unit testbenches exist for dispatch, the window, the register file, the ALU, the
+multiplier, the FPU (with a separate FMA testbench against the project's exact
+software FP and Berkeley SoftFloat vectors), the permutation unit, the memory
+pipeline, the TCM, the AXI manager and the APB registers. The top-level harness
+(`dv/tb`) runs RV64 programs from `dv/tests/cases` and the generator `dv/gen` on a
+scalar core model and compares every committed vector register write, memory write
+and result message with the reference model in `dv/model`.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Clock, whole design at the ASAP7 slow corner (synthesis estimate, before placement) | 2.60 ns | SYNTH_FIGURE | `make synth` |
+| Cells and area after synthesis | | CELLS_FIGURE | `make synth` |
+| Fault report, worst cycles after the later of becoming oldest and detection | 16 | FAULT_FIGURE | `make test-top` |
+| Top-level programs | | TOP_FIGURE | `make test-top` |
+| Planted faults killed by their unit tests | | MUTANT_FIGURE | `make mutants` |
+
+## Known issues
+
+Features not built yet:
+
+- The window does not drive the permutation unit (`aly_perm`), so slides, gathers,
+  compress, reductions, vcpop, vfirst, vmsbf/vmsif/vmsof, viota, vid and the scalar
+  moves trap as illegal instructions. The unit passes its own testbench
+  (`make test-perm`). Its FP reductions also need an FP adder port to the FPU.
+- The watchdog is not built: WDOG_BUDGET has no effect, so an access to an AXI target
+  that never answers ends through the AXI response timeout (AXI_TIMEOUT) instead.
+- AXI accesses are single transfers of the element size. Unit-stride runs do not yet
+  become INCR bursts, only one AXI write is in flight, and CTRL.POSTED_WRITES has no
+  effect.
+- Indexed and segment accesses request once per element, not once per 64-bit word a
+  segment touches. Masked-off elements are skipped only within an element group, so
+  a sparse mask still walks every index group.
+- Coverage, formal proofs, place and route, equivalence and the gate-level test are
+  not run yet. Poppy builds the harness but is not part of CI.
+
+Targets not measured or missed:
+
+- Clock: the whole design misses 2.60 ns in synthesis (figure above). The latest paths
+  are in the memory pipeline (address-generation stage 2 into the bank queues, and the
+  store unit into the fault queue) and in the window's issue path into the
+  register-file read.
+- Gather and scatter bound, ceil(8n/7) + 20 cycles: not measured. WCL_GATHER and
+  WCL_SCATTER exist, but no bound harness runs yet. Narrow scatters (elements below
+  64 bits in distinct words of one bank) cannot meet it with one-port macros and a
+  64 + 8 bit word: each element costs a read and a write slot, about ceil(16n/7) + 20.
+- Matrix-vector FMA utilization (85%): not measured yet.
+- Watchdog bound (budget + 32 cycles): not measured, the watchdog is not built.
+
+Known failing tests (they stay in the suite and are listed in
+`dv/tests/known_failures.txt`):
+
+KNOWN_TESTS
+
+Weaknesses found while building:
+
+- The window's read-port placement can leave ports idle for a cycle when an older
+  unit stalls after placement.
+- A segment is PMP-checked as one range on its first field, so a segment that
+  straddles two granting regions faults, with tval at the field-0 address. ECC or
+  AXI errors on later fields of a segment store are not precise.
+- Ordered scatters keep element order within a word, not across banks.
+- Partial-word stores of one instruction go one at a time (about 4 cycles each),
+  because each must know it cannot fault before the next is written.
