@@ -16,17 +16,22 @@ fi
 mkdir -p "$work"
 
 one() {
-  local id=$1 unit=$2 file=$3 old=$4 new=$5 test=$6
+  local id=$1 unit=$2 file=$3 drawn=$4 old=$5 new=$6 test=$7
   local copy="$work/m$id"
   rm -rf "$copy"
   mkdir -p "$copy"
   (cd "$repo" && tar --exclude=./build -cf - .) | (cd "$copy" && tar -xf -)
   local line
-  line=$(OLD="$old" python3 -c '
+  # the drawn line number holds unless the file has moved; then the text must be unique
+  line=$(OLD="$old" DRAWN="$drawn" python3 -c '
 import os, sys
 lines = open(sys.argv[1]).read().split("\n")
-hits = [n for n, text in enumerate(lines) if text.strip() == os.environ["OLD"]]
-print(hits[0] + 1 if len(hits) == 1 else (-len(hits)))
+drawn = int(os.environ["DRAWN"]) - 1
+if 0 <= drawn < len(lines) and lines[drawn].strip() == os.environ["OLD"]:
+    print(drawn + 1)
+else:
+    hits = [n for n, text in enumerate(lines) if text.strip() == os.environ["OLD"]]
+    print(hits[0] + 1 if len(hits) == 1 else (-len(hits)))
 ' "$copy/$file")
   if [ "$line" -le 0 ]; then
     echo "mutant $id ($unit $file): drawn text found $((-line)) times, row needs attention"
@@ -64,8 +69,8 @@ export work repo limit
 results="$work/results.txt"
 : > "$results"
 grep -v -e '^#' -e '^id	' "$table" | awk -F'\t' 'NF >= 8' | while IFS=$'\t' read -r id unit kind file line old new test; do
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$old" "$new" "$test"
-done | xargs -0 -n 6 -P "$jobs" bash -c 'one "$@"; echo "rc $? $1" >> "'"$results"'"' _
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
+done | xargs -0 -n 7 -P "$jobs" bash -c 'one "$@"; echo "rc $? $1" >> "'"$results"'"' _
 
 killed=$(grep -c "^rc 0 " "$results")
 broken=$(grep -c "^rc 3 " "$results")
