@@ -92,7 +92,8 @@ Features not built yet:
   segment touches. Masked-off elements are skipped only within an element group, so
   a sparse mask still walks every index group.
 - Coverage, formal proofs, place and route, equivalence and the gate-level test are
-  not run yet. Poppy builds the harness but is not part of CI.
+  not run yet. The simulator builds the same harness in its Verilator-compatible mode,
+  but that build is not part of CI.
 
 Targets not measured or missed:
 
