@@ -27,7 +27,8 @@ memory. It is written in SystemVerilog for ASAP7 at 384 MHz.
 
 The port and register specification is in `doc/interface.rst`, the architecture in
 `doc/architecture.rst`, the memory ordering rules in `doc/memory_ordering.rst` and
-the review record in `doc/design_review.rst`. The tools used for each step are listed
+the review record in `doc/design_review.rst`. Software includes
+`sw/include/aly_vpu_regs.h` for the register map. The tools used for each step are listed
 in `tools/README.rst`.
 
 ## Status
