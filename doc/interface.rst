@@ -294,8 +294,10 @@ A 128-bit AXI4 manager carries every vector access outside the TCM.
 
 Every read uses ID 0 and every write uses ID 0, so responses return in order.
 Bursts are INCR. AxCACHE is 0000 (device, non-bufferable), AxPROT is 010, AxLOCK
-and AxQOS are 0. Unit-stride runs become INCR bursts that never cross a 4 KiB
-boundary, and the other forms become single transfers of the element size. At most
+and AxQOS are 0. Unit-stride accesses move whole 8-byte words with byte strobes:
+the words of one element group become one INCR burst of 128-bit beats that never
+crosses a 4 KiB boundary. The other forms become single transfers of the element
+size. At most
 8 reads and 8 writes are in flight. An AXI access is issued only when no older
 memory instruction can still fault, because targets may have read side effects.
 
@@ -556,8 +558,10 @@ A counter runs while a memory instruction is the oldest in the window and can
 still fault. When it reaches WDOG_BUDGET the instruction is aborted: address
 generation stops, no further element is started, TCM writes already released
 complete, and AXI transactions still open are abandoned as for a timeout. The
-instruction ends with an access fault at the first element not performed, the fault
-log records that element and the number of later elements that may have been
+instruction ends with an access fault (tval 0) at the first element not performed,
+or completes without an exception if every element was performed. The fault log
+records that element and the number of elements at or after it that may have been
 written, IRQ_STATUS.WATCHDOG is set and ERRCNT[9] counts. The abort ends within
 WDOG_BUDGET + 32 cycles of the instruction becoming oldest, also when the AXI
-target never responds. Nothing is retried, so no element is written twice.
+target never responds. Nothing is retried, so no element is written twice. An
+aborted fault-only-first load faults rather than trimming vl.

@@ -84,11 +84,12 @@ Features not built yet:
   compress, reductions, vcpop, vfirst, vmsbf/vmsif/vmsof, viota, vid and the scalar
   moves trap as illegal instructions. The unit passes its own testbench
   (`make test-perm`). Its FP reductions also need an FP adder port to the FPU.
-- The watchdog is not built: WDOG_BUDGET has no effect, so an access to an AXI target
-  that never answers ends through the AXI response timeout (AXI_TIMEOUT) instead.
-- AXI accesses are single transfers of the element size. Unit-stride runs do not yet
-  become INCR bursts, only one AXI write is in flight, and CTRL.POSTED_WRITES has no
-  effect.
+- AXI bursts cover at most one element group (four words, up to three 128-bit beats),
+  not a whole unit-stride run, and bytes of inactive elements inside an active word
+  are read.
+- Segment stores release field by field, so field 0 of a later segment can be written
+  before an earlier field faults, and an aborted segment access restarts from its
+  vstart and rewrites fields already written (they are counted in FLOG_WRITTEN).
 - Indexed and segment accesses request once per element, not once per 64-bit word a
   segment touches. Masked-off elements are skipped only within an element group, so
   a sparse mask still walks every index group.
@@ -107,7 +108,10 @@ Targets not measured or missed:
   64 bits in distinct words of one bank) cannot meet it with one-port macros and a
   64 + 8 bit word: each element costs a read and a write slot, about ceil(16n/7) + 20.
 - Matrix-vector FMA utilization (85%): not measured yet.
-- Watchdog bound (budget + 32 cycles): not measured, the watchdog is not built.
+- Watchdog bound (budget + 32 cycles): measured only in the memory pipeline's own
+  testbench (`make test-lsu`, worst budget + 22 cycles with a never-responding AXI
+  target), not yet at the top level. The bound holds only while the TCM gives the
+  vector side 7 of every 8 cycles.
 
 Known failing tests (they stay in the suite and are listed in
 `dv/tests/known_failures.txt`):
