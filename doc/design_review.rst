@@ -78,8 +78,9 @@ specification. A test marked planned does not exist yet.
        and a store is checked only when all its writes are performed or
        acknowledged (Watchdog).
      - Abort time against budget + 32 with a silent AXI target behind long
-       arithmetic, and a store behind a slow divide that is never aborted: planned,
-       because the watchdog is not built yet.
+       arithmetic in ``make test-lsu`` (loads, a strided store, a gather, budget 0,
+       slow TCM with random budgets, each resumed and checked for exactly-once
+       writes). The same at the top level: planned.
    * - 7
      - vsoxei16 at SEW 16 with 256 elements in distinct words of bank 0 needs a
        read and a write slot per element, 586 cycles against a bound of 313.
@@ -148,8 +149,8 @@ specification. A test marked planned does not exist yet.
        still fault, and the flush and the abort drop held store bytes that are not
        released (rules M1 and M2 of Memory ordering).
      - ``make model``, ``dv/tests/cases/store_ecc_first_word.S`` (T1),
-       ``dv/tests/cases/review_idx_resume.S`` (T2). T3 (abort) is planned with the
-       watchdog.
+       ``dv/tests/cases/review_idx_resume.S`` (T2), aborted scatters resumed and
+       checked for exactly-once writes in ``make test-lsu``.
    * - 15
      - A store sent behind a slow divide is still in the instruction buffer or
        the window when the core's fence samples store drained. A flag built from

@@ -268,8 +268,7 @@ message model.
 Tests derived from the models
 -----------------------------
 
-The tests marked planned do not exist yet. T3 and T4 need the watchdog, and T9
-needs the gather bound harness.
+The tests marked planned do not exist yet. T9 needs the gather bound harness.
 
 .. list-table::
    :header-rows: 1
@@ -281,7 +280,7 @@ needs the gather bound harness.
    * - T2
      - ``dv/tests/cases/review_idx_resume.S`` (indexed load resumed over its index register); the scatter form is planned
    * - T3, T4
-     - Planned
+     - Watchdog aborts with resume and exactly-once checks in ``make test-lsu``; the subordinate write of T3 and the exact timing of T4 are planned
    * - T5
      - ``dv/tests/cases/load_fault_younger_loads.S``
    * - T6
