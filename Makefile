@@ -35,7 +35,7 @@ include $(wildcard dv/unit/*/unit.mk)
 -include mk/model.mk
 include tools/tools.mk
 
-test: $(UNIT_TESTS) $(TOP_TESTS)
+test: $(UNIT_TESTS) test-model test-top
 
 mutants:
 	dv/mutants/run.sh
