@@ -70,11 +70,11 @@ and result message with the reference model in `dv/model`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Clock, whole design at the ASAP7 slow corner (synthesis estimate, before placement) | 2.60 ns | SYNTH_FIGURE | `make synth` |
-| Cells and area after synthesis | | CELLS_FIGURE | `make synth` |
-| Fault report, worst cycles after the later of becoming oldest and detection | 16 | FAULT_FIGURE | `make test-top` |
-| Top-level programs | | TOP_FIGURE | `make test-top` |
-| Planted faults killed by their unit tests | | MUTANT_FIGURE | `make mutants` |
+| Clock, whole design at the ASAP7 slow corner (synthesis estimate with wires, clock tree and port buffers, before placement) | 2.60 ns | 2.86 ns (missed by 0.26 ns) | `make synth` |
+| Cells and area after synthesis | | 725,595 cells (88,403 registers), 135,285 um2 | `make synth` |
+| Fault report, worst cycles after the later of becoming oldest and detection | 16 | 3 cycles (WCL_FAULT, worst over the 50 programs) | `make test-top` |
+| Top-level programs | | 50 passed, 0 failed (every class except the permutation unit's) | `make test-top` |
+| Planted faults killed by their unit tests | | 27 of 28 killed, 1 waived with its reason in `dv/mutants/waivers.tsv` | `make mutants` |
 
 ## Known issues
 
@@ -99,10 +99,15 @@ Features not built yet:
 
 Targets not measured or missed:
 
-- Clock: the whole design misses 2.60 ns in synthesis (figure above). The latest paths
-  are in the memory pipeline (address-generation stage 2 into the bank queues, and the
-  store unit into the fault queue) and in the window's issue path into the
-  register-file read.
+- Clock: the whole design misses 2.60 ns in synthesis (figure above, after two rounds
+  of fixes). Worst setup slack per unit by ideal clocks (`make synth`): FPU -0.81 ns
+  (FP32 FMA, stage 3 sum into the stage 4 normalization), memory pipeline -0.65 ns
+  (address-generation stage 1 and the bank queues), APB registers -0.56 ns (64-bit
+  cycle counter), TCM -0.49 ns (from the subordinate port's address input), register
+  file -0.48 ns (the window's read request), window -0.44 ns, ALU -0.42 ns. The ALU,
+  multiplier, FPU, register file, TCM and APB blocks each meet 2.60 ns when
+  synthesized alone, and the memory pipeline alone misses by 0.61 ns; the
+  whole-design figures add the paths between units and the port delays.
 - Gather and scatter bound, ceil(8n/7) + 20 cycles: not measured. WCL_GATHER and
   WCL_SCATTER exist, but no bound harness runs yet. Narrow scatters (elements below
   64 bits in distinct words of one bank) cannot meet it with one-port macros and a
@@ -116,7 +121,7 @@ Targets not measured or missed:
 Known failing tests (they stay in the suite and are listed in
 `dv/tests/known_failures.txt`):
 
-KNOWN_TESTS
+None at present.
 
 Weaknesses found while building:
 
