@@ -16,7 +16,7 @@ all: ci
 # the whole check that runs on every landing
 ci:
 	$(MAKE) lint
-	$(MAKE) -j2 test
+	$(MAKE) test
 	$(MAKE) elab
 	$(MAKE) mutants
 
