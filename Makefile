@@ -9,6 +9,9 @@ VERILATOR ?= verilator
 SLANG ?= slang
 JOBS ?= $(shell nproc)
 
+# Verilator creates only the last folder of -Mdir
+$(shell mkdir -p $(BUILD))
+
 .PHONY: all ci lint lint-verilator lint-slang test elab synth pnr model mutants mutants-draw clean
 
 all: ci
