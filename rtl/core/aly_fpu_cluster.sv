@@ -2,9 +2,12 @@ module aly_fpu_cluster
   import aly_pkg::*;
   import aly_fpu_pkg::*;
   import aly_window_pkg::LAT_W;
+  import aly_perm_pkg::fp_red_req_t;
+  import aly_perm_pkg::fp_red_rsp_t;
 (
     input  logic                i_clk,
     input  logic                i_rst_n,
+    input  logic                i_flush,
     input  logic                i_valid,
     // the op record also carries fields for the other units
     /* verilator lint_off UNUSEDSIGNAL */
@@ -15,7 +18,13 @@ module aly_fpu_cluster
     output logic                o_ready,
     output logic    [LAT_W-1:0] o_lat,
     output logic                o_fma_busy,
-    output vrf_wr_t             o_wr
+    output vrf_wr_t             o_wr,
+
+    // reduction adder for the permutation unit
+    input  logic        i_red_valid,
+    input  fp_red_req_t i_red_req,
+    output logic        o_red_valid,
+    output fp_red_rsp_t o_red_rsp
 );
 
   localparam int unsigned PIPE = LAT_FMA - 2;
@@ -295,6 +304,17 @@ module aly_fpu_cluster
   end
 
   assign o_wr = wr_r;
+
+  // reductions have their own pipeline and never take a write slot of port 0
+  aly_fpu_red u_red (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
+      .i_valid(i_red_valid),
+      .i_req  (i_red_req),
+      .o_valid(o_red_valid),
+      .o_rsp  (o_red_rsp)
+  );
 
   // other ops are accepted while the divider runs; only a divide waits for it
   assign o_ready = !(div_pending_r && is_div(i_peek_op.func));

@@ -26,6 +26,7 @@ module aly_fpu_fma
   // addend at [3P+2:2P+3] before alignment, one carry bit above
   localparam int unsigned WIN_W = 3 * P + 4;
   localparam int unsigned SUM_W = WIN_W + 2;
+  localparam int unsigned CARRY_W = SUM_W - 1;
   localparam int unsigned EXT_W = P + 1;
   localparam int unsigned ALIGN_W = WIN_W + EXT_W;
   localparam int unsigned ADD_POS = 2 * P + 3;
@@ -124,8 +125,8 @@ module aly_fpu_fma
 
   // stage 3
   logic                  s3_valid_r;
-  logic    [  SUM_W-1:0] s3_sum_r;
-  logic    [  SUM_W-1:0] s3_carry_r;
+  logic    [  SUM_W-1:0] s3_half_r;
+  logic    [CARRY_W-1:0] s3_gen_r;
   logic                  s3_sticky_r;
   logic                  s3_sub_r;
   logic                  s3_prod_sign_r;
@@ -136,8 +137,11 @@ module aly_fpu_fma
   logic                  s3_special_r;
   logic    [       63:0] s3_special_value_r;
   logic    [        4:0] s3_special_flags_r;
-  logic    [  SUM_W-1:0] total;
-  logic    [  SUM_W-1:0] total_inc;
+  exp_t                  top_exp;
+  logic    [CARRY_W-1:0] group_gen;
+  logic    [CARRY_W-1:0] group_prop;
+  logic    [  SUM_W-1:0] carry_plain;
+  logic    [  SUM_W-1:0] carry_in;
   logic    [  SUM_W-1:0] total_sel;
   logic                  negative;
   logic    [  WIN_W-1:0] magnitude;
@@ -148,17 +152,13 @@ module aly_fpu_fma
   logic                  s4_sticky_r;
   logic                  s4_sign_r;
   logic                  s4_sub_r;
-  exp_t                  s4_base_r;
+  exp_t                  s4_top_r;
+  logic    [  WIN_W-1:0] s4_floor_r;
   logic                  s4_res32_r;
   logic    [        2:0] s4_rm_r;
   logic                  s4_special_r;
   logic    [       63:0] s4_special_value_r;
   logic    [        4:0] s4_special_flags_r;
-  logic    [SHIFT_W-1:0] lead_zeros;
-  exp_t                  top_exp;
-  exp_t                  shift_max;
-  logic    [SHIFT_W-1:0] norm_shift;
-  logic    [  WIN_W-1:0] normalized;
   fp_raw_t               raw;
 
   // stage 5
@@ -334,8 +334,8 @@ module aly_fpu_fma
 
   always_ff @(posedge i_clk) begin
     if (s2_valid_r) begin
-      s3_sum_r <= csa_sum;
-      s3_carry_r <= csa_carry;
+      s3_half_r <= csa_sum ^ csa_carry;
+      s3_gen_r <= csa_sum[CARRY_W-1:0] & csa_carry[CARRY_W-1:0];
       s3_sticky_r <= aligned[EXT_W-1:0] != '0;
       s3_sub_r <= s2_sub_r;
       s3_prod_sign_r <= s2_prod_sign_r;
@@ -349,14 +349,41 @@ module aly_fpu_fma
     end
   end
 
+  // group generate and propagate of the carry-save pair by a prefix network
+  function automatic logic [2*CARRY_W-1:0] carries(logic [CARRY_W-1:0] gen,
+                                                   logic [CARRY_W-1:0] prop);
+    logic [CARRY_W-1:0] g;
+    logic [CARRY_W-1:0] p;
+    logic [CARRY_W-1:0] g_prev;
+    logic [CARRY_W-1:0] p_prev;
+    g = gen;
+    p = prop;
+    for (int unsigned d = 1; d < CARRY_W; d = d * 2) begin
+      g_prev = g;
+      p_prev = p;
+      for (int unsigned i = d; i < CARRY_W; i++) begin
+        g[i] = g_prev[i] || (p_prev[i] && g_prev[i-d]);
+        p[i] = p_prev[i] && p_prev[i-d];
+      end
+    end
+    return {g, p};
+  endfunction
+
   // stage 3: carry-propagate add; for a subtraction the addend was inverted, and the
-  // missing +1 is skipped when addend bits fell below the window
+  // missing +1 is skipped when addend bits fell below the window. A negative result always
+  // has that +1, because an addend with bits below the window is far smaller than the
+  // product. Its magnitude is then the complement of the sum without the +1.
   always_comb begin
-    total = s3_sum_r + s3_carry_r;
-    total_inc = s3_sum_r + s3_carry_r + SUM_W'(1);
-    total_sel = (s3_sub_r && !s3_sticky_r) ? total_inc : total;
-    negative = s3_sub_r && total_sel[SUM_W-1];
-    magnitude = negative ? ~total[WIN_W-1:0] : total_sel[WIN_W-1:0];
+    top_exp = s3_base_r + exp_t'(WIN_W - 1) + (s3_res32_r ? exp_t'(BIAS32) : exp_t'(BIAS_NATIVE));
+    {group_gen, group_prop} = carries(s3_gen_r, s3_half_r[CARRY_W-1:0]);
+    carry_plain = {group_gen, 1'b0};
+    carry_in = carry_plain;
+    if (s3_sub_r && !s3_sticky_r) begin
+      carry_in = carry_plain | {group_prop, 1'b1};
+    end
+    total_sel = s3_half_r ^ carry_in;
+    negative  = s3_sub_r && total_sel[SUM_W-1];
+    magnitude = negative ? ~(s3_half_r[WIN_W-1:0] ^ carry_plain[WIN_W-1:0]) : total_sel[WIN_W-1:0];
   end
 
   always_ff @(posedge i_clk) begin
@@ -365,7 +392,8 @@ module aly_fpu_fma
       s4_sticky_r <= s3_sticky_r;
       s4_sign_r <= negative ? s3_add_sign_r : s3_prod_sign_r;
       s4_sub_r <= s3_sub_r;
-      s4_base_r <= s3_base_r;
+      s4_top_r <= top_exp;
+      s4_floor_r <= {1'b1, (WIN_W - 1)'(0)} >> (top_exp - exp_t'(1));
       s4_res32_r <= s3_res32_r;
       s4_rm_r <= s3_rm_r;
       s4_special_r <= s3_special_r;
@@ -375,26 +403,16 @@ module aly_fpu_fma
   end
 
   // stage 4: leading-zero count and normalization, stopped at the smallest exponent
-  always_comb begin
-    lead_zeros = SHIFT_W'(WIN_W);
-    for (int i = 0; i < int'(WIN_W); i++) begin
-      if (s4_mag_r[i]) begin
-        lead_zeros = SHIFT_W'(int'(WIN_W) - 1 - i);
-      end
-    end
-    top_exp   = s4_base_r + exp_t'(WIN_W - 1) + (s4_res32_r ? exp_t'(BIAS32) : exp_t'(BIAS_NATIVE));
-    shift_max = top_exp - exp_t'(1);
-    if (shift_max < exp_t'(lead_zeros)) begin
-      norm_shift = SHIFT_W'(shift_max);
-    end else begin
-      norm_shift = lead_zeros;
-    end
-    normalized = s4_mag_r << norm_shift;
-    raw.sign = s4_sign_r;
-    raw.exp = top_exp - exp_t'(norm_shift);
-    raw.sig = normalized[WIN_W-1-:64];
-    raw.sticky = s4_sticky_r || (normalized[WIN_W-65:0] != '0);
-  end
+  aly_fpu_norm #(
+      .WIDTH(WIN_W)
+  ) u_norm (
+      .i_mag    (s4_mag_r),
+      .i_top_exp(s4_top_r),
+      .i_floor  (s4_floor_r),
+      .i_sign   (s4_sign_r),
+      .i_sticky (s4_sticky_r),
+      .o_raw    (raw)
+  );
 
   always_ff @(posedge i_clk) begin
     if (s4_valid_r) begin
@@ -424,9 +442,11 @@ module aly_fpu_fma
   end
 
   a_window_headroom :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s4_valid_r |-> (top_exp >= exp_t'(1)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s4_valid_r |-> (s4_top_r >= exp_t'(1)));
   a_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s3_valid_r && !s3_sub_r |-> !total[SUM_W-1] && !total[SUM_W-2]);
+      s3_valid_r && !s3_sub_r |-> !total_sel[SUM_W-1] && !total_sel[SUM_W-2]);
+  a_negative_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r && negative |-> !s3_sticky_r);
 
 endmodule

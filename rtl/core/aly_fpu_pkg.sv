@@ -20,6 +20,9 @@ package aly_fpu_pkg;
   localparam int unsigned LAT_FDIV64 = DIV_STEPS64 + DIV_EXTRA;
   localparam int unsigned LAT_FDIV32 = DIV_STEPS32 + DIV_EXTRA;
 
+  // request to response of the reduction adder
+  localparam int unsigned LAT_FRED = 5;
+
   // one operand taken apart; sig holds the leading bit at 52, FP32 fractions sit at the top
   typedef struct packed {
     logic                      sign;
@@ -99,6 +102,48 @@ package aly_fpu_pkg;
     return count;
   endfunction
 
+  // exponent difference by a prefix network, as a ripple borrow would follow the count
+  function automatic logic signed [EXP_I_W-1:0] exp_minus(logic signed [EXP_I_W-1:0] a,
+                                                          logic [EXP_I_W-1:0] b);
+    logic [EXP_I_W-1:0] g;
+    logic [EXP_I_W-1:0] p;
+    logic [EXP_I_W-1:0] g_prev;
+    logic [EXP_I_W-1:0] p_prev;
+    logic [EXP_I_W-1:0] half;
+    half = a ^ ~b;
+    g = a & ~b;
+    p = half;
+    for (int unsigned d = 1; d < EXP_I_W; d = d * 2) begin
+      g_prev = g;
+      p_prev = p;
+      for (int unsigned i = d; i < EXP_I_W; i++) begin
+        g[i] = g_prev[i] || (p_prev[i] && g_prev[i-d]);
+        p[i] = p_prev[i] && p_prev[i-d];
+      end
+    end
+    return half ^ {g[EXP_I_W-2:0] | p[EXP_I_W-2:0], 1'b1};
+  endfunction
+
+  // leading zeros by a tree of halves, zero counted as 64
+  function automatic logic [6:0] lead_zeros64(logic [63:0] value);
+    logic [63:0]      found;
+    logic [63:0][6:0] count;
+    found = value;
+    count = '0;
+    for (int unsigned level = 0; level < 6; level++) begin
+      for (int unsigned n = 0; n < (64 >> (level + 1)); n++) begin
+        if (found[2*n+1]) begin
+          count[n] = count[2*n+1];
+        end else begin
+          count[n] = count[2*n];
+          count[n][level] = 1'b1;
+        end
+        found[n] = found[2*n+1] || found[2*n];
+      end
+    end
+    return found[0] ? count[0] : 7'd64;
+  endfunction
+
   function automatic logic round_up(logic [2:0] rm, logic sign, logic lsb, logic guard, logic rest);
     logic up;
     case (rm)
@@ -109,6 +154,16 @@ package aly_fpu_pkg;
       default: up = 1'b0;
     endcase
     return up;
+  endfunction
+
+  // increment by a tree of ANDs, because a running carry would chain through all 63 bits
+  function automatic logic [62:0] fp_increment(logic [62:0] value, logic up);
+    logic [62:0] ones;
+    ones = value;
+    for (int unsigned d = 1; d < 63; d = d * 2) begin
+      ones = ones & ((ones << d) | ((63'(1) << d) - 63'(1)));
+    end
+    return value ^ ({ones[61:0], 1'b1} & {63{up}});
   endfunction
 
   // round and pack; exp >= 1, and exp == 1 with sig[63] clear is the subnormal range
@@ -161,7 +216,7 @@ package aly_fpu_pkg;
     end else begin
       packed_mag = 63'({exp_field, kept});
     end
-    rounded = packed_mag + 63'(up);
+    rounded = fp_increment(packed_mag, up);
     if (odd && inexact) begin
       rounded[0] = 1'b1;
     end

@@ -53,6 +53,33 @@ constexpr int kLanes = 4;
 constexpr int kFmaLat = 6;
 constexpr int kDivLat64 = 60;
 constexpr int kDivLat32 = 31;
+constexpr int kRedLat = 5;
+
+enum RedFunc { RED_ADD, RED_MIN, RED_MAX };
+const char* kRedNames[3] = {"add", "min", "max"};
+
+// one request to the reduction port, with its expected response
+struct RedReq {
+  int func = RED_ADD;
+  bool fp64 = false, widen = false;
+  int frm = 0;
+  uint64_t a = 0, b = 0;
+  uint64_t result = 0;
+  uint8_t flags = 0;
+};
+
+// the reference: b widened first when asked, FP32 results zero above
+uint64_t red_reference(const RedReq& r, uint8_t& fl) {
+  fp::Format f = (r.fp64 || r.widen) ? fp::kF64 : fp::kF32;
+  uint64_t a = r.a & (f.frac_bits == 52 ? ~0ull : 0xffffffffull);
+  uint64_t b = r.widen ? fp::convert(fp::kF64, fp::kF32, r.b & 0xffffffffull, r.frm, fl)
+                       : r.b & (f.frac_bits == 52 ? ~0ull : 0xffffffffull);
+  switch (r.func) {
+    case RED_MIN: return fp::min(f, a, b, fl);
+    case RED_MAX: return fp::max(f, a, b, fl);
+    default: return fp::add(f, a, b, r.frm, fl);
+  }
+}
 
 bool is_div(int f) { return f == DIV || f == RDIV || f == SQRT; }
 bool is_wfma(int f) { return f >= WADD && f <= WNMSAC; }
@@ -276,11 +303,17 @@ class Bench {
   void reset() {
     top_->i_rst_n = 0;
     top_->i_valid = 0;
+    top_->i_red_valid = 0;
+    top_->i_flush = 0;
     for (int i = 0; i < 4; i++) tick();
     top_->i_rst_n = 1;
     tick();
     if (top_->o_code_rec7 != REC7) {
       std::printf("FAIL: op code table mismatch (vfrec7 %d)\n", top_->o_code_rec7);
+      failed_++;
+    }
+    if (top_->o_red_lat != kRedLat) {
+      std::printf("FAIL: reduction latency %d, testbench has %d\n", top_->o_red_lat, kRedLat);
       failed_++;
     }
   }
@@ -500,8 +533,10 @@ class Bench {
     int issued = 0;
     std::unique_ptr<Op> offered;
     Expect offered_expect;
-    while (issued < count || !pending_.empty() || prev) {
+    while (issued < count || !pending_.empty() || prev || red_more_ || !red_pending_.empty()) {
       check_output();
+      check_red();
+      drive_red();
       drive_data(prev.get());
       prev.reset();
       top_->i_valid = 0;
@@ -553,13 +588,33 @@ class Bench {
       unsigned flags;
     };
     std::vector<Vec> vecs;
+    std::vector<RedReq> red_vecs;
     std::string line;
     while (std::getline(in, line)) {
       if (line.empty() || line[0] == '#') continue;
       std::istringstream ls(line);
       Vec v;
       ls >> v.op >> v.width >> v.rm >> std::hex >> v.a >> v.b >> v.c >> v.r >> v.flags;
+      if (v.op.rfind("fred_", 0) == 0) {
+        RedReq r;
+        std::string name = v.op.substr(5);
+        r.widen = name[0] == 'w';
+        if (r.widen) name = name.substr(1);
+        r.func = name == "min" ? RED_MIN : (name == "max" ? RED_MAX : RED_ADD);
+        r.fp64 = v.width == 64;
+        r.frm = v.rm;
+        r.a = v.a;
+        r.b = v.b;
+        r.result = v.r;
+        r.flags = (uint8_t)v.flags;
+        red_vecs.push_back(r);
+        continue;
+      }
       vecs.push_back(v);
+    }
+    if (red_vecs.empty()) {
+      std::printf("FAIL: no reduction vectors in %s\n", path.c_str());
+      failed_++;
     }
     std::map<std::string, int> funcs = {
         {"add", ADD}, {"sub", SUB}, {"mul", MUL}, {"fma", MACC}, {"div", DIV}, {"sqrt", SQRT},
@@ -609,9 +664,165 @@ class Bench {
       }
       e = expect(op, fixed);
     });
+    run_red_fixtures(red_vecs);
+  }
+
+  // random reduction request, edge-biased, a fifth of the sums near cancellation
+  RedReq random_red() {
+    RedReq r;
+    r.func = rng_.below(4) == 0 ? RED_MIN + rng_.below(2) : RED_ADD;
+    r.fp64 = rng_.chance(50);
+    r.widen = r.fp64 && rng_.chance(40);
+    r.frm = rng_.below(5);
+    int w = r.fp64 ? 64 : 32;
+    r.a = fp_operand(rng_, w);
+    r.b = fp_operand(rng_, r.widen ? 32 : w);
+    if (!r.widen && rng_.chance(20)) {
+      r.b = (r.a ^ (1ull << (w - 1))) + (uint64_t)(rng_.below(7) - 3);
+      r.b &= mask_of(w);
+    }
+    // bits above an FP32 operand carry noise
+    if (w == 32) r.a |= rng_.next() << 32;
+    if (w == 32 || r.widen) r.b |= rng_.next() << 32;
+    uint8_t fl = 0;
+    r.result = red_reference(r, fl);
+    r.flags = fl;
+    return r;
+  }
+
+  void drive_red() {
+    top_->i_red_valid = 0;
+    top_->i_flush = 0;
+    top_->i_red_func = rng_.below(3);
+    top_->i_red_fp64 = rng_.below(2);
+    top_->i_red_widen = rng_.below(2);
+    top_->i_red_frm = rng_.below(5);
+    top_->i_red_a = rng_.next();
+    top_->i_red_b = rng_.next();
+    RedReq r;
+    if (red_more_ && rng_.chance(red_rate_)) {
+      if (red_source_(r)) {
+        top_->i_red_valid = 1;
+        top_->i_red_func = r.func;
+        top_->i_red_fp64 = r.fp64;
+        top_->i_red_widen = r.widen;
+        top_->i_red_frm = r.frm;
+        top_->i_red_a = r.a;
+        top_->i_red_b = r.b;
+        red_pending_[cycle_ + kRedLat] = r;
+      } else {
+        red_more_ = false;
+      }
+    }
+    if (flush_rate_ && rng_.chance(flush_rate_)) {
+      top_->i_flush = 1;
+      flushes_++;
+      red_killed_ += (long)red_pending_.size();
+      red_pending_.clear();
+    }
+  }
+
+  void check_red() {
+    auto it = red_pending_.find(cycle_);
+    if (it == red_pending_.end()) {
+      if (top_->o_red_valid) {
+        red_failed_++;
+        failed_++;
+        if (reported_++ < 20) std::printf("FAIL: cycle %llu unexpected reduction response\n", (unsigned long long)cycle_);
+      }
+      return;
+    }
+    const RedReq& r = it->second;
+    if (top_->o_red_valid && top_->o_red_result == r.result && top_->o_red_fflags == r.flags) {
+      red_passed_++;
+      passed_++;
+      red_per_func_[r.func * 4 + (r.fp64 ? 1 : 0) + (r.widen ? 2 : 0)]++;
+    } else {
+      red_failed_++;
+      failed_++;
+      if (reported_++ < 20) {
+        std::printf("FAIL: reduction %s fp64 %d widen %d frm %d a=%llx b=%llx valid %d got %llx/%02x want %llx/%02x\n",
+                    kRedNames[r.func], r.fp64, r.widen, r.frm, (unsigned long long)r.a, (unsigned long long)r.b,
+                    top_->o_red_valid, (unsigned long long)top_->o_red_result, top_->o_red_fflags,
+                    (unsigned long long)r.result, r.flags);
+      }
+    }
+    red_pending_.erase(it);
+  }
+
+  // reduction requests alone or beside a stream of lane ops
+  void run_red(const std::vector<int>& funcs, int ops, int reds, int red_rate, int flush_rate) {
+    int left = reds;
+    red_source_ = [&](RedReq& r) {
+      if (left == 0) return false;
+      left--;
+      r = random_red();
+      return true;
+    };
+    red_more_ = true;
+    red_rate_ = red_rate;
+    flush_rate_ = flush_rate;
+    if (funcs.empty()) {
+      stream(0, 0, [](Op&, Expect&) {});
+    } else {
+      run(funcs, ops, 100);
+    }
+    red_more_ = false;
+    flush_rate_ = 0;
+  }
+
+  // a flush in each cycle of a request's flight, and in the cycle of its response
+  void red_flush_directed() {
+    for (int at = 0; at <= kRedLat; at++) {
+      for (int t = 0; t <= kRedLat + 2; t++) {
+        check_red();
+        top_->i_red_valid = 0;
+        top_->i_flush = 0;
+        if (t == 0) {
+          RedReq r = random_red();
+          top_->i_red_valid = 1;
+          top_->i_red_func = r.func;
+          top_->i_red_fp64 = r.fp64;
+          top_->i_red_widen = r.widen;
+          top_->i_red_frm = r.frm;
+          top_->i_red_a = r.a;
+          top_->i_red_b = r.b;
+          red_pending_[cycle_ + kRedLat] = r;
+        }
+        if (t == at) {
+          top_->i_flush = 1;
+          flushes_++;
+          red_killed_ += (long)red_pending_.size();
+          red_pending_.clear();
+        }
+        top_->eval();
+        tick();
+      }
+    }
+  }
+
+  void run_red_fixtures(const std::vector<RedReq>& vecs) {
+    size_t next = 0;
+    red_source_ = [&](RedReq& r) {
+      if (next == vecs.size()) return false;
+      r = vecs[next++];
+      return true;
+    };
+    red_more_ = true;
+    red_rate_ = 80;
+    flush_rate_ = 0;
+    stream(0, 0, [](Op&, Expect&) {});
+    red_more_ = false;
+    std::printf("  %zu reduction vectors\n", vecs.size());
   }
 
   void summary() {
+    std::printf("reduction port: %ld passed, %ld failed, %ld killed by %ld flushes\n", red_passed_, red_failed_,
+                red_killed_, flushes_);
+    for (auto& kv : red_per_func_) {
+      std::printf("  %-4s %s%s: %ld\n", kRedNames[kv.first / 4], kv.first & 1 ? "fp64" : "fp32",
+                  kv.first & 2 ? " widen" : "", kv.second);
+    }
     std::printf("elements raising NX %ld, UF %ld, OF %ld, DZ %ld, NV %ld\n", flag_seen_[0], flag_seen_[1],
                 flag_seen_[2], flag_seen_[3], flag_seen_[4]);
     for (auto& kv : per_op_fail_) {
@@ -629,6 +840,12 @@ class Bench {
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Vtb_fpu_top> top_;
   std::map<uint64_t, Expect> pending_;
+  std::map<uint64_t, RedReq> red_pending_;
+  std::function<bool(RedReq&)> red_source_;
+  bool red_more_ = false;
+  int red_rate_ = 0, flush_rate_ = 0;
+  long red_passed_ = 0, red_failed_ = 0, red_killed_ = 0, flushes_ = 0;
+  std::map<int, long> red_per_func_;
   std::map<int, int> per_op_pass_, per_op_fail_;
   uint64_t cycle_ = 0;
   long flag_seen_[5] = {0, 0, 0, 0, 0};
@@ -665,6 +882,14 @@ int main(int argc, char** argv) {
   section("cvt", cvt, 20000, 100);
   section("div", div, 1000, 100);
   section("mixed", all, 8000, 70);
+  if (only.empty() || only == "red") {
+    std::printf("red\n");
+    bench.red_flush_directed();
+    bench.run_red({}, 0, 100000 * scale, 100, 0);
+    bench.run_red({}, 0, 50000 * scale, 60, 3);
+    std::printf("red beside fma\n");
+    bench.run_red(fma, 20000 * scale, 40000 * scale, 70, 2);
+  }
   if (only.empty() || only == "softfloat") {
     std::printf("softfloat\n");
     const char* dir = std::getenv("FPU_FIXTURES");

@@ -1,6 +1,9 @@
 module tb_fpu_top
   import aly_pkg::*;
   import aly_window_pkg::LAT_W;
+  import aly_perm_pkg::fp_red_req_t;
+  import aly_perm_pkg::fp_red_rsp_t;
+  import aly_perm_pkg::fp_red_func_e;
 (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
@@ -27,6 +30,14 @@ module tb_fpu_top
     input  logic [        EG_W-1:0] i_rd0,
     input  logic [        EG_W-1:0] i_rd1,
     input  logic [        EG_W-1:0] i_rd2,
+    input  logic                    i_flush,
+    input  logic                    i_red_valid,
+    input  logic [             1:0] i_red_func,
+    input  logic                    i_red_fp64,
+    input  logic                    i_red_widen,
+    input  logic [             2:0] i_red_frm,
+    input  logic [            63:0] i_red_a,
+    input  logic [            63:0] i_red_b,
     output logic                    o_ready,
     output logic [       LAT_W-1:0] o_lat,
     output logic                    o_fma_busy,
@@ -40,12 +51,18 @@ module tb_fpu_top
     output logic                    o_last,
     output logic [             4:0] o_fflags,
     output logic                    o_vxsat,
-    output logic [             7:0] o_code_rec7
+    output logic [             7:0] o_code_rec7,
+    output logic                    o_red_valid,
+    output logic [            63:0] o_red_result,
+    output logic [             4:0] o_red_fflags,
+    output logic [             7:0] o_red_lat
 );
 
-  eg_op_t             op;
-  logic    [EG_W-1:0] rd_data[VRF_RD_PORTS];
-  vrf_wr_t            wr;
+  eg_op_t                 op;
+  logic        [EG_W-1:0] rd_data [VRF_RD_PORTS];
+  vrf_wr_t                wr;
+  fp_red_req_t            red_req;
+  fp_red_rsp_t            red_rsp;
 
   // fields the FPU ignores carry noise
   always_comb begin
@@ -82,19 +99,32 @@ module tb_fpu_top
     rd_data[0] = i_rd0;
     rd_data[1] = i_rd1;
     rd_data[2] = i_rd2;
+    red_req = '{
+        func: fp_red_func_e'(i_red_func),
+        fp64: i_red_fp64,
+        widen: i_red_widen,
+        frm: i_red_frm,
+        a: i_red_a,
+        b: i_red_b
+    };
   end
 
   aly_fpu_cluster u_dut (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_valid   (i_valid),
-      .i_op      (op),
-      .i_peek_op (op),
-      .i_rd_data (rd_data),
-      .o_ready   (o_ready),
-      .o_lat     (o_lat),
-      .o_fma_busy(o_fma_busy),
-      .o_wr      (wr)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_valid    (i_valid),
+      .i_op       (op),
+      .i_peek_op  (op),
+      .i_rd_data  (rd_data),
+      .o_ready    (o_ready),
+      .o_lat      (o_lat),
+      .o_fma_busy (o_fma_busy),
+      .o_wr       (wr),
+      .i_red_valid(i_red_valid),
+      .i_red_req  (red_req),
+      .o_red_valid(o_red_valid),
+      .o_red_rsp  (red_rsp)
   );
 
   assign o_valid = wr.valid;
@@ -108,5 +138,8 @@ module tb_fpu_top
   assign o_fflags = wr.fflags;
   assign o_vxsat = wr.vxsat;
   assign o_code_rec7 = 8'(FPU_REC7);
+  assign o_red_result = red_rsp.result;
+  assign o_red_fflags = red_rsp.fflags;
+  assign o_red_lat = 8'(aly_fpu_pkg::LAT_FRED);
 
 endmodule
