@@ -356,6 +356,11 @@ beat that reads a word with a double-bit error gets SLVERR (a partial write to s
 a word is not performed and gets SLVERR). Other beats get OKAY. IDs are returned
 unchanged.
 
+The port registers addresses and write beats when it accepts them and sends read
+beats from a register. A burst therefore starts one cycle after its address
+handshake, and read data takes one more cycle to reach the R channel. Each address
+channel can accept the next address while a burst is in progress.
+
 The TCM has eight banks of 64-bit words, interleaved by word (bank = address bits
 5:3). In every cycle t, bank t mod 8 belongs to the subordinate port if it has a
 request for that bank. The vector side uses the bank in every other cycle, so it
@@ -516,7 +521,7 @@ to read-only registers are ignored without error. Byte strobes apply to RW field
      - CYCLE_LO
      - RO, write clears all
      - 0
-     - Cycle counter bits 31:0. Reading it captures the high halves of all three counters.
+     - Cycle counter bits 31:0. Reading it, FMA_BUSY_LO or RETIRED_LO captures the high halves of all three counters.
    * - 0x0C4
      - CYCLE_HI
      - RO

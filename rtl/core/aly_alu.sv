@@ -509,7 +509,7 @@ module aly_alu
       if (msb_mask[i]) begin
         ones_run[i] = 1'b0;
       end else if (first) begin
-        ones_run[i] = half_sum[i+1] ^
+        ones_run[i] = half_sum[(i+1)&(LANE_W-1)] ^
             (generate_bits[i] | (carry_in[elem_index(i, i_sew)] & half_sum[i]));
       end else begin
         ones_run[i] = half_sum[(i+1)&(LANE_W-1)] ^ generate_bits[i];

@@ -25,12 +25,12 @@ module aly_alu_cluster
 
   logic                          op_valid_r;
   logic                          op_wr_r;
-  alu_op_e                       func_r;
-  sew_e                          width_r;
-  vxrm_e                         vxrm_r;
-  logic                          vm_r;
-  logic     [               1:0] a_spread_r;
-  logic                          b_narrow_r;
+  alu_op_e                       func_r       [LANES];
+  sew_e                          width_r      [LANES];
+  vxrm_e                         vxrm_r       [LANES];
+  logic                          vm_r         [LANES];
+  logic     [               1:0] a_spread_r   [LANES];
+  logic                          b_narrow_r   [LANES];
   logic     [        LANE_W-1:0] scalar_r;
   logic     [  VRF_RD_PORTS-1:0] a_pick_r     [LANES];
   logic     [  VRF_RD_PORTS-1:0] b_pick_r     [LANES];
@@ -102,14 +102,14 @@ module aly_alu_cluster
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      func_r <= func;
-      width_r <= width;
-      vxrm_r <= vxrm_e'(i_op.vxrm);
-      vm_r <= i_op.vm;
-      a_spread_r <= a_spread;
-      b_narrow_r <= wide;
       scalar_r <= scalar_bcast;
       for (int unsigned l = 0; l < LANES; l++) begin
+        func_r[l]     <= func;
+        width_r[l]    <= width;
+        vxrm_r[l]     <= vxrm_e'(i_op.vxrm);
+        vm_r[l]       <= i_op.vm;
+        a_spread_r[l] <= a_spread;
+        b_narrow_r[l] <= wide;
         a_pick_r[l]   <= a_pick;
         b_pick_r[l]   <= b_pick;
         b_scalar_r[l] <= !(|b_pick);
@@ -124,7 +124,8 @@ module aly_alu_cluster
   end
 
   // operand pick, the scalar stands in for vs1
-  // the port selects are decoded at issue and copied per lane to keep their load small
+  // the port selects are decoded at issue, and they and the op fields are copied per lane to keep
+  // their load small
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
       opnd_a[l*LANE_W+:LANE_W] = '0;
@@ -138,12 +139,12 @@ module aly_alu_cluster
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     aly_alu u_alu (
-        .i_func     (func_r),
-        .i_sew      (width_r),
-        .i_vxrm     (vxrm_r),
-        .i_vm       (vm_r),
-        .i_a_spread (a_spread_r),
-        .i_b_narrow (b_narrow_r),
+        .i_func     (func_r[l]),
+        .i_sew      (width_r[l]),
+        .i_vxrm     (vxrm_r[l]),
+        .i_vm       (vm_r[l]),
+        .i_a_spread (a_spread_r[l]),
+        .i_b_narrow (b_narrow_r[l]),
         .i_a        (opnd_a[l*LANE_W+:LANE_W]),
         .i_b        (opnd_b[l*LANE_W+:LANE_W]),
         .i_elem_en  (lane_en_r[l]),
@@ -160,7 +161,7 @@ module aly_alu_cluster
       wr_nxt.valid = 1'b1;
       wr_nxt.tag = tag_r;
       wr_nxt.dst = dst_r;
-      wr_nxt.sew = width_r;
+      wr_nxt.sew = width_r[0];
       wr_nxt.elem_en = elem_en_r;
       wr_nxt.data = result;
       wr_nxt.last = last_r;

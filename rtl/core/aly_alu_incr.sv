@@ -32,7 +32,28 @@ module aly_alu_incr
     end
   end
 
-  assign sum_wide = x_wide + inc_wide;
+  // parallel prefix carries, so the depth grows with log2 of the width whatever the mapping
+  function automatic logic [WIDE_W-1:0] prefix_add(logic [WIDE_W-1:0] x, logic [WIDE_W-1:0] y);
+    logic [WIDE_W-1:0] generate_bits;
+    logic [WIDE_W-1:0] propagate_bits;
+    logic [WIDE_W-1:0] generate_next;
+    logic [WIDE_W-1:0] propagate_next;
+    generate_bits  = x & y;
+    propagate_bits = x ^ y;
+    for (int unsigned d = 1; d < WIDE_W; d = d * 2) begin
+      generate_next  = generate_bits;
+      propagate_next = propagate_bits;
+      for (int unsigned i = d; i < WIDE_W; i++) begin
+        generate_next[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-d]);
+        propagate_next[i] = propagate_bits[i] & propagate_bits[i-d];
+      end
+      generate_bits  = generate_next;
+      propagate_bits = propagate_next;
+    end
+    return x ^ y ^ {generate_bits[WIDE_W-2:0], 1'b0};
+  endfunction
+
+  assign sum_wide = prefix_add(x_wide, inc_wide);
 
   always_comb begin
     for (int unsigned b = 0; b < BYTES; b++) begin

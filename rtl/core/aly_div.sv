@@ -36,14 +36,56 @@ module aly_div
     return mask;
   endfunction
 
-  // elementwise add without carries across element boundaries
-  function automatic logic [LANE_W-1:0] element_add(logic [LANE_W-1:0] a, logic [LANE_W-1:0] b,
-                                                    logic [LANE_W-1:0] top);
-    return ((a & ~top) + (b & ~top)) ^ ((a ^ b) & top);
+  // elementwise negation: every bit above the lowest set bit of its element flips
+  // the lower bits are found by a prefix OR that stops at the element starts, so the depth grows
+  // with log2 of the width and not with the width
+  function automatic logic [LANE_W-1:0] element_negate(logic [LANE_W-1:0] value,
+                                                       logic [LANE_W-1:0] start);
+    logic [LANE_W-1:0] any;
+    logic [LANE_W-1:0] stop;
+    logic [LANE_W-1:0] any_next;
+    logic [LANE_W-1:0] stop_next;
+    any  = value;
+    stop = start;
+    for (int unsigned d = 1; d < LANE_W; d = d * 2) begin
+      any_next  = any;
+      stop_next = stop;
+      for (int unsigned i = d; i < LANE_W; i++) begin
+        if (!stop[i]) begin
+          any_next[i]  = any[i] | any[i-d];
+          stop_next[i] = stop[i-d];
+        end
+      end
+      any  = any_next;
+      stop = stop_next;
+    end
+    return value ^ ((any << 1) & ~start);
+  endfunction
+
+  // parallel prefix carries, so the depth grows with log2 of the width whatever the mapping
+  function automatic logic [LANE_W-1:0] prefix_add(logic [LANE_W-1:0] x, logic [LANE_W-1:0] y);
+    logic [LANE_W-1:0] generate_bits;
+    logic [LANE_W-1:0] propagate_bits;
+    logic [LANE_W-1:0] generate_next;
+    logic [LANE_W-1:0] propagate_next;
+    generate_bits  = x & y;
+    propagate_bits = x ^ y;
+    for (int unsigned d = 1; d < LANE_W; d = d * 2) begin
+      generate_next  = generate_bits;
+      propagate_next = propagate_bits;
+      for (int unsigned i = d; i < LANE_W; i++) begin
+        generate_next[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-d]);
+        propagate_next[i] = propagate_bits[i] & propagate_bits[i-d];
+      end
+      generate_bits  = generate_next;
+      propagate_bits = propagate_next;
+    end
+    return x ^ y ^ {generate_bits[LANE_W-2:0], 1'b0};
   endfunction
 
   logic [  SEWS-1:0] sew_r;
   logic [LANE_W-1:0] lsb_mask_r;
+  logic [LANE_W-1:0] start_mask_r;
   logic [LANE_W-1:0] msb_mask_r;
   logic [LANE_W-1:0] carry_in;
   logic [LANE_W-1:0] quo_in;
@@ -81,10 +123,12 @@ module aly_div
   logic [LANE_W-1:0] negate;
 
   // element width, decoded once at load so no step waits for it
+  // the negations take their own copy of the element starts to keep the step's load small
   always_ff @(posedge i_clk) begin
     if (i_load) begin
       sew_r <= SEWS'(1) << i_load_sew;
       lsb_mask_r <= low_bits(i_load_sew);
+      start_mask_r <= low_bits(i_load_sew);
       msb_mask_r <= top_bits(i_load_sew);
     end
   end
@@ -112,15 +156,15 @@ module aly_div
   assign divisor_zero = zero_fill[i_load_sew];
 
   // prepare: magnitudes, a cycle of its own to keep the negation away from the operand select
-  assign quo_abs = (element_add(~quo_r, lsb_mask_r, msb_mask_r) & rem_neg_r) | (quo_r & ~rem_neg_r);
-  assign divisor_abs = (element_add(
-      ~divisor_r, lsb_mask_r, msb_mask_r
+  assign quo_abs = (element_negate(quo_r, start_mask_r) & rem_neg_r) | (quo_r & ~rem_neg_r);
+  assign divisor_abs = (element_negate(
+      divisor_r, start_mask_r
   ) & divisor_neg_r) | (divisor_r & ~divisor_neg_r);
 
   // step: one quotient bit per element, restoring
   assign partial = ((rem_r << 1) & ~lsb_mask_r) | carry_in;
   assign partial_inv = ~partial;
-  assign masked_sum = (partial_inv & ~msb_mask_r) + (divisor_r & ~msb_mask_r);
+  assign masked_sum = prefix_add(partial_inv & ~msb_mask_r, divisor_r & ~msb_mask_r);
   assign difference = ~(masked_sum ^ ((partial_inv ^ divisor_r) & msb_mask_r));
   assign carry_out = ((partial_inv & divisor_r) | ((partial_inv ^ divisor_r) & masked_sum)) &
       msb_mask_r;
@@ -157,7 +201,7 @@ module aly_div
   // finish: restore the signs
   assign picked = i_rem ? rem_r : quo_r;
   assign negate = i_rem ? rem_neg_r : quo_neg_r;
-  assign picked_neg = element_add(~picked, lsb_mask_r, msb_mask_r);
+  assign picked_neg = element_negate(picked, start_mask_r);
 
   always_ff @(posedge i_clk) begin
     if (i_finish) begin

@@ -17,6 +17,7 @@ module aly_vrf
   localparam int unsigned MASK_FIELD_MAX = EG_W / 8;
   localparam int unsigned MASK_SHIFT = $clog2(MASK_FIELD_MAX);
   localparam int unsigned MASK_SLOTS = EG_W / MASK_FIELD_MAX;
+  localparam int unsigned NUM_PARTS = 8;
 
   logic [VRF_WR_PORTS-1:0] wr_valid;
   logic [    EG_IDX_W-1:0] wr_eg       [VRF_WR_PORTS];
@@ -75,13 +76,15 @@ module aly_vrf
         end
 
         // packed mask field, replicated and enabled in its slot
+        // the destination is register aligned and the field index selects one of its EGs, so an
+        // OR places the EG without an adder (checked by a_mask_base)
         WM_MASK: begin
           for (int unsigned s = 0; s < NUM_SEWS; s++) begin
             if (i_wr[p].sew == sew_e'(s)) begin
               for (int unsigned j = 0; j < (32 >> s); j++) begin
                 field[j] = i_wr[p].data[(j>>(3-s))*LANE_W+(j&((8>>s)-1))];
               end
-              wr_eg[p] = i_wr[p].dst.eg + EG_IDX_W'(midx >> (3 + s));
+              wr_eg[p] = i_wr[p].dst.eg | EG_IDX_W'(midx >> (3 + s));
               for (int unsigned x = 0; x < EG_W; x++) begin
                 wr_data[p][x] = field[x&((32>>s)-1)];
                 wr_bits[p][x] = ((x >> (MASK_SHIFT - s)) == (32'(midx) & ((MASK_SLOTS << s) - 1'b1)))
@@ -129,35 +132,55 @@ module aly_vrf
   end
 
   // read spread
+  // the spread and part are decoded beside the row read, so each result bit is one AND-OR of at
+  // most 15 candidates
   always_comb begin
     for (int unsigned r = 0; r < VRF_RD_PORTS; r++) begin
+      logic [ NUM_SEWS-1:0] spread_sel;
+      logic [NUM_PARTS-1:0] part_sel;
+
       for (int unsigned l = 0; l < LANES; l++) begin
         rd_raw[r][l*LANE_W+:LANE_W] = lane_rd_word[l][r];
       end
-      rd_spread[r] = '0;
+      for (int unsigned k = 0; k < NUM_SEWS; k++) begin
+        spread_sel[k] = i_rd[r].spread == 2'(k);
+      end
+      for (int unsigned q = 0; q < NUM_PARTS; q++) begin
+        part_sel[q] = i_rd[r].part == 3'(q);
+      end
+
       for (int unsigned l = 0; l < LANES; l++) begin
-        unique case (i_rd[r].spread)
-          2'd0: rd_spread[r][l*LANE_W+:LANE_W] = rd_raw[r][l*LANE_W+:LANE_W];
-          2'd1: rd_spread[r][l*LANE_W+:32] = rd_raw[r][32'(i_rd[r].part[0])*(EG_W/2)+l*32+:32];
-          2'd2: rd_spread[r][l*LANE_W+:16] = rd_raw[r][32'(i_rd[r].part[1:0])*(EG_W/4)+l*16+:16];
-          2'd3: rd_spread[r][l*LANE_W+:8] = rd_raw[r][32'(i_rd[r].part)*(EG_W/8)+l*8+:8];
-        endcase
+        for (int unsigned j = 0; j < LANE_W; j++) begin
+          logic result;
+          result = spread_sel[0] && rd_raw[r][l*LANE_W+j];
+          if (j < LANE_W / 2) begin
+            for (int unsigned q = 0; q < 2; q++) begin
+              result |= spread_sel[1] && i_rd[r].part[0] == 1'(q) &&
+                  rd_raw[r][(2*q+l/2)*LANE_W+(l%2)*(LANE_W/2)+j];
+            end
+          end
+          if (j < LANE_W / 4) begin
+            for (int unsigned q = 0; q < 4; q++) begin
+              result |= spread_sel[2] && i_rd[r].part[1:0] == 2'(q) &&
+                  rd_raw[r][q*LANE_W+l*(LANE_W/4)+j];
+            end
+          end
+          if (j < LANE_W / 8) begin
+            for (int unsigned q = 0; q < NUM_PARTS; q++) begin
+              result |= spread_sel[3] && part_sel[q] &&
+                  rd_raw[r][(q/2)*LANE_W+(q%2)*(LANE_W/2)+l*(LANE_W/8)+j];
+            end
+          end
+          rd_spread[r][l*LANE_W+j] = result;
+        end
       end
     end
   end
 
+  // loaded in every cycle to keep the late request valid off the data path, because a unit reads
+  // a port only in the cycle after its request
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int unsigned r = 0; r < VRF_RD_PORTS; r++) begin
-        rd_data_r[r] <= '0;
-      end
-    end else begin
-      for (int unsigned r = 0; r < VRF_RD_PORTS; r++) begin
-        if (i_rd[r].valid) begin
-          rd_data_r[r] <= rd_spread[r];
-        end
-      end
-    end
+    rd_data_r <= rd_spread;
   end
 
   assign o_rd_data = rd_data_r;

@@ -51,7 +51,7 @@ module aly_fifo #(
     for (int unsigned k = 0; k < PUSH_N; k++) begin
       if (i_push[k]) begin
         mem_r[slot] <= i_data[k];
-        slot = slot + PTR_W'(1'b1);
+        slot = slot + PTR_W'(1);
       end
     end
   end

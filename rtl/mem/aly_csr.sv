@@ -288,28 +288,67 @@ module aly_csr
     end
   end
 
-  // error counters; several banks can report in one cycle
+  // counters are built from 16-bit segments with carry select, so no carry chain is longer than
+  // one segment
+  localparam int unsigned SEG_W = 16;
   localparam int unsigned INC_W = $clog2(TCM_BANKS + 1);
 
+  function automatic logic [63:0] increment(logic [63:0] value, logic step);
+    logic [63:0] result;
+    logic carry;
+    carry = step;
+    for (int unsigned s = 0; s < 64 / SEG_W; s++) begin
+      result[s*SEG_W+:SEG_W] = carry ? value[s*SEG_W+:SEG_W] + SEG_W'(1) : value[s*SEG_W+:SEG_W];
+      carry = carry && &value[s*SEG_W+:SEG_W];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [31:0] add_saturate(logic [31:0] value, logic [INC_W-1:0] step);
+    logic [SEG_W:0] low;
+    logic [31:0] result;
+    logic carry;
+    low = {1'b0, value[SEG_W-1:0]} + (SEG_W + 1)'(step);
+    result[SEG_W-1:0] = low[SEG_W-1:0];
+    carry = low[SEG_W];
+    for (int unsigned s = 1; s < 32 / SEG_W; s++) begin
+      result[s*SEG_W+:SEG_W] = carry ? value[s*SEG_W+:SEG_W] + SEG_W'(1) : value[s*SEG_W+:SEG_W];
+      carry = carry && &value[s*SEG_W+:SEG_W];
+    end
+    return carry ? '1 : result;
+  endfunction
+
+  // error counters; several banks can report in one cycle
   logic [NUM_ERRCNT-1:0][INC_W-1:0] err_inc;
+  logic [NUM_ERRCNT-1:0][INC_W-1:0] err_inc_r;
   logic [NUM_ERRCNT-1:0][     31:0] errcnt_r;
   logic                             mem_fault;
 
-  assign mem_fault = event_r.fault;
+  // the increments are found from the inputs and registered beside the events, so they reach
+  // the counters in the same cycle as the events reach the log and the interrupts
+  assign mem_fault = i_mem_event.fault;
 
   always_comb begin
     err_inc = '0;
-    err_inc[ERR_ILLEGAL] = INC_W'(result_fire_r && result_exc_r && result_cause_r == CAUSE_ILLEGAL);
-    err_inc[ERR_MISALIGN] = INC_W'(mem_fault && event_r.src == FSRC_MISALIGN);
-    err_inc[ERR_PMP] = INC_W'(mem_fault && event_r.src == FSRC_PMP);
-    err_inc[ERR_RANGE] = INC_W'(mem_fault && event_r.src == FSRC_RANGE);
-    err_inc[ERR_ECC_CORR] = INC_W'($countones(ecc_corrected_r));
-    err_inc[ERR_ECC_UNCORR] = INC_W'($countones(ecc_uncorrected_r));
-    err_inc[ERR_SLVERR] = INC_W'(event_r.slverr[0]) + INC_W'(event_r.slverr[1]);
-    err_inc[ERR_DECERR] = INC_W'(event_r.decerr[0]) + INC_W'(event_r.decerr[1]);
-    err_inc[ERR_TIMEOUT] = INC_W'(event_r.axi_timeout);
-    err_inc[ERR_WATCHDOG] = INC_W'(event_r.watchdog);
-    err_inc[ERR_SUB] = INC_W'(sub_error_r);
+    err_inc[ERR_ILLEGAL] = INC_W'(i_result_fire && i_result_exc && i_result_cause == CAUSE_ILLEGAL);
+    err_inc[ERR_MISALIGN] = INC_W'(mem_fault && i_mem_event.src == FSRC_MISALIGN);
+    err_inc[ERR_PMP] = INC_W'(mem_fault && i_mem_event.src == FSRC_PMP);
+    err_inc[ERR_RANGE] = INC_W'(mem_fault && i_mem_event.src == FSRC_RANGE);
+    err_inc[ERR_ECC_CORR] = INC_W'($countones(i_ecc_corrected));
+    err_inc[ERR_ECC_UNCORR] = INC_W'($countones(i_ecc_uncorrected));
+    err_inc[ERR_SLVERR] = INC_W'(i_mem_event.slverr[0]) + INC_W'(i_mem_event.slverr[1]);
+    err_inc[ERR_DECERR] = INC_W'(i_mem_event.decerr[0]) + INC_W'(i_mem_event.decerr[1]);
+    err_inc[ERR_TIMEOUT] = INC_W'(i_mem_event.axi_timeout);
+    err_inc[ERR_WATCHDOG] = INC_W'(i_mem_event.watchdog);
+    err_inc[ERR_SUB] = INC_W'(i_sub_error);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_inc_r <= '0;
+    end else begin
+      err_inc_r <= err_inc;
+    end
   end
 
   for (genvar k = 0; k < NUM_ERRCNT; k++) begin : g_errcnt
@@ -320,8 +359,8 @@ module aly_csr
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || clear) begin
         errcnt_r[k] <= '0;
-      end else if (err_inc[k] != '0) begin
-        errcnt_r[k] <= (errcnt_r[k] > ~32'(err_inc[k])) ? '1 : errcnt_r[k] + 32'(err_inc[k]);
+      end else if (err_inc_r[k] != '0) begin
+        errcnt_r[k] <= add_saturate(errcnt_r[k], err_inc_r[k]);
       end
     end
   end
@@ -367,26 +406,35 @@ module aly_csr
   logic [31:0] cycle_hi_r;
   logic [31:0] fma_hi_r;
   logic [31:0] retired_hi_r;
-  logic        perf_clear;
+  logic        perf_clear_r;
   logic        perf_capture;
 
-  assign perf_clear = wr_access && addr == REG_CYCLE_LO;
+  // the clear reaches 192 registers and is decoded a cycle early, in the first access cycle
+  // (APB holds the address and direction through the access phase)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      perf_clear_r <= 1'b0;
+    end else begin
+      perf_clear_r <= first_access && apb_write_r && addr == REG_CYCLE_LO;
+    end
+  end
+
   assign perf_capture = rd_sample && (addr == REG_CYCLE_LO || addr == REG_FMA_LO || addr == REG_RET_LO);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || perf_clear) begin
+    if (!i_rst_n || perf_clear_r) begin
       cycle_r <= '0;
       fma_r <= '0;
       retired_r <= '0;
     end else if (perf_en_r) begin
-      cycle_r <= cycle_r + 64'd1;
-      fma_r <= fma_r + 64'(fma_busy_r);
-      retired_r <= retired_r + 64'(result_fire_r);
+      cycle_r <= increment(cycle_r, 1'b1);
+      fma_r <= increment(fma_r, fma_busy_r);
+      retired_r <= increment(retired_r, result_fire_r);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || perf_clear) begin
+    if (!i_rst_n || perf_clear_r) begin
       cycle_hi_r <= '0;
       fma_hi_r <= '0;
       retired_hi_r <= '0;
@@ -485,6 +533,12 @@ module aly_csr
   endproperty
   a_no_ready_in_reset :
   assert property (p_no_ready_in_reset);
+
+  property p_perf_clear;
+    @(posedge i_clk) disable iff (!i_rst_n) perf_clear_r == (wr_access && addr == REG_CYCLE_LO);
+  endproperty
+  a_perf_clear :
+  assert property (p_perf_clear);
 
   property p_irq_level;
     @(posedge i_clk) disable iff (!i_rst_n) o_irq |-> |irq_status_r;

@@ -60,6 +60,12 @@ module aly_tcm_sub
   localparam int unsigned RFIFO_CNT_W = 3;
   localparam int unsigned INFLIGHT_W = 2;
   localparam int unsigned WAIT_W = 16;
+  localparam int unsigned WBUF_DEPTH = 2;
+  localparam int unsigned WBUF_W = DATA_W + STRB_W + 1;
+  localparam int unsigned WBUF_CNT_W = $clog2(WBUF_DEPTH + 1);
+  localparam int unsigned RBUF_DEPTH = 2;
+  localparam int unsigned RBUF_W = SAXI_ID_W + DATA_W + 2 + 1;
+  localparam int unsigned RBUF_CNT_W = $clog2(RBUF_DEPTH + 1);
 
   localparam logic [1:0] BURST_FIXED = 2'b00;
   localparam logic [1:0] BURST_WRAP = 2'b10;
@@ -119,6 +125,30 @@ module aly_tcm_sub
     return result;
   endfunction
 
+  // port registers and buffers
+  logic                               ar_valid_r;
+  logic [  SAXI_ID_W-1:0]             ar_id_r;
+  logic [   PA_WIDTH-1:0]             ar_addr_r;
+  logic [            7:0]             ar_len_r;
+  logic [            2:0]             ar_size_r;
+  logic [            1:0]             ar_burst_r;
+  logic                               ar_hs;
+  logic                               aw_valid_r;
+  logic [  SAXI_ID_W-1:0]             aw_id_r;
+  logic [   PA_WIDTH-1:0]             aw_addr_r;
+  logic [            7:0]             aw_len_r;
+  logic [            2:0]             aw_size_r;
+  logic [            1:0]             aw_burst_r;
+  logic                               aw_hs;
+  logic                               w_valid;
+  logic [     DATA_W-1:0]             w_data;
+  logic [     STRB_W-1:0]             w_strb_in;
+  logic                               w_last;
+  logic                               w_in_hs;
+  logic [     WBUF_W-1:0]             wbuf_data;
+  logic [ WBUF_CNT_W-1:0]             wbuf_free;
+  logic [ WBUF_CNT_W-1:0]             wbuf_count;
+
   // read transaction
   logic                               rd_busy_r;
   logic [  SAXI_ID_W-1:0]             rd_id_r;
@@ -159,6 +189,15 @@ module aly_tcm_sub
   logic                               rf_push_err;
   logic                               rf_pop;
   logic                               r_hs;
+  logic                               beat_valid;
+  logic [     DATA_W-1:0]             beat_data;
+  logic [            1:0]             beat_resp;
+  logic                               beat_last;
+  logic                               r_out_hs;
+  logic [     RBUF_W-1:0]             rbuf_data;
+  logic [ RBUF_CNT_W-1:0]             rbuf_free;
+  logic [ RBUF_CNT_W-1:0]             rbuf_count;
+  logic                               rbuf_valid;
 
   // write transaction
   logic                               wr_busy_r;
@@ -207,24 +246,47 @@ module aly_tcm_sub
   logic [     WAIT_W-1:0]             sub_wait_r;
 
   // read address channel
-  assign o_saxi_arready = i_rst_n && !rd_busy_r;
-  assign ar_acc         = i_saxi_arvalid && o_saxi_arready;
+  // the port's inputs arrive late in the cycle, so the address is registered before any decode
+  // and a burst starts one cycle after its handshake
+  assign o_saxi_arready = i_rst_n && !ar_valid_r;
+  assign ar_hs          = i_saxi_arvalid && o_saxi_arready;
+  assign ar_acc         = ar_valid_r && !rd_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_valid_r <= 1'b0;
+    end else if (ar_hs) begin
+      ar_valid_r <= 1'b1;
+    end else if (ar_acc) begin
+      ar_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_hs) begin
+      ar_id_r    <= i_saxi_arid;
+      ar_addr_r  <= i_saxi_araddr;
+      ar_len_r   <= i_saxi_arlen;
+      ar_size_r  <= i_saxi_arsize;
+      ar_burst_r <= i_saxi_arburst;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_id_r     <= '0;
       rd_decerr_r <= 1'b0;
     end else if (ar_acc) begin
-      rd_id_r     <= i_saxi_arid;
-      rd_decerr_r <= !in_range(i_saxi_araddr[PA_WIDTH-1:OFF_W]);
+      rd_id_r     <= ar_id_r;
+      rd_decerr_r <= !in_range(ar_addr_r[PA_WIDTH-1:OFF_W]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (ar_acc) begin
-      rd_size_r  <= clamp_size(i_saxi_arsize);
-      rd_burst_r <= i_saxi_arburst;
-      rd_wrap_r  <= wrap_mask(i_saxi_arlen, clamp_size(i_saxi_arsize));
+      rd_size_r  <= clamp_size(ar_size_r);
+      rd_burst_r <= ar_burst_r;
+      rd_wrap_r  <= wrap_mask(ar_len_r, clamp_size(ar_size_r));
     end
   end
 
@@ -240,9 +302,9 @@ module aly_tcm_sub
     rq_left_nxt = rq_left_r;
     rq_need_nxt = rq_need_r;
     if (ar_acc) begin
-      rq_addr_nxt = i_saxi_araddr[OFF_W-1:0];
-      rq_left_nxt = in_range(i_saxi_araddr[PA_WIDTH-1:OFF_W]) ?
-          BEATS_W'(i_saxi_arlen) + BEATS_W'(1'b1) : '0;
+      rq_addr_nxt = ar_addr_r[OFF_W-1:0];
+      rq_left_nxt = in_range(ar_addr_r[PA_WIDTH-1:OFF_W]) ? BEATS_W'(ar_len_r) + BEATS_W'(1'b1) :
+          '0;
       rq_need_nxt = 1'b1;
     end else if (rq_step) begin
       rq_addr_nxt = rq_next;
@@ -287,12 +349,33 @@ module aly_tcm_sub
   assign rb_next = next_addr(rb_addr_r, rd_size_r, rd_burst_r, rd_wrap_r);
   assign rb_next_need = rd_burst_r == BURST_FIXED ||
       rb_next[OFF_W-1:BYTE_W] != rb_addr_r[OFF_W-1:BYTE_W];
-  assign o_saxi_rvalid = i_rst_n && rd_busy_r && (rd_decerr_r || rf_count_r != '0);
-  assign o_saxi_rid = rd_id_r;
-  assign o_saxi_rdata = rd_decerr_r ? '0 : rf_data_r[rf_rd_ptr_r];
-  assign o_saxi_rlast = rb_left_r == BEATS_W'(1'b1);
-  assign o_saxi_rresp = rd_decerr_r ? RESP_DECERR : rf_err_r[rf_rd_ptr_r] ? RESP_SLVERR : RESP_OKAY;
-  assign r_hs = o_saxi_rvalid && i_saxi_rready;
+  // read beats leave through a two-entry buffer, so RREADY reaches only the buffer's count and
+  // a burst still moves one beat per cycle
+  assign beat_valid = rd_busy_r && (rd_decerr_r || rf_count_r != '0);
+  assign beat_data = rd_decerr_r ? '0 : rf_data_r[rf_rd_ptr_r];
+  assign beat_last = rb_left_r == BEATS_W'(1'b1);
+  assign beat_resp = rd_decerr_r ? RESP_DECERR : rf_err_r[rf_rd_ptr_r] ? RESP_SLVERR : RESP_OKAY;
+  assign r_hs = beat_valid && rbuf_free != '0;
+  assign r_out_hs = o_saxi_rvalid && i_saxi_rready;
+
+  aly_fifo #(
+      .WIDTH(RBUF_W),
+      .DEPTH(RBUF_DEPTH)
+  ) u_rbuf (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_push (r_hs),
+      .i_data ({rd_id_r, beat_data, beat_resp, beat_last}),
+      .i_pop_n(r_out_hs),
+      .o_valid(rbuf_valid),
+      .o_data (rbuf_data),
+      .o_count(rbuf_count),
+      .o_free (rbuf_free)
+  );
+
+  assign o_saxi_rvalid = i_rst_n && rbuf_valid;
+  assign {o_saxi_rid, o_saxi_rdata, o_saxi_rresp, o_saxi_rlast} = rbuf_data;
   assign rf_pop = r_hs && !rd_decerr_r && (rb_left_r == BEATS_W'(1'b1) || rb_next_need);
 
   always_ff @(posedge i_clk) begin
@@ -305,7 +388,7 @@ module aly_tcm_sub
     end else begin
       if (ar_acc) begin
         rd_busy_r <= 1'b1;
-        rb_left_r <= BEATS_W'(i_saxi_arlen) + BEATS_W'(1'b1);
+        rb_left_r <= BEATS_W'(ar_len_r) + BEATS_W'(1'b1);
       end else if (r_hs) begin
         rd_busy_r <= rb_left_r != BEATS_W'(1'b1);
         rb_left_r <= rb_left_r - BEATS_W'(1'b1);
@@ -322,7 +405,7 @@ module aly_tcm_sub
 
   always_ff @(posedge i_clk) begin
     if (ar_acc) begin
-      rb_addr_r <= i_saxi_araddr[OFF_W-1:0];
+      rb_addr_r <= ar_addr_r[OFF_W-1:0];
     end else if (r_hs) begin
       rb_addr_r <= rb_next;
     end
@@ -339,25 +422,46 @@ module aly_tcm_sub
     end
   end
 
-  // write address channel
-  assign o_saxi_awready = i_rst_n && !wr_busy_r;
-  assign aw_acc = i_saxi_awvalid && o_saxi_awready;
+  // write address channel, registered like the read address
+  assign o_saxi_awready = i_rst_n && !aw_valid_r;
+  assign aw_hs = i_saxi_awvalid && o_saxi_awready;
+  assign aw_acc = aw_valid_r && !wr_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_valid_r <= 1'b0;
+    end else if (aw_hs) begin
+      aw_valid_r <= 1'b1;
+    end else if (aw_acc) begin
+      aw_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_hs) begin
+      aw_id_r    <= i_saxi_awid;
+      aw_addr_r  <= i_saxi_awaddr;
+      aw_len_r   <= i_saxi_awlen;
+      aw_size_r  <= i_saxi_awsize;
+      aw_burst_r <= i_saxi_awburst;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_id_r     <= '0;
       wr_decerr_r <= 1'b0;
     end else if (aw_acc) begin
-      wr_id_r     <= i_saxi_awid;
-      wr_decerr_r <= !in_range(i_saxi_awaddr[PA_WIDTH-1:OFF_W]);
+      wr_id_r     <= aw_id_r;
+      wr_decerr_r <= !in_range(aw_addr_r[PA_WIDTH-1:OFF_W]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (aw_acc) begin
-      wr_size_r  <= clamp_size(i_saxi_awsize);
-      wr_burst_r <= i_saxi_awburst;
-      wr_wrap_r  <= wrap_mask(i_saxi_awlen, clamp_size(i_saxi_awsize));
+      wr_size_r  <= clamp_size(aw_size_r);
+      wr_burst_r <= aw_burst_r;
+      wr_wrap_r  <= wrap_mask(aw_len_r, clamp_size(aw_size_r));
     end
   end
 
@@ -365,11 +469,33 @@ module aly_tcm_sub
   assign wbeat_next = next_addr(wbeat_addr_r, wr_size_r, wr_burst_r, wr_wrap_r);
   assign w_word_final = wbeat_left_r == BEATS_W'(1'b1) ||
       wbeat_next[OFF_W-1:BYTE_W] != wbeat_addr_r[OFF_W-1:BYTE_W];
-  assign o_saxi_wready = i_rst_n && wr_busy_r && wbeat_left_r != '0 &&
+
+  // write beats pass a two-entry buffer, so WREADY comes from its count and a beat is taken
+  // from a register, while a burst still moves one beat per cycle
+  assign o_saxi_wready = i_rst_n && wbuf_free != '0;
+  assign w_in_hs = i_saxi_wvalid && o_saxi_wready;
+
+  aly_fifo #(
+      .WIDTH(WBUF_W),
+      .DEPTH(WBUF_DEPTH)
+  ) u_wbuf (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_push (w_in_hs),
+      .i_data ({i_saxi_wdata, i_saxi_wstrb, i_saxi_wlast}),
+      .i_pop_n(w_hs),
+      .o_valid(w_valid),
+      .o_data (wbuf_data),
+      .o_count(wbuf_count),
+      .o_free (wbuf_free)
+  );
+
+  assign {w_data, w_strb_in, w_last} = wbuf_data;
+  assign w_hs = w_valid && wr_busy_r && wbeat_left_r != '0 &&
       (wr_decerr_r || !w_word_final || !q_valid_r || q_gnt);
-  assign w_hs = i_saxi_wvalid && o_saxi_wready;
-  assign w_strb = i_saxi_wstrb & lane_mask(wbeat_addr_r[BYTE_W-1:0], wr_size_r);
-  assign w_merged_data = merge(cw_data_r, i_saxi_wdata, w_strb);
+  assign w_strb = w_strb_in & lane_mask(wbeat_addr_r[BYTE_W-1:0], wr_size_r);
+  assign w_merged_data = merge(cw_data_r, w_data, w_strb);
   assign w_merged_strb = cw_strb_r | w_strb;
   assign w_push = w_hs && !wr_decerr_r && w_word_final && w_merged_strb != '0;
 
@@ -380,7 +506,7 @@ module aly_tcm_sub
       q_valid_r    <= 1'b0;
     end else begin
       if (aw_acc) begin
-        wbeat_left_r <= BEATS_W'(i_saxi_awlen) + BEATS_W'(1'b1);
+        wbeat_left_r <= BEATS_W'(aw_len_r) + BEATS_W'(1'b1);
         cw_strb_r    <= '0;
       end else if (w_hs) begin
         wbeat_left_r <= wbeat_left_r - BEATS_W'(1'b1);
@@ -392,7 +518,7 @@ module aly_tcm_sub
 
   always_ff @(posedge i_clk) begin
     if (aw_acc) begin
-      wbeat_addr_r <= i_saxi_awaddr[OFF_W-1:0];
+      wbeat_addr_r <= aw_addr_r[OFF_W-1:0];
     end else if (w_hs) begin
       wbeat_addr_r <= wbeat_next;
     end
@@ -530,7 +656,29 @@ module aly_tcm_sub
   ));
   a_wlast :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      w_hs |-> i_saxi_wlast == (wbeat_left_r == BEATS_W'(1'b1)));
+      w_hs |-> w_last == (wbeat_left_r == BEATS_W'(1'b1)));
+
+  // a buffered beat waits only for its burst, and read beats enter their buffer only with room
+  a_rbuf_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      r_hs |-> rbuf_count < RBUF_CNT_W'(RBUF_DEPTH) || r_out_hs);
+  a_wbuf_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wbuf_count != '0 && !wr_busy_r |=> wbuf_count >= $past(
+      wbuf_count
+  ));
+
+  // a registered address waits only for the burst before it
+  a_ar_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ar_valid_r && rd_busy_r |=> ar_valid_r && $stable(
+      {ar_id_r, ar_addr_r, ar_len_r, ar_size_r, ar_burst_r}
+  ));
+  a_aw_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      aw_valid_r && wr_busy_r |=> aw_valid_r && $stable(
+      {aw_id_r, aw_addr_r, aw_len_r, aw_size_r, aw_burst_r}
+  ));
 
   // own responses hold until taken
   a_r_stable :

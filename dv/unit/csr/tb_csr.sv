@@ -528,7 +528,7 @@ module tb_csr;
               pslverr
           );
       end
-      if (psel && penable && pready && !pwrite && {paddr[APB_ADDR_W-1:2], 2'b00} == REG_CYCLE_LO) begin
+      if (psel && penable && pready && !pwrite && is_perf_low({paddr[APB_ADDR_W-1:2], 2'b00})) begin
         model.cycle_capture = model.cycles[63:32];
         model.fma_capture = model.fma[63:32];
         model.retired_capture = model.retired_low[63:32];
@@ -1180,6 +1180,53 @@ module tb_csr;
     end_test();
   endtask
 
+  // counters placed just below their segment boundaries, so every carry between segments and
+  // the error counters' saturation happen within a few cycles
+  task automatic test_carry();
+    logic [ERRCNT_COUNT-1:0][31:0] counts;
+    begin_test("counter_carry", 12);
+    counts = u_dut.errcnt_r;
+    counts[CNT_ECC_CORRECTED] = 32'h0000_FFFA;
+    counts[CNT_ECC_UNCORRECTED] = 32'hFFFF_FFF9;
+    counts[CNT_SLVERR] = 32'h00FF_FFFF;
+    force u_dut.cycle_r = 64'h0000_FFFF_FFFF_FFF8;
+    force u_dut.fma_r = 64'h00FF_FFFF_FFFF_FFFC;
+    force u_dut.retired_r = 64'h7FFF_FFFF_FFFF_FFFE;
+    force u_dut.errcnt_r = counts;
+    model.cycles = 64'h0000_FFFF_FFFF_FFF8;
+    model.fma = 64'h00FF_FFFF_FFFF_FFFC;
+    model.retired_low = 64'h7FFF_FFFF_FFFF_FFFE;
+    model.retired_high = 64'h7FFF_FFFF_FFFF_FFFE;
+    model.errcnt[CNT_ECC_CORRECTED] = counts[CNT_ECC_CORRECTED];
+    model.errcnt[CNT_ECC_UNCORRECTED] = counts[CNT_ECC_UNCORRECTED];
+    model.errcnt[CNT_SLVERR] = counts[CNT_SLVERR];
+    fma_busy = 1;
+    result_fire = 1;
+    ecc_corrected = '1;
+    ecc_uncorrected = '1;
+    mem_event.slverr = 2'b11;
+    #2;
+    release u_dut.cycle_r;
+    release u_dut.fma_r;
+    release u_dut.retired_r;
+    release u_dut.errcnt_r;
+    next_cycle();
+    ecc_corrected = '0;
+    ecc_uncorrected = '0;
+    mem_event.slverr = '0;
+    idle_cycles(9);
+    quiet_inputs();
+    idle_cycles(2);
+    expect_reg(errcnt_addr(CNT_ECC_CORRECTED), 32'h0001_0002, "ERRCNT[4] across its low segment");
+    expect_reg(errcnt_addr(CNT_ECC_UNCORRECTED), 32'hFFFF_FFFF, "ERRCNT[5] saturated");
+    expect_reg(errcnt_addr(CNT_SLVERR), 32'h0100_0001, "ERRCNT[6] across its low segment");
+    read_all();
+    expect_reg(REG_CYCLE_HI, 32'h0001_0000, "CYCLE_HI after the carry into bit 48");
+    expect_reg(REG_FMA_HI, 32'h0100_0000, "FMA_BUSY_HI after the carry into bit 56");
+    expect_reg(REG_RETIRED_HI, 32'h8000_0000, "RETIRED_HI after the carry into bit 63");
+    end_test();
+  endtask
+
   task automatic test_back_to_back();
     logic [31:0] data;
     begin_test("back_to_back", 9);
@@ -1443,6 +1490,7 @@ module tb_csr;
     if (wanted("fault_log")) test_fault_log();
     if (wanted("worst_case_latency")) test_wcl();
     if (wanted("performance_counters")) test_perf();
+    if (wanted("counter_carry")) test_carry();
     if (wanted("back_to_back")) test_back_to_back();
     if (wanted("reset_first_cycle")) test_reset();
     if (wanted("random")) for (int seed = 1; seed <= 3; seed++) test_random(seed);

@@ -2,9 +2,10 @@ CSR_BUILD := build/test-csr
 CSR_SOURCES := \
   rtl/pkg/aly_pkg.sv \
   rtl/mem/aly_csr.sv \
+  dv/unit/csr/tb_csr.vlt \
   dv/unit/csr/tb_csr.sv
 CSR_TESTS := reset_values access_types unmapped error_events interrupts fault_log \
-  worst_case_latency performance_counters back_to_back reset_first_cycle random
+  worst_case_latency performance_counters counter_carry back_to_back reset_first_cycle random
 CSR_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j 0 -O2 \
   --x-assign unique --x-initial unique --top-module tb_csr
 

@@ -4,6 +4,7 @@ TCM_TEST_SRC := rtl/pkg/aly_pkg.sv \
   rtl/mem/aly_secded_enc.sv \
   rtl/mem/aly_secded_dec.sv \
   rtl/lib/aly_ram_2048x72.sv \
+  rtl/lib/aly_fifo.sv \
   dv/models/fakeram7_2048x39.sv \
   rtl/mem/aly_tcm_bank.sv \
   rtl/mem/aly_tcm_sub.sv \
