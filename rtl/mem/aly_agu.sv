@@ -25,6 +25,8 @@ module aly_agu
 
   localparam int unsigned QPTR_W = OPQ_PTR_W + 1;
   localparam int unsigned TCM_LSB = TCM_AW;
+  localparam int unsigned SEG_FIELDS = 8;
+  localparam int unsigned SEG_WORDS = 8;
 
   typedef enum logic [1:0] {
     PH_NEXT  = 2'd0,
@@ -33,50 +35,59 @@ module aly_agu
   } phase_e;
 
   // op capture, one cycle after issue when the operands arrive
-  eg_op_t                              op_r;
-  logic                                op_valid_r;
-  eg_op_t    [OPQ_DEPTH-1:0]           opq_op_r;
-  logic      [OPQ_DEPTH-1:0][EG_W-1:0] opq_index_r;
-  logic      [OPQ_DEPTH-1:0][EG_W-1:0] opq_data_r;
-  logic      [   QPTR_W-1:0]           wr_ptr_r;
-  logic      [   QPTR_W-1:0]           head_r;
-  logic      [   QPTR_W-1:0]           used;
+  eg_op_t                               op_r;
+  logic                                 op_valid_r;
+  eg_op_t    [ OPQ_DEPTH-1:0]           opq_op_r;
+  logic      [ OPQ_DEPTH-1:0][EG_W-1:0] opq_index_r;
+  logic      [ OPQ_DEPTH-1:0][EG_W-1:0] opq_data_r;
+  logic      [    QPTR_W-1:0]           wr_ptr_r;
+  logic      [    QPTR_W-1:0]           head_r;
+  logic      [    QPTR_W-1:0]           used;
 
   // stage 1 state
-  logic      [   QPTR_W-1:0]           s1_ptr_r;
-  phase_e                              phase_r;
-  logic                                unit_beat1_r;
-  logic      [          5:0]           group_j_r;
-  logic                                elem_mode_r;
-  logic                                replay_r;
-  logic                                first_beat_r;
-  logic      [          5:0]           restart_r;
-  logic      [         63:0]           base_r;
-  logic      [         63:0]           stride_r;
-  logic      [         63:0]           stride3_r;
-  logic      [         63:0]           unit_addr_r;
-  logic      [         63:0]           chunk_addr_r;
-  logic      [         63:0]           group_addr_r;
-  logic      [         63:0]           group_end_r;
-  logic      [         63:0]           index_base_r;
-  logic      [         63:0]           index_end_r;
-  logic      [     EG_W-1:0]           index_hold_r;
-  logic      [          2:0]           field_r;
-  logic      [          5:0]           chunk_r;
-  logic                                dead_r;
-  logic      [    TAG_W-1:0]           dead_tag_r;
-  logic                                limit_r;
-  logic      [    TAG_W-1:0]           limit_tag_r;
-  logic      [     VL_W-1:0]           limit_elem_r;
+  logic      [    QPTR_W-1:0]           s1_ptr_r;
+  phase_e                               phase_r;
+  logic                                 unit_beat1_r;
+  logic      [           5:0]           group_j_r;
+  logic                                 elem_mode_r;
+  logic                                 replay_r;
+  logic                                 first_beat_r;
+  logic      [           5:0]           restart_r;
+  logic      [          63:0]           base_r;
+  logic      [          63:0]           stride_r;
+  logic      [          63:0]           stride3_r;
+  logic      [          63:0]           unit_addr_r;
+  logic      [          63:0]           chunk_addr_r;
+  logic      [          63:0]           group_addr_r;
+  logic      [          63:0]           group_end_r;
+  logic      [          63:0]           index_base_r;
+  logic      [          63:0]           index_end_r;
+  logic      [      EG_W-1:0]           index_hold_r;
+  logic      [           2:0]           field_r;
+  logic      [           5:0]           chunk_r;
+  logic                                 dead_r;
+  logic      [     TAG_W-1:0]           dead_tag_r;
+  logic                                 limit_r;
+  logic      [     TAG_W-1:0]           limit_tag_r;
+  logic      [      VL_W-1:0]           limit_elem_r;
+
+  // segment store walk: the fields of a chunk are gathered, then written segment by segment
+  logic      [SEG_FIELDS-1:0][EG_W-1:0] seg_buf_r;
+  logic                                 seg_walk_r;
+  logic      [           5:0]           seg_j_r;
+  logic                                 seg_half_r;
+  logic      [          63:0]           seg_addr_r;
 
   // stage 2 state
-  agu_beat_t                           s2_r;
+  agu_beat_t                            s2_r;
 
-  logic                                s2_done;
-  logic                                s2_ready;
-  logic                                redirect_replay;
-  logic                                redirect_fault;
-  logic                                free_op;
+  logic                                 primed_r;
+
+  logic                                 s2_done;
+  logic                                 s2_ready;
+  logic                                 redirect_replay;
+  logic                                 redirect_fault;
+  logic                                 free_op;
 
   assign used       = wr_ptr_r - head_r;
   assign o_op_ready = i_rst_n && (QPTR_W'(op_valid_r) + used) < QPTR_W'(OPQ_DEPTH);
@@ -141,6 +152,9 @@ module aly_agu
   logic   [     6:0] seg_bytes;
   logic              op_dead;
   logic              elem_op;
+  logic              seg_store;
+  logic              seg_gather;
+  logic              empty_op;
 
   assign op = opq_op_r[s1_ptr_r[OPQ_PTR_W-1:0]];
   assign op_index = index_hold_r;
@@ -159,6 +173,34 @@ module aly_agu
   assign elem_base = VL_W'(chunk_r) << chunk_log;
   assign op_dead = (dead_r && op.tag == dead_tag_r) || (killing && op.tag == killing_tag);
   assign elem_op = !unit_class || elem_mode_r;
+  assign seg_store = op.unit == U_ST && fields != '0;
+  assign seg_gather = seg_store && !seg_walk_r;
+  assign empty_op = !unit_class && op.elem_en == '0;
+
+  // op after the current one, set up during the last beat of the op before it; it is still in
+  // the capture register when the window issues just in time
+  /* verilator lint_off UNUSEDSIGNAL */
+  eg_op_t              next_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic   [QPTR_W-1:0] next_ptr;
+  logic                next_queued;
+  logic                next_avail;
+  logic   [      63:0] next_stride;
+
+  assign next_ptr = s1_ptr_r + QPTR_W'(1'b1);
+  assign next_queued = op_avail && next_ptr != wr_ptr_r;
+  assign next_op = next_queued ? opq_op_r[next_ptr[OPQ_PTR_W-1:0]] : op_r;
+  assign next_avail = next_queued || op_valid_r;
+
+  always_comb begin
+    logic [1:0] width_log;
+    width_log = next_op.mem_eew;
+    if (next_op.mem_mode == MM_STRIDE) next_stride = next_op.scalar2;
+    else if (next_op.mem_mode == MM_WHOLE || next_op.mem_mode == MM_MASK ||
+             ((next_op.mem_mode == MM_UNIT || next_op.mem_mode == MM_FOF) && next_op.nf == '0))
+      next_stride = 64'd1 << width_log;
+    else next_stride = 64'({1'b0, next_op.nf} + 4'd1) << width_log;
+  end
 
   // narrow data under wider indices fills part of the destination group
   always_comb begin
@@ -200,6 +242,72 @@ module aly_agu
     end
   end
 
+  // next segment of the walk, indexed walks skip inactive segments
+  logic [ 5:0] seg_from;
+  logic [ 5:0] seg_next;
+  logic        seg_any;
+  logic [63:0] seg_next_addr;
+
+  always_comb begin
+    logic [EG_BYTES-1:0] rest;
+    logic [         4:0] src;
+    logic [        63:0] index;
+    seg_from = seg_walk_r ? seg_j_r + 6'd1 : 6'd0;
+    rest     = '0;
+    for (int unsigned x = 0; x < EG_BYTES; x++) begin
+      rest[x] = op.elem_en[x] && x >= unsigned'(32'(seg_from)) && x < (1 << chunk_log);
+    end
+    seg_any  = rest != '0;
+    seg_next = seg_from;
+    if (indexed) begin
+      seg_next = '0;
+      for (int x = EG_BYTES - 1; x >= 0; x--) begin
+        if (rest[x]) seg_next = 6'(unsigned'(x));
+      end
+    end
+    src   = spread_pos(seg_next, wide_log, op.idx_eew);
+    index = 64'(index_hold_r >> (8 * src));
+    if (op.idx_eew == SEW8) index = {56'd0, index[7:0]};
+    if (op.idx_eew == SEW16) index = {48'd0, index[15:0]};
+    if (op.idx_eew == SEW32) index = {32'd0, index[31:0]};
+    if (indexed) seg_next_addr = base_r + index;
+    else if (seg_walk_r) seg_next_addr = seg_addr_r + stride_r;
+    else seg_next_addr = chunk_addr_r;
+  end
+
+  // words of the current segment with every field in place
+  logic [SEG_WORDS-1:0][63:0] seg_wdata;
+  logic [SEG_WORDS-1:0][ 7:0] seg_wstrb;
+  logic [          3:0]       seg_words;
+
+  always_comb begin
+    logic [ SEG_FIELDS-1:0][63:0] value;
+    logic [8*SEG_WORDS-1:0][ 7:0] image;
+    logic [8*SEG_WORDS+7:0][ 7:0] placed;
+    logic [8*SEG_WORDS-1:0]       bytes;
+    logic [8*SEG_WORDS+7:0]       strobes;
+    for (int unsigned f = 0; f < SEG_FIELDS; f++) begin
+      value[f] = 64'(seg_buf_r[f] >> (8 * spread_pos(seg_j_r, wide_log, size_log)));
+    end
+    image = '0;
+    for (int unsigned f = 0; f < SEG_FIELDS; f++) begin
+      case (size_log)
+        2'd0: image[f] = value[f][7:0];
+        2'd1: image[2*f+:2] = value[f][15:0];
+        2'd2: image[4*f+:4] = value[f][31:0];
+        default: image[8*f+:8] = value[f];
+      endcase
+    end
+    bytes     = (64'd1 << seg_bytes) - 64'd1;
+    placed    = {64'd0, image} << (8 * seg_addr_r[2:0]);
+    strobes   = {8'd0, bytes} << seg_addr_r[2:0];
+    seg_words = 4'(({4'd0, seg_addr_r[2:0]} + seg_bytes + 7'd7) >> 3);
+    for (int unsigned n = 0; n < SEG_WORDS; n++) begin
+      seg_wdata[n] = placed[8*n+:8];
+      seg_wstrb[n] = strobes[8*n+:8];
+    end
+  end
+
   // beat built by stage 1
   agu_beat_t       beat;
   logic      [3:0] first_group;
@@ -221,6 +329,8 @@ module aly_agu
     logic [        63:0] index;
     logic [        63:0] addr;
     logic [        63:0] value;
+    logic [         6:0] start;
+    start           = '0;
     step            = '0;
     n               = '0;
     lo_byte         = '0;
@@ -238,8 +348,7 @@ module aly_agu
     beat.tag        = op.tag;
     beat.store      = op.unit == U_ST;
     beat.fof        = op.mem_mode == MM_FOF;
-    beat.segment    = fields != '0;
-    beat.field0     = field_r == '0;
+    beat.segment    = fields != '0 && !seg_store;
     beat.field      = field_r;
     beat.chunk_end  = field_r == fields;
     beat.op_first   = op.first;
@@ -297,6 +406,36 @@ module aly_agu
         beat.slot[k].final_byte = (unit_pos > 7'd32) ? 5'd31 : 5'(unit_pos - 7'd1);
         beat.slot[k].wdata      = word_data[n];
         beat.slot[k].wstrb      = word_en[n];
+        beat.slot[k].field      = field_r;
+        beat.slot[k].field_hi   = field_r;
+      end
+    end else if (seg_walk_r) begin
+      beat.seg_word   = 1'b1;
+      beat.seg_more   = !seg_half_r && seg_words > 4'd4 && op.elem_en[seg_j_r[4:0]];
+      beat.next_field = 3'((7'd32 - {4'd0, seg_addr_r[2:0]}) >> size_log);
+      beat.beat_last  = !beat.seg_more && !seg_any;
+      beat.restart    = '0;
+      for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+        n       = {seg_half_r, 2'(k)};
+        lo_byte = '0;
+        hi_byte = '0;
+        for (int b = 7; b >= 0; b--) begin
+          if (seg_wstrb[n][b]) lo_byte = 3'(unsigned'(b));
+        end
+        for (int unsigned b = 0; b < 8; b++) begin
+          if (seg_wstrb[n][b]) hi_byte = 3'(b);
+        end
+        start                   = {1'b0, n, lo_byte} - {4'd0, seg_addr_r[2:0]};
+        beat.slot[k].valid      = seg_wstrb[n] != '0 && op.elem_en[seg_j_r[4:0]];
+        beat.slot[k].addr       = {seg_addr_r[63:3] + 61'(n), lo_byte};
+        beat.slot[k].addr_end   = {seg_addr_r[63:3] + 61'(n), hi_byte};
+        beat.slot[k].misaligned = n == '0 && (seg_addr_r & (size_bytes - 64'd1)) != '0;
+        beat.slot[k].elem       = elem_base + VL_W'(seg_j_r);
+        beat.slot[k].wdata      = seg_wdata[n];
+        beat.slot[k].wstrb      = seg_wstrb[n];
+        beat.slot[k].field      = 3'(start >> size_log);
+        start                   = {1'b0, n, 3'd4} - {4'd0, seg_addr_r[2:0]};
+        beat.slot[k].field_hi   = 3'(start >> size_log);
       end
     end else begin
       beat.beat_last = elem_last;
@@ -326,7 +465,12 @@ module aly_agu
         beat.slot[m].final_byte = pos + 5'(size_bytes - 64'd1);
         beat.slot[m].wdata      = value << {addr[2:0], 3'd0};
         beat.slot[m].wstrb      = 8'((9'd1 << size_bytes[3:0]) - 9'd1) << addr[2:0];
+        beat.slot[m].field      = field_r;
+        beat.slot[m].field_hi   = field_r;
+        // the fields of a segment store are gathered first, its words go out in the walk
+        if (seg_gather) beat.slot[m].valid = 1'b0;
       end
+      if (seg_gather) beat.beat_last = 1'b1;
     end
   end
 
@@ -335,6 +479,7 @@ module aly_agu
   logic s1_init;
   logic s1_setup;
   logic op_end;
+  logic prime;
 
   always_comb begin
     s1_emit  = 1'b0;
@@ -344,7 +489,8 @@ module aly_agu
       case (phase_r)
         PH_NEXT: begin
           if (op_dead) s1_emit = s2_ready;
-          else if (op.first) s1_init = 1'b1;
+          else if (op.first && !primed_r) s1_init = 1'b1;
+          else if (empty_op) s1_emit = s2_ready;
           else if (!unit_class) s1_setup = 1'b1;
           else s1_emit = s2_ready;
         end
@@ -354,6 +500,8 @@ module aly_agu
       endcase
     end
     op_end = s1_emit && (op_dead || beat.beat_last);
+    prime  = (op_end || (!op_avail && !redirect_replay && !redirect_fault)) && next_avail &&
+        next_op.first;
   end
 
   always_ff @(posedge i_clk) begin
@@ -370,6 +518,10 @@ module aly_agu
       chunk_r      <= '0;
       dead_r       <= 1'b0;
       dead_tag_r   <= '0;
+      seg_walk_r   <= 1'b0;
+      seg_half_r   <= 1'b0;
+      seg_j_r      <= '0;
+      primed_r     <= 1'b0;
     end else if (redirect_replay) begin
       s1_ptr_r     <= head_r;
       phase_r      <= PH_SETUP;
@@ -380,6 +532,9 @@ module aly_agu
       unit_beat1_r <= 1'b0;
       chunk_r      <= s2_r.chunk;
       field_r      <= '0;
+      seg_walk_r   <= 1'b0;
+      seg_half_r   <= 1'b0;
+      primed_r     <= 1'b0;
     end else if (redirect_fault) begin
       s1_ptr_r     <= head_r + QPTR_W'(1'b1);
       phase_r      <= PH_NEXT;
@@ -389,6 +544,9 @@ module aly_agu
       unit_beat1_r <= 1'b0;
       dead_r       <= !s2_r.op_last;
       dead_tag_r   <= s2_r.tag;
+      seg_walk_r   <= 1'b0;
+      seg_half_r   <= 1'b0;
+      primed_r     <= 1'b0;
     end else begin
       if (s1_init) begin
         field_r <= '0;
@@ -400,6 +558,11 @@ module aly_agu
         group_j_r <= restart_r;
         if (indexed) group_j_r <= {first_group, 2'b00};
         replay_r <= 1'b0;
+        if (seg_store && field_r == fields) begin
+          seg_walk_r <= 1'b1;
+          seg_half_r <= 1'b0;
+          seg_j_r    <= seg_next;
+        end
       end
       if (s1_emit) begin
         first_beat_r <= 1'b0;
@@ -410,6 +573,9 @@ module aly_agu
           elem_mode_r  <= 1'b0;
           first_beat_r <= 1'b1;
           restart_r    <= '0;
+          seg_walk_r   <= 1'b0;
+          seg_half_r   <= 1'b0;
+          primed_r     <= 1'b0;
           if (op_dead) begin
             if (op.last) dead_r <= 1'b0;
           end else if (field_r == fields) begin
@@ -422,8 +588,58 @@ module aly_agu
           phase_r      <= PH_BEAT;
           unit_beat1_r <= !elem_op;
           group_j_r    <= next_j;
+          if (seg_walk_r) begin
+            seg_half_r <= beat.seg_more;
+            if (!beat.seg_more) seg_j_r <= seg_next;
+          end
         end
       end
+      if (prime) begin
+        field_r  <= '0;
+        chunk_r  <= '0;
+        primed_r <= 1'b1;
+      end
+    end
+  end
+
+  // every sum comes from registers alone, the late stage 1 controls only pick among them
+  logic [63:0] setup_addr;
+  logic [63:0] setup_end;
+  logic [63:0] step_addr;
+  logic [63:0] step_end;
+  logic [63:0] unit_next;
+  logic [63:0] chunk_next;
+  logic [63:0] index_base_next;
+  logic [63:0] index_end_next;
+
+  always_comb begin
+    logic [63:0] from;
+    logic [63:0] offset;
+    from            = replay_r ? unit_addr_r : chunk_addr_r;
+    offset          = (replay_r ? 64'(restart_r) : 64'(field_r)) << size_log;
+    setup_addr      = from + offset;
+    setup_end       = from + (offset + size_bytes - 64'd1);
+    step_addr       = group_addr_r + (stride_r << 2);
+    step_end        = group_end_r + (stride_r << 2);
+    unit_next       = unit_addr_r + 64'd32;
+    chunk_next      = chunk_addr_r + (stride_r << chunk_log);
+    index_base_next = base_r + (64'(field_r) << size_log);
+    index_end_next  = base_r + ((64'(field_r) << size_log) + size_bytes - 64'd1);
+  end
+
+  // operand capture at setup, enabled without the stage 2 redirects: an op they undo sets up
+  // again before any beat reads these registers
+  logic capture;
+
+  assign capture = op_avail && !op_dead &&
+      (phase_r == PH_SETUP ||
+       (phase_r == PH_NEXT && (!op.first || primed_r) && !empty_op && !unit_class));
+
+  always_ff @(posedge i_clk) begin
+    if (capture) begin
+      // indices come with the first field only
+      if (field_r == '0) index_hold_r <= opq_index_r[s1_ptr_r[OPQ_PTR_W-1:0]];
+      if (seg_store) seg_buf_r[field_r] <= op_data;
     end
   end
 
@@ -439,48 +655,66 @@ module aly_agu
         unit_addr_r  <= op.scalar;
         chunk_addr_r <= op.scalar;
         if (strided) begin
-          stride_r  <= op.scalar2;
-          stride3_r <= op.scalar2 + (op.scalar2 << 1);
+          stride_r <= op.scalar2;
         end else begin
-          stride_r  <= 64'({3'd0, op.nf} + 4'd1) << size_log;
-          stride3_r <= (64'({3'd0, op.nf} + 4'd1) << size_log) * 64'd3;
-          if (unit_class) begin
-            stride_r  <= size_bytes;
-            stride3_r <= size_bytes * 64'd3;
-          end
+          stride_r <= 64'({3'd0, op.nf} + 4'd1) << size_log;
+          if (unit_class) stride_r <= size_bytes;
         end
       end
-      // the end address of a segment comes from its own adder to keep one add per stage
+      // three strides are needed from the first beat on, a cycle after the stride itself
+      if (s1_setup) stride3_r <= stride_r + (stride_r << 1);
       if (s1_setup) begin
-        if (replay_r) begin
-          group_addr_r <= unit_addr_r + (64'(restart_r) << size_log);
-          group_end_r  <= unit_addr_r + ((64'(restart_r) << size_log) + size_bytes - 64'd1);
-        end else begin
-          group_addr_r <= chunk_addr_r + (64'(field_r) << size_log);
-          group_end_r  <= chunk_addr_r + ((64'(field_r) << size_log) + 64'(seg_bytes) - 64'd1);
-        end
-        // indices come with the first field only
-        if (field_r == '0) index_hold_r <= opq_index_r[s1_ptr_r[OPQ_PTR_W-1:0]];
-        index_base_r <= base_r + (64'(field_r) << size_log);
-        index_end_r  <= base_r + ((64'(field_r) << size_log) + 64'(seg_bytes) - 64'd1);
+        group_addr_r <= setup_addr;
+        group_end_r  <= setup_end;
+        seg_addr_r   <= seg_next_addr;
+        index_base_r <= index_base_next;
+        index_end_r  <= index_end_next;
       end
       if (s1_emit && !op_dead) begin
         if (op_end) begin
-          if (unit_class) unit_addr_r <= unit_addr_r + 64'd32;
-          else if (field_r == fields) chunk_addr_r <= chunk_addr_r + (stride_r << chunk_log);
+          if (unit_class) unit_addr_r <= unit_next;
+          else if (field_r == fields) chunk_addr_r <= chunk_next;
+        end else if (seg_walk_r) begin
+          if (!beat.seg_more) seg_addr_r <= seg_next_addr;
         end else if (elem_op) begin
-          group_addr_r <= group_addr_r + (stride_r << 2);
-          group_end_r  <= group_end_r + (stride_r << 2);
+          group_addr_r <= step_addr;
+          group_end_r  <= step_end;
         end
+      end
+      if (prime) begin
+        base_r       <= next_op.scalar;
+        unit_addr_r  <= next_op.scalar;
+        chunk_addr_r <= next_op.scalar;
+        stride_r     <= next_stride;
       end
     end
   end
 
   // stage 2 checks
-  logic [AGU_SLOTS-1:0] pmp_pass;
+  // a segment word below EEW 64 is checked per 4-byte half, which no PMP boundary splits, so
+  // every field is judged on its own range
+  logic                                 split;
+  logic [2*AGU_SLOTS-1:0][PA_WIDTH-1:0] pmp_lo;
+  logic [2*AGU_SLOTS-1:0][PA_WIDTH-1:0] pmp_hi;
+  logic [2*AGU_SLOTS-1:0]               pmp_pass;
+
+  assign split = s2_r.seg_word && s2_r.eew != SEW64;
+
+  always_comb begin
+    for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+      logic [PA_WIDTH-1:0] lo;
+      logic [PA_WIDTH-1:0] hi;
+      lo            = s2_r.slot[k].addr[PA_WIDTH-1:0];
+      hi            = s2_r.slot[k].addr_end[PA_WIDTH-1:0];
+      pmp_lo[2*k]   = lo;
+      pmp_hi[2*k]   = (split && !lo[2] && hi[2]) ? {hi[PA_WIDTH-1:3], 3'd3} : hi;
+      pmp_lo[2*k+1] = (split && !lo[2] && hi[2]) ? {lo[PA_WIDTH-1:3], 3'd4} : lo;
+      pmp_hi[2*k+1] = hi;
+    end
+  end
 
   aly_pmp #(
-      .CHECKS(AGU_SLOTS)
+      .CHECKS(2 * AGU_SLOTS)
   ) u_pmp (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -488,18 +722,8 @@ module aly_agu
       .i_pmp_addr(i_pmp_addr),
       .i_priv(i_priv),
       .i_write(s2_r.store),
-      .i_lo({
-        s2_r.slot[3].addr[PA_WIDTH-1:0],
-        s2_r.slot[2].addr[PA_WIDTH-1:0],
-        s2_r.slot[1].addr[PA_WIDTH-1:0],
-        s2_r.slot[0].addr[PA_WIDTH-1:0]
-      }),
-      .i_hi({
-        s2_r.slot[3].addr_end[PA_WIDTH-1:0],
-        s2_r.slot[2].addr_end[PA_WIDTH-1:0],
-        s2_r.slot[1].addr_end[PA_WIDTH-1:0],
-        s2_r.slot[0].addr_end[PA_WIDTH-1:0]
-      }),
+      .i_lo(pmp_lo),
+      .i_hi(pmp_hi),
       .o_pass(pmp_pass)
   );
 
@@ -516,6 +740,8 @@ module aly_agu
       cause_e                  cause;
       fault_src_e              src;
       logic                    bad;
+      logic                    bad_upper;
+      logic                    keep_lower;
       logic       [63:TCM_LSB] addr;
       logic       [63:TCM_LSB] addr_end;
       addr = s2_r.slot[k].addr[63:TCM_LSB];
@@ -524,8 +750,10 @@ module aly_agu
           !(limit_r && limit_tag_r == s2_r.tag && s2_r.slot[k].elem >= limit_elem_r);
       range_ok = addr[63:PA_WIDTH] == '0 && addr_end[63:PA_WIDTH] == '0;
       in_tcm   = addr[PA_WIDTH-1:TCM_LSB] == TCM_BASE[PA_WIDTH-1:TCM_LSB] &&
-          (addr_end[PA_WIDTH-1:TCM_LSB] == TCM_BASE[PA_WIDTH-1:TCM_LSB] || !s2_r.field0);
-      bad = (s2_r.slot[k].misaligned || !range_ok || !pmp_pass[k]) && s2_r.field0;
+          addr_end[PA_WIDTH-1:TCM_LSB] == TCM_BASE[PA_WIDTH-1:TCM_LSB];
+      bad = s2_r.slot[k].misaligned || !range_ok || !pmp_pass[2*k];
+      bad_upper = !pmp_pass[2*k+1];
+      keep_lower = split && !s2_r.slot[k].addr[2] && s2_r.slot[k].addr_end[2];
       cause = s2_r.store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
       src = FSRC_PMP;
       if (s2_r.slot[k].misaligned) begin
@@ -536,15 +764,25 @@ module aly_agu
       end
       if (valid && !stop) begin
         if (s2_r.unit) begin
-          if (bad) check.replay = 1'b1;
+          if (bad || bad_upper) check.replay = 1'b1;
           check.go_tcm[k] = in_tcm;
           check.go_axi[k] = !in_tcm;
-        end else if (bad) begin
+        end else if (bad || bad_upper) begin
           stop             = 1'b1;
           check.fault      = 1'b1;
           check.fault_slot = 2'(k);
           check.cause      = cause;
           check.src        = src;
+          check.field      = s2_r.slot[k].field;
+          check.tval       = s2_r.slot[k].addr;
+          // the fields below the failing half are still written
+          if (!bad && keep_lower) begin
+            check.trim      = 1'b1;
+            check.field     = s2_r.slot[k].field_hi;
+            check.tval      = {s2_r.slot[k].addr[63:3], 3'd4};
+            check.go_tcm[k] = in_tcm;
+            check.go_axi[k] = !in_tcm;
+          end
         end else begin
           check.go_tcm[k] = in_tcm;
           check.go_axi[k] = !in_tcm;
@@ -553,7 +791,13 @@ module aly_agu
     end
   end
 
-  assign o_beat = s2_r;
+  always_comb begin
+    o_beat = s2_r;
+    if (check.trim) begin
+      o_beat.slot[check.fault_slot].wstrb = s2_r.slot[check.fault_slot].wstrb & 8'h0f;
+    end
+  end
+
   assign o_check = check;
   assign s2_killed = killing && s2_r.tag == killing_tag;
   assign o_take = s2_r.valid && !s2_r.discard && !s2_killed && !check.replay;
@@ -623,6 +867,9 @@ module aly_agu
   killed_never_taken_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     s2_r.valid && killing && s2_r.tag == killing_tag |-> !o_take);
+  primed_first_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    primed_r && phase_r == PH_NEXT |-> op_avail && op.first);
   ready_in_reset_a :
   assert property (@(posedge i_clk) !i_rst_n |=> !op_valid_r);
 

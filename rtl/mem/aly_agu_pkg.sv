@@ -25,6 +25,7 @@ package aly_agu_pkg;
     logic [4:0] final_byte;  // last destination byte taken from the word
     logic partial;
     logic word;  // a whole word of a unit-stride group, addr is its first byte
+    logic seg;  // a word of one segment store, written alone
     logic [2:0] size;
     logic [VL_W-1:0] elem;
     logic [2:0] field;
@@ -72,6 +73,8 @@ package aly_agu_pkg;
     logic [4:0]      final_byte;
     logic [63:0]     wdata;
     logic [7:0]      wstrb;
+    logic [2:0]      field;       // first field in the word
+    logic [2:0]      field_hi;    // first field in the upper half of a segment word
   } agu_slot_t;
 
   typedef struct packed {
@@ -83,9 +86,11 @@ package aly_agu_pkg;
     logic                      store;
     logic                      fof;
     logic                      segment;
-    logic                      field0;
     logic [2:0]                field;
     logic                      chunk_end;   // last field of its segments
+    logic                      seg_word;    // words of one segment with its fields merged
+    logic                      seg_more;    // the segment goes on in the next beat
+    logic [2:0]                next_field;
     logic                      op_first;
     logic                      op_last;
     logic                      beat_first;
@@ -106,6 +111,9 @@ package aly_agu_pkg;
     logic                         replay;
     logic                         fault;
     logic [$clog2(AGU_SLOTS)-1:0] fault_slot;
+    logic [2:0]                   field;
+    logic [63:0]                  tval;
+    logic                         trim;        // the fault slot keeps its lower half
     cause_e                       cause;
     fault_src_e                   src;
     logic [AGU_SLOTS-1:0]         go_tcm;

@@ -22,6 +22,7 @@ module aly_axi
     output logic      o_b_valid,
     input  logic      i_b_ready,
     output axi_err_e  o_b_err,
+    output logic      o_b_refused,
 
     input  logic            i_abort,
     input  mem_ctrl_t       i_ctrl,
@@ -196,8 +197,9 @@ module aly_axi
     o_r = '0;
     if (!rq_empty) begin
       if (rq_head_lost) begin
-        o_r_valid = 1'b1;
-        o_r.err   = AXR_TIMEOUT;
+        o_r_valid   = 1'b1;
+        o_r.err     = AXR_TIMEOUT;
+        o_r.refused = !rq_bus_r[rq_head_idx];
         o_r.last  = rq_beat_r == rq_len_r[rq_head_idx];
       end else begin
         o_r_valid = rslot_valid && !quarantine_r;
@@ -384,12 +386,14 @@ module aly_axi
 
   // responses for the memory pipe
   always_comb begin
-    o_b_valid = 1'b0;
-    o_b_err   = AXR_OKAY;
+    o_b_valid   = 1'b0;
+    o_b_err     = AXR_OKAY;
+    o_b_refused = 1'b0;
     if (!wq_empty && wq_head_wdone) begin
       if (wq_head_lost) begin
-        o_b_valid = 1'b1;
-        o_b_err   = AXR_TIMEOUT;
+        o_b_valid   = 1'b1;
+        o_b_err     = AXR_TIMEOUT;
+        o_b_refused = !wq_bus_r[wq_head_idx];
       end else begin
         o_b_valid = bslot_valid && !quarantine_r;
         o_b_err   = resp_to_err(bslot_resp);

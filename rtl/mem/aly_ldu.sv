@@ -12,6 +12,7 @@ module aly_ldu
     output logic                                   o_ld_ok,
     input  bank_push_t [AGU_SLOTS-1:0]             i_st_push,
     input  logic                                   i_st_maybe,
+    input  logic       [ IQ_DEPTH-1:0]             i_iq_ordered,
     output logic       [TCM_BANKS-1:0][BQ_IDX_W:0] o_bank_free,
 
     // hold buffer bookkeeping
@@ -100,11 +101,11 @@ module aly_ldu
   } alq_t;
 
   // bank queues, released stores first
-  logic       [TCM_BANKS-1:0][AGU_SLOTS-1:0] bank_push;
-  bank_req_t  [AGU_SLOTS-1:0]                push_req;
-  load_rsp_t  [TCM_BANKS-1:0]                bank_load_rsp;
-  store_rsp_t [TCM_BANKS-1:0]                bank_store_rsp;
-  logic                                      store_any;
+  bank_push_t [AGU_SLOTS-1:0] push;
+  logic       [AGU_SLOTS-1:0] push_ordered;
+  load_rsp_t  [TCM_BANKS-1:0] bank_load_rsp;
+  store_rsp_t [TCM_BANKS-1:0] bank_store_rsp;
+  logic                       store_any;
 
   always_comb begin
     store_any = 1'b0;
@@ -128,34 +129,30 @@ module aly_ldu
     end
   end
 
+  // the fire of a load beat is late, so the queues take it only as the go of its pushes
   always_comb begin
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
-      push_req[k] = store_any ? i_st_push[k].req : i_ld_push[k].req;
-      for (int unsigned b = 0; b < TCM_BANKS; b++) begin
-        bank_push[b][k] = store_any ?
-            (i_st_push[k].valid && i_st_push[k].bank == TCM_BANK_W'(b)) :
-            (i_ld_fire && i_ld_push[k].valid && i_ld_push[k].bank == TCM_BANK_W'(b));
-      end
+      push[k]         = store_any ? i_st_push[k] : i_ld_push[k];
+      push_ordered[k] = store_any && i_iq_ordered[i_st_push[k].req.meta.iq];
     end
   end
 
-  for (genvar b = 0; b < TCM_BANKS; b++) begin : g_bank
-    aly_bank_queue u_queue (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_flush    (i_flush),
-        .i_drop     (i_abort),
-        .i_drop_iq  (i_abort_iq),
-        .i_push     (bank_push[b]),
-        .i_req      (push_req),
-        .o_free     (o_bank_free[b]),
-        .o_tcm_req  (o_tcm_req[b]),
-        .i_tcm_ready(i_tcm_ready[b]),
-        .i_tcm_rsp  (i_tcm_rsp[b]),
-        .o_load_rsp (bank_load_rsp[b]),
-        .o_store_rsp(bank_store_rsp[b])
-    );
-  end
+  aly_bank_queue u_queue (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_drop        (i_abort),
+      .i_drop_iq     (i_abort_iq),
+      .i_push        (push),
+      .i_push_ordered(push_ordered),
+      .i_push_go     (store_any || i_ld_fire),
+      .o_free        (o_bank_free),
+      .o_tcm_req     (o_tcm_req),
+      .i_tcm_ready   (i_tcm_ready),
+      .i_tcm_rsp     (i_tcm_rsp),
+      .o_load_rsp    (bank_load_rsp),
+      .o_store_rsp   (bank_store_rsp)
+  );
 
   // AXI read queue and reads in flight
   localparam int unsigned FLIGHT_DEPTH = MAXI_OUTSTANDING * AGU_SLOTS;
@@ -293,6 +290,7 @@ module aly_ldu
     axi_src          = FSRC_TIMEOUT;
     if (i_r.err == AXR_SLVERR) axi_src = FSRC_SLVERR;
     if (i_r.err == AXR_DECERR) axi_src = FSRC_DECERR;
+    if (i_r.refused) axi_src = FSRC_QUARANTINE;
     if (alq_drop) begin
       axi_rsp[0].valid   = 1'b1;
       axi_rsp[0].err     = 1'b1;

@@ -52,6 +52,7 @@ module aly_lsu
     input  logic      i_b_valid,
     output logic      o_b_ready,
     input  axi_err_e  i_b_err,
+    input  logic      i_b_refused,
     output logic      o_axi_abort,
 
     // control and status
@@ -74,7 +75,9 @@ module aly_lsu
     logic [CNT_W-1:0] outstanding;
     logic [VL_W-1:0]  vstart;
     logic [VL_W-1:0]  cursor;       // one past the highest element sent to memory
+    logic [2:0]       cursor_field;
     logic [VL_W:0]    unsure;       // elements of abandoned AXI writes
+    logic             axi;          // an element went to the AXI manager
   } iq_t;
 
   // one candidate per bank, two AXI reads, two AXI writes and the abort
@@ -104,6 +107,7 @@ module aly_lsu
   logic                   abort_close;
   logic                   stu_abort_valid;
   logic       [ VL_W-1:0] stu_abort_elem;
+  logic       [      2:0] stu_abort_field;
 
   // queue head and its completion
   iq_t                    head;
@@ -185,10 +189,11 @@ module aly_lsu
       slot_meta[k].first      = beat.slot[k].first;
       slot_meta[k].final_byte = beat.slot[k].final_byte;
       slot_meta[k].partial    = beat.slot[k].wstrb != 8'hff;
-      slot_meta[k].word       = beat.unit;
+      slot_meta[k].word       = beat.unit || beat.seg_word;
+      slot_meta[k].seg        = beat.seg_word;
       slot_meta[k].size       = {1'b0, beat.eew};
       slot_meta[k].elem       = beat.slot[k].elem;
-      slot_meta[k].field      = beat.field;
+      slot_meta[k].field      = beat.slot[k].field;
       slot_meta[k].addr       = beat.slot[k].addr[PA_WIDTH-1:0];
       slot_push[k].valid      = go[k];
       slot_push[k].bank       = beat.slot[k].addr[3+:TCM_BANK_W];
@@ -224,6 +229,7 @@ module aly_lsu
   assign hold_alloc = fire && !beat.store && beat.beat_first;
 
   // loads
+  logic       [IQ_DEPTH-1:0]                iq_ordered;
   bank_push_t [AGU_SLOTS-1:0]               st_push;
   logic                                     st_maybe;
   logic       [TCM_BANKS-1:0][  BQ_IDX_W:0] bank_free;
@@ -241,6 +247,7 @@ module aly_lsu
       .o_ld_ok          (ld_ok),
       .i_st_push        (st_push),
       .i_st_maybe       (st_maybe),
+      .i_iq_ordered     (iq_ordered),
       .o_bank_free      (bank_free),
       .i_hold_alloc     (hold_alloc),
       .i_hold_tag       (beat.tag),
@@ -323,6 +330,7 @@ module aly_lsu
       .i_abort_iq        (iq_head_r[IQ_IDX_W-1:0]),
       .o_abort_elem_valid(stu_abort_valid),
       .o_abort_elem      (stu_abort_elem),
+      .o_abort_field     (stu_abort_field),
       .i_posted          (i_ctrl.posted_writes),
       .o_aw_valid        (o_aw_valid),
       .i_aw_ready        (i_aw_ready),
@@ -333,6 +341,7 @@ module aly_lsu
       .i_b_valid         (i_b_valid),
       .o_b_ready         (o_b_ready),
       .i_b_err           (i_b_err),
+      .i_b_refused       (i_b_refused),
       .o_finished        (finished),
       .o_fault           (store_fault),
       .o_fault_info      (store_fault_info),
@@ -356,6 +365,7 @@ module aly_lsu
   // watchdog: the oldest window entry, while it is an unchecked memory instruction of ours
   logic [WINDOW-1:0]           mine_r;
   logic [WINDOW-1:0]           mine_store_r;
+  logic [WINDOW-1:0]           mine_ordered_r;
   logic [WINDOW-1:0][VL_W-1:0] mine_vstart_r;
   logic                        watching;
   logic                        wd_valid_r;
@@ -368,6 +378,7 @@ module aly_lsu
   always_ff @(posedge i_clk) begin
     if (i_op_valid && o_op_ready && i_op.first) begin
       mine_store_r[i_op.tag]  <= i_op.unit == U_ST;
+      mine_ordered_r[i_op.tag] <= i_op.unit == U_ST && i_op.mem_mode == MM_IDX_ORD;
       mine_vstart_r[i_op.tag] <= i_op.vstart;
     end
   end
@@ -426,22 +437,28 @@ module aly_lsu
 
   always_comb begin
     logic [VL_W-1:0] elem;
-    elem = head.cursor;
-    if (head.store && stu_abort_valid && (head.agu_done || stu_abort_elem < elem)) begin
-      elem = stu_abort_elem;
+    logic [     2:0] field;
+    elem  = head.cursor;
+    field = head.cursor_field;
+    if (head.store && stu_abort_valid &&
+        (head.agu_done || {stu_abort_elem, stu_abort_field} < {elem, field})) begin
+      elem  = stu_abort_elem;
+      field = stu_abort_field;
     end
     abort_fault = '0;
     abort_fault.valid = abort_go && abort_in_iq &&
         (!head.agu_done || (head.store && stu_abort_valid));
     abort_fault.cause = head.store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
     abort_fault.src = FSRC_WATCHDOG;
-    // segment fields are sent field by field, so only vstart is safe
-    abort_fault.elem = head.segment ? head.vstart : elem;
+    // segment loads are sent field by field, so only vstart is safe
+    abort_fault.elem  = head.segment ? head.vstart : elem;
+    abort_fault.field = head.segment ? 3'd0 : field;
   end
 
-  // element after the last one a beat sends
+  // element after the last one a beat sends, a segment cut between beats ends at a field
   logic            beat_any;
   logic [VL_W-1:0] beat_end;
+  logic [     2:0] beat_end_field;
 
   always_comb begin
     beat_any = 1'b0;
@@ -454,12 +471,18 @@ module aly_lsu
         beat_end = beat.slot[k].elem + (beat.unit ? VL_W'(bytes >> beat.eew) : VL_W'(1'b1));
       end
     end
+    beat_end_field = '0;
+    if (beat.seg_more) begin
+      beat_end       = beat.slot[0].elem;
+      beat_end_field = beat.next_field;
+    end
   end
 
   // first fault of each instruction in element order, a tree per queue entry
-  logic       [   CANDS-1:0]               cand_valid;
-  logic       [   CANDS-1:0][IQ_IDX_W-1:0] cand_iq;
-  mem_fault_t [   CANDS-1:0]               cand;
+  // padded to the tree size, so the winner's index never leaves the array
+  logic       [    TREE-1:0]               cand_valid;
+  logic       [    TREE-1:0][IQ_IDX_W-1:0] cand_iq;
+  mem_fault_t [    TREE-1:0]               cand;
   mem_fault_t [IQ_DEPTH-1:0]               fault_nxt;
   mem_fault_t                              agu_fault;
   logic                                    agu_record;
@@ -539,7 +562,7 @@ module aly_lsu
       other_fault[i] = earlier(base, best);
       for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
         slot_first[i][k] = !other_fault[i].valid ||
-            {beat.slot[k].elem, beat.field} < {other_fault[i].elem, other_fault[i].field};
+            {beat.slot[k].elem, beat.slot[k].field} < {other_fault[i].elem, other_fault[i].field};
       end
     end
   end
@@ -550,8 +573,8 @@ module aly_lsu
     agu_fault.cause = check.cause;
     agu_fault.src   = check.src;
     agu_fault.elem  = beat.slot[check.fault_slot].elem;
-    agu_fault.field = beat.field;
-    agu_fault.tval  = beat.slot[check.fault_slot].addr;
+    agu_fault.field = check.field;
+    agu_fault.tval  = check.tval;
     for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
       fault_nxt[i] = other_fault[i];
       if (agu_record && beat_iq == IQ_IDX_W'(i) && slot_first[i][check.fault_slot]) begin
@@ -565,6 +588,13 @@ module aly_lsu
         fault_nxt[i].src   = FSRC_WATCHDOG;
         fault_nxt[i].elem  = mine_vstart_r[abort_tag_r];
       end
+    end
+  end
+
+  // ordered scatters keep element order across the bank queues
+  always_comb begin
+    for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
+      iq_ordered[i] = mine_ordered_r[iq_r[i].tag];
     end
   end
 
@@ -592,12 +622,18 @@ module aly_lsu
         next.outstanding = '0;
         next.vstart      = mine_vstart_r[beat.tag];
         next.cursor      = mine_vstart_r[beat.tag];
+        next.cursor_field = '0;
         next.unsure      = '0;
+        next.axi         = 1'b0;
       end
       if (fire && beat_iq == IQ_IDX_W'(i)) begin
+        if (check.go_axi != '0) next.axi = 1'b1;
         if (beat.store) next.outstanding = next.outstanding + CNT_W'(go_count);
         if ((beat.op_last && beat.beat_last) || stop) next.agu_done = 1'b1;
-        if (beat_any) next.cursor = beat_end;
+        if (beat_any) begin
+          next.cursor       = beat_end;
+          next.cursor_field = beat_end_field;
+        end
       end
       if (abort_go && iq_head_r[IQ_IDX_W-1:0] == IQ_IDX_W'(i)) begin
         if (!abort_in_iq) begin
@@ -609,7 +645,9 @@ module aly_lsu
           next.outstanding = '0;
           next.vstart      = mine_vstart_r[abort_tag_r];
           next.cursor      = mine_vstart_r[abort_tag_r];
+          next.cursor_field = '0;
           next.unsure      = '0;
+          next.axi         = 1'b0;
         end
         next.agu_done = 1'b1;
         next.aborted  = 1'b1;
@@ -660,11 +698,7 @@ module aly_lsu
       ecc_corrected   = ecc_corrected || (i_tcm_rsp[b].valid && i_tcm_rsp[b].corrected);
       ecc_uncorrected = ecc_uncorrected || (i_tcm_rsp[b].valid && i_tcm_rsp[b].err);
     end
-    // an aborted segment store may have written any element it sent
     head_written = head.unsure;
-    if (head.aborted && head.segment && head.store) begin
-      head_written = head.unsure + (VL_W + 1)'(head.cursor - head.vstart);
-    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -682,6 +716,7 @@ module aly_lsu
       if (head_complete && !i_flush) begin
         o_done.valid <= 1'b1;
         o_done.tag <= head.tag;
+        o_done.axi <= head.axi;
         o_done.fault <= head_fault_real;
         o_done.trim <= head_fault.valid && !head_fault_real;
         o_done.elem <= head_fault.elem;

@@ -33,11 +33,14 @@ module aly_pmp
   logic [PMP_REGIONS-1:0]                 lock_r;
   logic                                   machine_r;
 
-  // the mirror changes only while idle, so it is registered at the port and the bounds a
-  // cycle later, and the adders never meet the port's input delay
+  // the mirror changes only while idle, so it is registered at the port and the bounds two
+  // cycles later, and the adders never meet the port's input delay
   logic [PMP_REGIONS-1:0][           7:0] cfg_r;
   logic [PMP_REGIONS-1:0][PMP_ADDR_W-1:0] addr_r;
   logic [            1:0]                 priv_r;
+  logic [PMP_REGIONS-1:0][   BOUND_W-1:0] mask_r;
+  logic [PMP_REGIONS-1:0][           7:0] cfg_d_r;
+  logic [PMP_REGIONS-1:0][PMP_ADDR_W-1:0] addr_d_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -51,28 +54,43 @@ module aly_pmp
     end
   end
 
+  // the NAPOT size mask takes a cycle of its own, so each bound needs one incrementer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mask_r   <= '0;
+      cfg_d_r  <= '0;
+      addr_d_r <= '0;
+    end else begin
+      cfg_d_r  <= cfg_r;
+      addr_d_r <= addr_r;
+      for (int unsigned r = 0; r < PMP_REGIONS; r++) begin
+        logic [BOUND_W-1:0] addr;
+        addr = BOUND_W'(addr_r[r]);
+        mask_r[r] <= addr ^ (addr + BOUND_W'(1'b1));
+        if (addr_r[r] == '1) mask_r[r] <= BOUND_W'({PMP_ADDR_W{1'b1}});
+      end
+    end
+  end
+
   // region bounds
   always_comb begin
     for (int unsigned r = 0; r < PMP_REGIONS; r++) begin
       logic [BOUND_W-1:0] addr;
       logic [BOUND_W-1:0] mask;
-      addr = BOUND_W'(addr_r[r]);
-      mask = addr ^ (addr + BOUND_W'(1'b1));
-      if (addr_r[r] == '1) begin
-        mask = BOUND_W'({PMP_ADDR_W{1'b1}});
-      end
-      case (cfg_r[r][4:3])
+      addr = BOUND_W'(addr_d_r[r]);
+      mask = mask_r[r];
+      case (cfg_d_r[r][4:3])
         A_TOR: begin
-          base_nxt[r] = (r == 0) ? '0 : BOUND_W'(addr_r[(r==0)?0 : r-1]) << 2;
+          base_nxt[r] = (r == 0) ? '0 : BOUND_W'(addr_d_r[(r==0)?0 : r-1]) << 2;
           top_nxt[r]  = addr << 2;
         end
         A_NA4: begin
           base_nxt[r] = addr << 2;
-          top_nxt[r]  = (addr << 2) + BOUND_W'(3'd4);
+          top_nxt[r]  = (addr + BOUND_W'(1'b1)) << 2;
         end
         default: begin
           base_nxt[r] = (addr & ~mask) << 2;
-          top_nxt[r]  = ((addr & ~mask) + mask + BOUND_W'(1'b1)) << 2;
+          top_nxt[r]  = ((addr | mask) + BOUND_W'(1'b1)) << 2;
         end
       endcase
     end
@@ -89,10 +107,10 @@ module aly_pmp
       top_r     <= '0;
     end else begin
       for (int unsigned r = 0; r < PMP_REGIONS; r++) begin
-        on_r[r]    <= cfg_r[r][4:3] != A_OFF;
-        read_r[r]  <= cfg_r[r][CFG_R];
-        write_r[r] <= cfg_r[r][CFG_W];
-        lock_r[r]  <= cfg_r[r][CFG_L];
+        on_r[r]    <= cfg_d_r[r][4:3] != A_OFF;
+        read_r[r]  <= cfg_d_r[r][CFG_R];
+        write_r[r] <= cfg_d_r[r][CFG_W];
+        lock_r[r]  <= cfg_d_r[r][CFG_L];
       end
       machine_r <= priv_r == PRIV_M;
       base_r    <= base_nxt;

@@ -31,6 +31,7 @@ module aly_stu
     input  logic [IQ_IDX_W-1:0] i_abort_iq,
     output logic                o_abort_elem_valid,
     output logic [    VL_W-1:0] o_abort_elem,
+    output logic [         2:0] o_abort_field,
 
     // AXI writes
     input  logic      i_posted,
@@ -43,6 +44,7 @@ module aly_stu
     input  logic      i_b_valid,
     output logic      o_b_ready,
     input  axi_err_e  i_b_err,
+    input  logic      i_b_refused,
 
     // per-instruction progress
     output logic       [ IQ_DEPTH-1:0][   CNT_W-1:0] o_finished,
@@ -66,11 +68,17 @@ module aly_stu
   } sdq_t;
 
   sdq_t [SDQ_DEPTH-1:0] sdq_r;
-  logic [SPTR_W-1:0]    head_r;
-  logic [SCNT_W-1:0]    count_r;
-  logic [SCNT_W-1:0]    push_count;
-  logic [SCNT_W-1:0]    pop_count;
-  logic [IQ_DEPTH-1:0]  risky_r;
+
+  // an entry at or after its instruction's first fault is never written
+  function automatic logic at_fault(logic [IQ_IDX_W-1:0] iq, logic [VL_W-1:0] elem,
+                                    logic [2:0] field);
+    return i_iq_fault[iq].valid && {elem, field} >= {i_iq_fault[iq].elem, i_iq_fault[iq].field};
+  endfunction
+  logic [  SPTR_W-1:0] head_r;
+  logic [  SCNT_W-1:0] count_r;
+  logic [  SCNT_W-1:0] push_count;
+  logic [  SCNT_W-1:0] pop_count;
+  logic [IQ_DEPTH-1:0] risky_r;
 
   assign o_free = SCNT_W'(SDQ_DEPTH) - count_r;
 
@@ -112,6 +120,7 @@ module aly_stu
     logic                dead;
     logic [IQ_IDX_W-1:0] iq;
     logic [VL_W-1:0]     elem;
+    logic [2:0]          field;
     logic [PA_WIDTH-1:0] addr;
     logic [2:0]          entries;
     logic [5:0]          elems;
@@ -149,6 +158,7 @@ module aly_stu
   typedef struct packed {
     logic     valid;
     axi_err_e err;
+    logic     refused;
     logic     more;
     txn_t     txn;
   } bresp_t;
@@ -164,7 +174,7 @@ module aly_stu
   // a run of contiguous words of one instruction at the head, inside one 4 KiB page
   logic    [AGU_SLOTS-1:0]               run_word;
   logic    [AGU_SLOTS-1:0][IQ_IDX_W-1:0] run_iq;
-  logic    [AGU_SLOTS-1:0][    VL_W-1:0] run_elem;
+  logic    [AGU_SLOTS-1:0]               run_drop;
   logic    [AGU_SLOTS-1:0][PA_WIDTH-1:0] run_addr;
   logic    [AGU_SLOTS-1:0][        63:0] run_data;
   logic    [AGU_SLOTS-1:0][         7:0] run_strb;
@@ -176,20 +186,24 @@ module aly_stu
     logic joined;
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
       run_word[k] = sdq_r[head_r+SPTR_W'(k)].req.meta.word;
-      run_iq[k]   = sdq_r[head_r+SPTR_W'(k)].req.meta.iq;
-      run_elem[k] = sdq_r[head_r+SPTR_W'(k)].req.meta.elem;
+      run_iq[k] = sdq_r[head_r+SPTR_W'(k)].req.meta.iq;
+      run_drop[k] = at_fault(
+        sdq_r[head_r+SPTR_W'(k)].req.meta.iq,
+        sdq_r[head_r+SPTR_W'(k)].req.meta.elem,
+        sdq_r[head_r+SPTR_W'(k)].req.meta.field
+      );
       run_addr[k] = sdq_r[head_r+SPTR_W'(k)].req.meta.addr;
       run_data[k] = sdq_r[head_r+SPTR_W'(k)].req.wdata;
       run_strb[k] = sdq_r[head_r+SPTR_W'(k)].req.wstrb;
       run_size[k] = sdq_r[head_r+SPTR_W'(k)].req.meta.size;
-      run_axi[k]  = sdq_r[head_r+SPTR_W'(k)].axi;
+      run_axi[k] = sdq_r[head_r+SPTR_W'(k)].axi;
     end
     run    = 3'd1;
-    joined = run_word[0];
+    joined = run_word[0] && !sdq_r[head_r].req.meta.seg;
     for (int unsigned k = 1; k < AGU_SLOTS; k++) begin
       joined = joined && SCNT_W'(k) < count_r && run_axi[k] && run_word[k] &&
           run_iq[k] == run_iq[k-1] &&
-          !(i_iq_fault[run_iq[k]].valid && run_elem[k] >= i_iq_fault[run_iq[k]].elem) &&
+          !run_drop[k] && !sdq_r[head_r+SPTR_W'(k)].req.meta.seg &&
           run_addr[k][PA_WIDTH-1:12] == run_addr[k-1][PA_WIDTH-1:12] &&
           {1'b0, run_addr[k][11:3]} == {1'b0, run_addr[k-1][11:3]} + 10'd1;
       if (joined) run = run + 3'd1;
@@ -204,7 +218,8 @@ module aly_stu
     slot            = '0;
     axi_txn         = '0;
     axi_txn.iq      = run_iq[0];
-    axi_txn.elem    = run_elem[0];
+    axi_txn.elem    = sdq_r[head_r].req.meta.elem;
+    axi_txn.field   = sdq_r[head_r].req.meta.field;
     axi_txn.addr    = run_addr[0];
     axi_txn.entries = run;
     axi_aw          = '0;
@@ -267,8 +282,7 @@ module aly_stu
       sdq_t entry;
       logic drop;
       entry = sdq_r[head_r+SPTR_W'(k)];
-      drop  = (i_iq_fault[entry.req.meta.iq].valid &&
-          entry.req.meta.elem >= i_iq_fault[entry.req.meta.iq].elem) ||
+      drop = at_fault(entry.req.meta.iq, entry.req.meta.elem, entry.req.meta.field) ||
           (i_aborting && entry.req.meta.iq == i_abort_iq);
       if (SCNT_W'(k) >= count_r || stop) begin
         stop = 1'b1;
@@ -317,15 +331,15 @@ module aly_stu
   // a superset of the cycles with a bank push, from the head entry alone
   always_comb begin
     logic [IQ_IDX_W-1:0] iq;
-    logic [    VL_W-1:0] elem;
     logic                drop;
     iq = sdq_r[head_r].req.meta.iq;
-    elem = sdq_r[head_r].req.meta.elem;
-    drop = (i_iq_fault[iq].valid && elem >= i_iq_fault[iq].elem) || (i_aborting && iq == i_abort_iq);
+    drop = at_fault(iq, sdq_r[head_r].req.meta.elem, sdq_r[head_r].req.meta.field) ||
+        (i_aborting && iq == i_abort_iq);
     o_st_maybe = count_r != '0 &&
         (drop || (i_mem_clear[sdq_r[head_r].tag] && !risky_r[iq] && !sdq_r[head_r].axi));
     o_abort_elem_valid = count_r != '0 && iq == i_abort_iq;
-    o_abort_elem = elem;
+    o_abort_elem = sdq_r[head_r].req.meta.elem;
+    o_abort_field = sdq_r[head_r].req.meta.field;
   end
 
   // an address not yet taken by the manager is withdrawn with its beats, nothing is owed for it
@@ -357,6 +371,7 @@ module aly_stu
     end else begin
       bresp_r.valid  <= b_fire && !txn_head.dead;
       bresp_r.err    <= i_b_err;
+      bresp_r.refused <= i_b_refused;
       bresp_r.more   <= txn_more;
       bresp_r.txn    <= txn_head;
       cancel_r.valid <= aw_cancel && !txn_tail.dead;
@@ -391,9 +406,11 @@ module aly_stu
     o_fault_iq[TCM_BANKS] = bresp_r.txn.iq;
     o_fault_info[TCM_BANKS].valid = o_fault[TCM_BANKS];
     o_fault_info[TCM_BANKS].cause = CAUSE_STORE_ACCESS;
-    o_fault_info[TCM_BANKS].src   = bresp_r.err == AXR_SLVERR ? FSRC_SLVERR :
+    o_fault_info[TCM_BANKS].src   = bresp_r.refused ? FSRC_QUARANTINE :
+        bresp_r.err == AXR_SLVERR ? FSRC_SLVERR :
         bresp_r.err == AXR_DECERR ? FSRC_DECERR : FSRC_TIMEOUT;
     o_fault_info[TCM_BANKS].elem = bresp_r.txn.elem;
+    o_fault_info[TCM_BANKS].field = bresp_r.txn.field;
     o_fault_info[TCM_BANKS].tval = 64'(bresp_r.txn.addr);
     // the withdrawn write is reported on the second port, a response never comes for it
     o_fault[TCM_BANKS+1] = cancel_r.valid;
@@ -402,6 +419,7 @@ module aly_stu
     o_fault_info[TCM_BANKS+1].cause = CAUSE_STORE_ACCESS;
     o_fault_info[TCM_BANKS+1].src = FSRC_WATCHDOG;
     o_fault_info[TCM_BANKS+1].elem = cancel_r.txn.elem;
+    o_fault_info[TCM_BANKS+1].field = cancel_r.txn.field;
     o_fault_info[TCM_BANKS+1].tval = 64'(cancel_r.txn.addr);
   end
 

@@ -90,6 +90,7 @@ module tb_axi;
   logic o_b_valid;
   logic i_b_ready;
   axi_err_e o_b_err;
+  logic o_b_refused;
   logic i_abort;
   mem_ctrl_t i_ctrl;
   logic o_quarantine;
@@ -189,6 +190,7 @@ module tb_axi;
       .o_b_valid     (o_b_valid),
       .i_b_ready     (i_b_ready),
       .o_b_err       (o_b_err),
+      .o_b_refused   (o_b_refused),
       .i_abort       (i_abort),
       .i_ctrl        (i_ctrl),
       .o_quarantine  (dut_o_quarantine),
@@ -791,6 +793,9 @@ module tb_axi;
     txn = reads[read_head];
     beat = txn.delivered;
     timeout_beat = o_r.err == AXR_TIMEOUT;
+    if (o_r.refused != (timeout_beat && txn.quarantined))
+      fail($sformatf("R beat %0d of %0s: refused %0b, accepted in quarantine %0b", beat,
+                     request_text(txn.request), o_r.refused, txn.quarantined));
     if (timeout_beat) begin
       if (!txn.quarantined && txn.abandon == KEEP)
         fail($sformatf(
@@ -905,6 +910,9 @@ module tb_axi;
       return;
     end
     txn = writes[write_head];
+    if (o_b_refused != ((o_b_err == AXR_TIMEOUT) && txn.quarantined))
+      fail($sformatf("B of %0s: refused %0b, accepted in quarantine %0b", request_text(txn.request),
+                     o_b_refused, txn.quarantined));
     if (o_b_err == AXR_TIMEOUT) begin
       if (!txn.quarantined && txn.abandon == KEEP)
         fail($sformatf(

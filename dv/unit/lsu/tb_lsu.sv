@@ -96,6 +96,7 @@ module tb_lsu;
       .i_b_valid      (b_valid),
       .o_b_ready      (b_ready),
       .i_b_err        (b_err),
+      .i_b_refused    (1'b0),
       .o_axi_abort    (axi_abort),
       .i_ctrl         (ctrl),
       .o_event        (event_out),
@@ -278,6 +279,13 @@ module tb_lsu;
     eb = 1 << x.eew;
     if (!(x.mode == MM_WHOLE || x.mode == MM_MASK ||
           ((x.mode == MM_UNIT || x.mode == MM_FOF) && x.nf == 0))) begin
+      // a segment store merges its own fields into each word
+      if (x.nf != 0) begin
+        longint unsigned first;
+        first = elem_addr(x, e, 0);
+        word  = a & ~64'h7;
+        return word >= first && word + 8 <= first + field_count(x) * eb;
+      end
       return eb == 8;
     end
     chunk = e * eb / 32;
@@ -313,13 +321,14 @@ module tb_lsu;
       cause_e          cause;
       longint unsigned tval;
       if (!x.vm && !v0_bit(e)) continue;
-      // the address checks cover the whole segment, data faults stop at their own field
+      // every field is checked on its own, the fields before the first failing one are performed
       bad       = 1'b0;
       bad_field = 0;
       for (int unsigned f = 0; f < fields && !bad; f++) begin
         longint unsigned a;
         a    = elem_addr(x, e, f);
         tval = a;
+        bad_field = f;
         if (a % eb != 0) begin
           bad   = 1'b1;
           cause = x.store ? CAUSE_STORE_MISALIGN : CAUSE_LOAD_MISALIGN;
@@ -328,13 +337,7 @@ module tb_lsu;
             )) begin
           bad   = 1'b1;
           cause = x.store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
-        end
-      end
-      for (int unsigned f = 0; f < fields && !bad; f++) begin
-        longint unsigned a;
-        a    = elem_addr(x, e, f);
-        tval = a;
-        if (in_tcm(a) && ecc_bad[(a-TCM_BASE)/8] && (!x.store || !store_full_word(x, e, a))) begin
+        end else if (in_tcm(a) && ecc_bad[(a-TCM_BASE)/8] && (!x.store || !store_full_word(x, e, a))) begin
           bad       = 1'b1;
           bad_field = f;
           cause     = x.store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
@@ -1995,6 +1998,9 @@ module tb_lsu;
     end
   end
 
+  `include "tb_lsu_seg.svh"
+  `include "tb_lsu_stream.svh"
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     debug   = $test$plusargs("debug");
@@ -2040,10 +2046,15 @@ module tb_lsu;
           test_posted();
         end
         "perf": test_perf();
+        "stream": test_stream();
         "watchdog": test_watchdog();
+        "seg": test_segment_cases();
+        "seg_load_words": test_seg_words(1'b1);
+        "sparse": test_sparse();
         default: ;
       endcase
       $display("tb_lsu only %s: %0d checks, %0d errors", only, checks, errors);
+      if (errors != 0) $fatal(1, "tb_lsu failed");
       $finish;
     end
     // first access right after reset
@@ -2054,6 +2065,7 @@ module tb_lsu;
     test_overlap();
     test_whole_mask();
     test_strided_segment();
+    test_segment_cases();
     test_indexed();
     test_axi();
     test_axi_burst();

@@ -14,13 +14,28 @@ LSU_RTL := \
 	rtl/mem/aly_lsu.sv
 
 LSU_TB := dv/unit/lsu/tb_lsu.sv
+LSU_INC := dv/unit/lsu/tb_lsu_seg.svh dv/unit/lsu/tb_lsu_stream.svh
 
 UNIT_TESTS += test-lsu
 
-$(LSU_BUILD)/Vtb_lsu: $(LSU_RTL) $(LSU_TB)
+$(LSU_BUILD)/Vtb_lsu: $(LSU_RTL) $(LSU_TB) $(LSU_INC)
 	$(LSU_VERILATOR) --binary --timing --assert -j $(or $(JOBS),4) -Wno-fatal -Wno-lint -Wno-style \
-		--top-module tb_lsu -Mdir $(LSU_BUILD) -o Vtb_lsu -CFLAGS -O0 $(LSU_RTL) $(LSU_TB)
+		-Idv/unit/lsu --top-module tb_lsu -Mdir $(LSU_BUILD) -o Vtb_lsu -CFLAGS -O0 $(LSU_RTL) $(LSU_TB)
 
 .PHONY: test-lsu
 test-lsu: $(LSU_BUILD)/Vtb_lsu
 	@for seed in $(LSU_SEEDS); do $(LSU_BUILD)/Vtb_lsu +seed=$$seed || exit 1; done
+
+# known to fail: segment loads still request once per field, sparse indexed accesses miss
+# the gather bound while the window sends every op, and back-to-back unit-stride loads lose
+# cycles because a load reports checked only with done, after its last register write, so the
+# next load's data fills the hold buffer behind the write barrier
+.PHONY: test-lsu-segload test-lsu-sparse test-lsu-stream
+test-lsu-segload: $(LSU_BUILD)/Vtb_lsu
+	$(LSU_BUILD)/Vtb_lsu +seed=1 +only=seg_load_words
+
+test-lsu-sparse: $(LSU_BUILD)/Vtb_lsu
+	$(LSU_BUILD)/Vtb_lsu +seed=1 +only=sparse +verbose
+
+test-lsu-stream: $(LSU_BUILD)/Vtb_lsu
+	$(LSU_BUILD)/Vtb_lsu +seed=1 +only=stream

@@ -1,0 +1,275 @@
+module fv_bank
+  import aly_pkg::*;
+  import aly_agu_pkg::*;
+#(
+    parameter  int unsigned BANKS       = 2,
+    parameter  int unsigned DEPTH       = 2,
+    parameter  int unsigned PUSH_N      = 2,
+    parameter  int unsigned SLOT_PERIOD = 4,
+    parameter  int unsigned MAX_AGE     = 48,
+    localparam int unsigned PTR_W       = $clog2(DEPTH) + 1
+) (
+    input logic                            i_clk,
+    input logic                            i_rst_n,
+    input logic                            i_flush,
+    input logic                            i_drop,
+    input logic       [      IQ_IDX_W-1:0] i_drop_iq,
+    input bank_push_t [        PUSH_N-1:0] i_push,
+    input logic       [        PUSH_N-1:0] i_push_ordered,
+    input logic                            i_push_go,
+    input logic       [         BANKS-1:0] i_sub_take,
+    input logic       [         BANKS-1:0] i_fill_stall,
+    input logic       [         BANKS-1:0] i_rsp_err,
+    input logic                            i_track,
+    input logic       [$clog2(PUSH_N)-1:0] i_track_slot
+);
+
+  logic       [BANKS-1:0][PTR_W-1:0] free;
+  tcm_req_t   [BANKS-1:0]            tcm_req;
+  logic       [BANKS-1:0]            tcm_ready;
+  tcm_rsp_t   [BANKS-1:0]            tcm_rsp;
+  load_rsp_t  [BANKS-1:0]            load_rsp;
+  store_rsp_t [BANKS-1:0]            store_rsp;
+
+  aly_bank_queue #(
+      .BANKS      (BANKS),
+      .DEPTH      (DEPTH),
+      .PUSH_N     (PUSH_N),
+      .CHAIN      (PUSH_N),
+      .SLOT_PERIOD(SLOT_PERIOD)
+  ) u_dut (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_drop        (i_drop),
+      .i_drop_iq     (i_drop_iq),
+      .i_push        (i_push),
+      .i_push_ordered(i_push_ordered),
+      .i_push_go     (i_push_go),
+      .o_free        (free),
+      .o_tcm_req     (tcm_req),
+      .i_tcm_ready   (tcm_ready),
+      .i_tcm_rsp     (tcm_rsp),
+      .o_load_rsp    (load_rsp),
+      .o_store_rsp   (store_rsp)
+  );
+
+  // reset in the first cycle
+  logic started = 1'b0;
+
+  always_ff @(posedge i_clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!i_rst_n);
+  end
+
+  // banks: the subordinate port takes bank b only in cycles t mod SLOT_PERIOD = b, and a partial
+  // write holds its bank for its write-back, one cycle later when the slot was taken
+  logic     [$clog2(SLOT_PERIOD)-1:0] slot_r;
+  logic     [              BANKS-1:0] fill_r;
+  logic     [              BANKS-1:0] dirty_r;
+  logic     [              BANKS-1:0] gnt;
+  logic     [              BANKS-1:0] taken;
+  tcm_rsp_t [              BANKS-1:0] pipe_r;
+
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      taken[b]     = i_sub_take[b] && slot_r == ($clog2(SLOT_PERIOD))'(b);
+      tcm_ready[b] = i_rst_n && !taken[b] && !(fill_r[b] && i_fill_stall[b]) && !dirty_r[b];
+      gnt[b]       = tcm_req[b].valid && tcm_ready[b];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_r  <= '0;
+      fill_r  <= '0;
+      dirty_r <= '0;
+      pipe_r  <= '0;
+      tcm_rsp <= '0;
+    end else begin
+      slot_r <= slot_r + 1'b1;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        fill_r[b]       <= gnt[b] && tcm_req[b].we && tcm_req[b].wstrb != 8'hff;
+        dirty_r[b]      <= fill_r[b] && i_fill_stall[b] && taken[b];
+        pipe_r[b]       <= '0;
+        pipe_r[b].valid <= gnt[b];
+        pipe_r[b].we    <= tcm_req[b].we;
+        pipe_r[b].id    <= tcm_req[b].id;
+        pipe_r[b].err   <= i_rsp_err[b];
+        tcm_rsp[b]      <= pipe_r[b];
+      end
+    end
+  end
+
+  // pushes: real banks, no more per bank than the free count, ordered ones only for stores
+  logic [7:0] push_seq_r;
+  logic [7:0] expect_r;
+
+  always_comb begin
+    int unsigned count[BANKS];
+    logic [7:0] seq;
+    for (int unsigned b = 0; b < BANKS; b++) count[b] = 0;
+    seq = push_seq_r;
+    for (int unsigned k = 0; k < PUSH_N; k++) begin
+      if (i_push[k].valid) begin
+        assume (i_push[k].bank < TCM_BANK_W'(BANKS));
+        for (int unsigned b = 0; b < BANKS; b++) begin
+          if (i_push[k].bank == TCM_BANK_W'(b)) count[b]++;
+        end
+      end
+      if (i_push_ordered[k]) assume (i_push[k].req.we);
+      assume (i_push[k].req.wdata[9] == i_push_ordered[k]);
+      // the element number of an ordered store travels in its data
+      if (i_push[k].valid && i_push_ordered[k]) begin
+        assume (i_push[k].req.wdata[8:1] == seq);
+        seq = seq + 1'b1;
+      end
+      // only the fields the queue looks at are left free
+      assume (i_push[k].req.wdata[63:10] == '0);
+      assume (i_push[k].req.word[TCM_WORD_AW-1:1] == '0);
+      assume (i_push[k].req.wstrb == 8'hff || i_push[k].req.wstrb == 8'h0f);
+      assume (i_push[k].req.meta.addr[PA_WIDTH-1:1] == '0);
+      assume (i_push[k].req.meta.elem == '0);
+      assume (i_push[k].req.meta.shift == '0);
+      assume (i_push[k].req.meta.first == '0);
+      assume (i_push[k].req.meta.final_byte == '0);
+      // one tracked request carries a marker in its data and its record
+      assume (i_push[k].req.wdata[0] == (i_track && i_track_slot == k));
+      assume (i_push[k].req.meta.addr[0] == (i_track && i_track_slot == k));
+    end
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      assume (!i_rst_n || count[b] <= free[b]);
+    end
+  end
+
+  // ordered elements are granted in element order, several in a cycle only as a run
+  logic [BANKS-1:0]      ord_gnt;
+  logic [BANKS-1:0][7:0] ord_off;
+  logic [      7:0]      ord_gnt_count;
+
+  always_comb begin
+    ord_gnt_count = '0;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      ord_gnt[b] = gnt[b] && tcm_req[b].wdata[9];
+      ord_off[b] = tcm_req[b].wdata[8:1] - expect_r;
+      if (ord_gnt[b]) ord_gnt_count = ord_gnt_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (ord_gnt[b]) assert (ord_off[b] < ord_gnt_count);
+        for (int unsigned c = 0; c < b; c++) begin
+          if (ord_gnt[b] && ord_gnt[c]) assert (ord_off[b] != ord_off[c]);
+        end
+      end
+    end
+  end
+
+  logic [7:0] ord_push_count;
+
+  always_comb begin
+    ord_push_count = '0;
+    for (int unsigned k = 0; k < PUSH_N; k++) begin
+      if (i_push[k].valid && i_push_ordered[k]) ord_push_count = ord_push_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_seq_r <= '0;
+      expect_r   <= '0;
+    end else begin
+      expect_r <= expect_r + ord_gnt_count;
+      if (i_flush) begin
+        push_seq_r <= expect_r + ord_gnt_count;
+      end else if (i_push_go) begin
+        push_seq_r <= push_seq_r + ord_push_count;
+      end
+    end
+  end
+
+  // the tracked request: granted exactly once, or dropped and reported once, or flushed
+  // before its grant, and never left behind
+  logic                  tracked_r;
+  logic                  pending_r;
+  logic                  granted_r;
+  logic                  dropped_r;
+  logic                  answered_r;
+  logic                  dead_r;
+  logic                  track_we_r;
+  logic [  IQ_IDX_W-1:0] track_iq_r;
+  logic [TCM_BANK_W-1:0] track_bank_r;
+  logic [           7:0] age_r;
+  logic                  track_now;
+  logic [     BANKS-1:0] marked_gnt;
+  logic [     BANKS-1:0] marked_rsp;
+  logic [     BANKS-1:0] marked_drop;
+
+  assign track_now = i_rst_n && i_track && i_push_go && !i_flush && !tracked_r &&
+      i_push[i_track_slot].valid;
+
+  always_comb begin
+    if (i_track) assume (track_now);
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      marked_gnt[b] = gnt[b] && tcm_req[b].wdata[0];
+      marked_rsp[b]  = (load_rsp[b].valid && !load_rsp[b].dropped && load_rsp[b].meta.addr[0]) ||
+          (store_rsp[b].valid && store_rsp[b].meta.addr[0]);
+      marked_drop[b] = load_rsp[b].valid && load_rsp[b].dropped && load_rsp[b].meta.addr[0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (marked_gnt[b]) begin
+          assert (pending_r && !dropped_r && track_bank_r == TCM_BANK_W'(b));
+        end
+        if (marked_rsp[b]) assert (granted_r && !answered_r && !dead_r);
+        if (marked_drop[b]) assert (dropped_r && pending_r);
+      end
+      if (pending_r) assert (age_r < 8'(MAX_AGE));
+      if (granted_r && !answered_r && !dead_r) assert (age_r < 8'(MAX_AGE));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tracked_r  <= 1'b0;
+      pending_r  <= 1'b0;
+      granted_r  <= 1'b0;
+      dropped_r  <= 1'b0;
+      answered_r <= 1'b0;
+      dead_r     <= 1'b0;
+      age_r      <= '0;
+    end else begin
+      if (pending_r || (granted_r && !answered_r && !dead_r)) age_r <= age_r + 1'b1;
+      if (|marked_gnt) begin
+        pending_r <= 1'b0;
+        granted_r <= 1'b1;
+        age_r     <= '0;
+      end
+      if (|marked_drop) pending_r <= 1'b0;
+      if (|marked_rsp) answered_r <= 1'b1;
+      if (i_drop && !i_flush && pending_r && !(|marked_gnt) && !track_we_r &&
+          track_iq_r == i_drop_iq) begin
+        dropped_r <= 1'b1;
+      end
+      if (i_flush) begin
+        if (pending_r && !(|marked_gnt)) pending_r <= 1'b0;
+        if (granted_r || (|marked_gnt)) dead_r <= !(answered_r || (|marked_rsp));
+      end
+      if (track_now) begin
+        tracked_r    <= 1'b1;
+        pending_r    <= 1'b1;
+        age_r        <= '0;
+        track_we_r   <= i_push[i_track_slot].req.we;
+        track_iq_r   <= i_push[i_track_slot].req.meta.iq;
+        track_bank_r <= i_push[i_track_slot].bank;
+      end
+    end
+  end
+
+endmodule
