@@ -1,4 +1,5 @@
 rtl/pkg/aly_pkg.sv
+rtl/core/aly_perm_pkg.sv
 rtl/core/aly_decode_pkg.sv
 rtl/core/aly_fpu_pkg.sv
 rtl/core/aly_window_pkg.sv
@@ -23,12 +24,20 @@ rtl/core/aly_fpu_cvt.sv
 rtl/core/aly_fpu_divsqrt.sv
 rtl/core/aly_fpu_fma.sv
 rtl/core/aly_fpu_misc.sv
+rtl/core/aly_fpu_norm.sv
+rtl/core/aly_fpu_red.sv
 rtl/core/aly_fpu_rec7_table.sv
 rtl/core/aly_ibuf.sv
 rtl/core/aly_issue_seq.sv
 rtl/core/aly_mul.sv
 rtl/core/aly_mul_cluster.sv
 rtl/core/aly_mul_tree.sv
+rtl/core/aly_perm_xbar.sv
+rtl/core/aly_perm_compress.sv
+rtl/core/aly_perm_red.sv
+rtl/core/aly_perm_fred.sv
+rtl/core/aly_perm_mask.sv
+rtl/core/aly_perm.sv
 rtl/core/aly_rdport_alloc.sv
 rtl/core/aly_scoreboard.sv
 rtl/core/aly_vpu.sv

@@ -158,7 +158,12 @@ module aly_decode
   assign op_eew = op_wide ? sew_bits + 2'd1 : sew_bits;
 
   // sources at SEW under a 2 x SEW op are spread, and a narrow result fills half an EG per op
-  assign vs1_shift = (desc.vs1 == OPND_SEW) ? {1'b0, op_wide} : 2'd0;
+  always_comb begin
+    if (desc.vs1 == OPND_SEW) vs1_shift = {1'b0, op_wide};
+    // 16-bit gather indices above SEW 16 fill part of an EG per emit op
+    else if ((desc.vs1 == OPND_E16) && (sew != SEW8)) vs1_shift = sew_bits - 2'd1;
+    else vs1_shift = 2'd0;
+  end
   assign vs2_shift = (desc.vs2 == OPND_EXT) ? desc.ext_log2 :
       (desc.vs2 == OPND_SEW) ? {1'b0, op_wide} : 2'd0;
   assign vd_shift = {1'b0, (desc.vs2 == OPND_WIDE) && (desc.vd == OPND_SEW)};
@@ -170,9 +175,25 @@ module aly_decode
       COUNT_ONE: arith_nops = CNT_W'(1);
       COUNT_ELEM0: arith_nops = body_empty ? '0 : CNT_W'(1);
       COUNT_WHOLE: arith_nops = (vstart_ext >= move_elems) ? '0 : CNT_W'({move_regs, 1'b0});
+      COUNT_GATHER:
+      arith_nops = body_empty ? '0 :
+          ceil_shift(vl_ext, 4'd5 - {2'b00, op_eew}) + CNT_W'(vs2_shape.egs);
       default: arith_nops = '0;
     endcase
   end
+
+  // permutes whose operands need more than the group rule
+  logic perm_ei16;
+  logic perm_set_first;
+  logic perm_mask_scan;
+
+  assign perm_ei16 = (desc.unit == U_PERM) && (desc.func == 8'(PERM_RGATHEREI16));
+  assign perm_set_first = (desc.unit == U_PERM) &&
+      ((desc.func == 8'(PERM_MSBF)) || (desc.func == 8'(PERM_MSIF)) ||
+       (desc.func == 8'(PERM_MSOF)));
+  assign perm_mask_scan = perm_set_first ||
+      ((desc.unit == U_PERM) &&
+       ((desc.func == 8'(PERM_CPOP)) || (desc.func == 8'(PERM_FIRST))));
 
   // scalar operand
   logic [63:0] arith_scalar;
@@ -519,7 +540,27 @@ module aly_decode
               shift: vd_shift,
               whole: 1'b0
           };
+
+        // at SEW 8 the odd index EGs of vrgatherei16 come in on the vd port
+        if (perm_ei16 && (sew == SEW8)) insn.src3 = insn.src1;
+
+        // masked mask scans read v0 on opb, and vmsbf/vmsif/vmsof keep masked-off bits from vd
+        if (perm_mask_scan && !vm) begin
+          insn.src1 = '{valid: 1'b1, base: '0, count: 5'd2, shift: 2'd0, whole: 1'b1};
+          if (perm_set_first)
+            insn.src3 = '{
+                valid: 1'b1,
+                base: {vd, 1'b0},
+                count: 5'd2,
+                shift: 2'd0,
+                whole: 1'b1
+            };
+        end
       end
+
+      // results of an empty body, for which no op issues
+      if (desc.unit == U_PERM && desc.func == 8'(PERM_CPOP)) insn.rs1 = '0;
+      if (desc.unit == U_PERM && desc.func == 8'(PERM_FIRST)) insn.rs1 = '1;
     end else if (is_load || is_store) begin
       insn.unit = is_load ? U_LD : U_ST;
       insn.use_scalar = 1'b1;

@@ -98,6 +98,7 @@ module aly_decode_opi
         uimm = 1'b1;
         desc.unit = U_PERM;
         desc.func = form_v ? PERM_RGATHER_VV : PERM_RGATHER_VX;
+        desc.count = COUNT_GATHER;
         desc.strict_vs1 = form_v;
         desc.strict_vs2 = 1'b1;
         desc.whole_src = 1'b1;
@@ -108,6 +109,7 @@ module aly_decode_opi
         desc.unit = U_PERM;
         desc.func = form_v ? PERM_RGATHEREI16 : PERM_SLIDEUP;
         desc.vs1 = form_v ? OPND_E16 : OPND_NONE;
+        desc.count = form_v ? COUNT_GATHER : COUNT_ELEMS;
         desc.strict_vs1 = form_v;
         desc.strict_vs2 = 1'b1;
         desc.whole_src = 1'b1;
@@ -117,6 +119,7 @@ module aly_decode_opi
         uimm = 1'b1;
         desc.unit = U_PERM;
         desc.func = PERM_SLIDEDOWN;
+        desc.count = COUNT_GATHER;
         desc.whole_src = 1'b1;
       end
       6'b010000: begin

@@ -91,6 +91,7 @@ module aly_decode_opm
         allow = 3'b010;
         desc.unit = U_PERM;
         desc.func = PERM_SLIDE1DOWN;
+        desc.count = COUNT_GATHER;
         desc.whole_src = 1'b1;
       end
       6'b010000: begin

@@ -56,7 +56,8 @@ package aly_decode_pkg;
     COUNT_BITS,
     COUNT_ONE,
     COUNT_ELEM0,
-    COUNT_WHOLE
+    COUNT_WHOLE,
+    COUNT_GATHER
   } count_e;
 
   // static properties of one OP-V arithmetic encoding

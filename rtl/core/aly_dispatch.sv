@@ -35,7 +35,10 @@ module aly_dispatch
     input logic              i_window_empty,
 
     output logic o_ibuf_store,
-    output logic o_busy
+    output logic o_busy,
+
+    // free-running cycle count, the time base of the latency registers
+    output logic [STAMP_W-1:0] o_stamp
 );
 
   localparam int unsigned INFLIGHT_W = $clog2(WINDOW + 2);
@@ -49,8 +52,18 @@ module aly_dispatch
   logic [       63:0] head_rs2;
   logic [        2:0] head_frm;
   logic [CP_ID_W-1:0] head_id;
+  logic [STAMP_W-1:0] head_stamp;
   logic               ibuf_store;
   logic               ibuf_empty;
+  logic [STAMP_W-1:0] stamp_r;
+
+  // cycle count
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) stamp_r <= '0;
+    else stamp_r <= stamp_r + STAMP_W'(1'b1);
+  end
+
+  assign o_stamp = stamp_r;
 
   aly_ibuf u_ibuf (
       .i_clk         (i_clk),
@@ -72,6 +85,8 @@ module aly_dispatch
       .o_head_rs2    (head_rs2),
       .o_head_frm    (head_frm),
       .o_head_id     (head_id),
+      .i_issue_stamp (stamp_r),
+      .o_head_stamp  (head_stamp),
       .i_flush       (i_flush),
       .o_store       (ibuf_store),
       .o_empty       (ibuf_empty)
@@ -105,6 +120,7 @@ module aly_dispatch
   logic      [       63:0] dec_rs2_r;
   logic      [        2:0] dec_frm_r;
   logic      [CP_ID_W-1:0] dec_id_r;
+  logic      [STAMP_W-1:0] dec_stamp_r;
   insn_t                   dec_insn;
   logic                    dec_vset;
   logic                    dec_fof;
@@ -180,6 +196,7 @@ module aly_dispatch
       dec_rs2_r  <= head_rs2;
       dec_frm_r  <= head_frm;
       dec_id_r   <= head_id;
+      dec_stamp_r <= head_stamp;
     end
   end
 
@@ -222,6 +239,7 @@ module aly_dispatch
 
   always_comb begin
     out_insn_nxt = dec_insn;
+    out_insn_nxt.stamp = dec_stamp_r;
     if (dec_csr) out_insn_nxt.rs1 = csr_old;
   end
 

@@ -13,6 +13,7 @@ module aly_ibuf
     input  logic [       63:0] i_issue_rs2,
     input  logic [        2:0] i_issue_frm,
     input  logic [CP_ID_W-1:0] i_issue_id,
+    input  logic [STAMP_W-1:0] i_issue_stamp,
 
     // commit from the core
     input logic               i_commit_valid,
@@ -27,6 +28,7 @@ module aly_ibuf
     output logic [       63:0] o_head_rs2,
     output logic [        2:0] o_head_frm,
     output logic [CP_ID_W-1:0] o_head_id,
+    output logic [STAMP_W-1:0] o_head_stamp,
 
     input  logic i_flush,
     output logic o_store,
@@ -41,6 +43,7 @@ module aly_ibuf
   logic [ IBUF-1:0][       63:0] rs2_r;
   logic [ IBUF-1:0][        2:0] frm_r;
   logic [ IBUF-1:0][CP_ID_W-1:0] id_r;
+  logic [ IBUF-1:0][STAMP_W-1:0] stamp_r;
   logic [ IBUF-1:0]              slot_used;
   logic [ IBUF-1:0][  IDX_W-1:0] slot_offset;
   logic [ IBUF-1:0]              store_entry;
@@ -115,6 +118,7 @@ module aly_ibuf
       rs2_r[tail_r[IDX_W-1:0]]  <= i_issue_rs2;
       frm_r[tail_r[IDX_W-1:0]]  <= i_issue_frm;
       id_r[tail_r[IDX_W-1:0]]   <= i_issue_id;
+      stamp_r[tail_r[IDX_W-1:0]] <= i_issue_stamp;
     end
   end
 
@@ -141,6 +145,7 @@ module aly_ibuf
   assign o_head_rs2 = rs2_r[head_r[IDX_W-1:0]];
   assign o_head_frm = frm_r[head_r[IDX_W-1:0]];
   assign o_head_id = id_r[head_r[IDX_W-1:0]];
+  assign o_head_stamp = stamp_r[head_r[IDX_W-1:0]];
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count <= PTR_W'(IBUF))

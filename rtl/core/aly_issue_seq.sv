@@ -51,6 +51,14 @@ module aly_issue_seq
     return next;
   endfunction
 
+  // the SEW 8 vrgatherei16 index group takes two EGs per op, one on opb and one on opc
+  function automatic cand_src_t src_pair_step(cand_src_t src);
+    cand_src_t next;
+    next = src;
+    next.eg = src.eg + EG_IDX_W'(2'd2);
+    return next;
+  endfunction
+
   // first op of a newly loaded instruction
   always_comb begin
     // scalar-only fields of the instruction record stay behind
@@ -153,7 +161,9 @@ module aly_issue_seq
     end else begin
       first_op.bits = is_mask_logic(insn.unit, insn.func);
       first_op.wsew = insn.vtype.sew;
-      if (insn.wide_dst || insn.narrow_dst || insn.wide_src2) begin
+
+      // a widening reduction enables its vs2 elements, which are at SEW
+      if ((insn.wide_dst || insn.narrow_dst || insn.wide_src2) && (insn.unit != U_PERM)) begin
         first_op.wsew = sew_e'(2'(insn.vtype.sew) + 2'd1);
       end
       first_op.evl = insn.vl;
@@ -189,6 +199,20 @@ module aly_issue_seq
       end else begin
         first_op.dst.mode = WM_FULL;
       end
+
+      // collect pass over the vs2 group, then one emit op per destination EG
+      if (is_two_pass(insn.unit, insn.func)) begin
+        first_op.collect = 1'b1;
+        first_op.collect_remain = insn.src2.count - 5'd1;
+        first_op.emit_src_valid[SLOT_VS1] = insn.src1.valid;
+        first_op.emit_src_valid[SLOT_VD] = insn.src3.valid;
+        first_op.emit_dst_valid = insn.dst.valid;
+        first_op.emit_pair = insn.src3.valid;
+        first_op.src[SLOT_VS1].valid = 1'b0;
+        first_op.src[SLOT_VD].valid = 1'b0;
+        first_op.src[SLOT_VD].eg = insn.src3.base + EG_IDX_W'(1'b1);
+        first_op.dst.valid = 1'b0;
+      end
     end
   end
 
@@ -200,10 +224,24 @@ module aly_issue_seq
     next_op.idx = cand_r.idx + OPI_W'(1'b1);
     next_op.remain = cand_r.remain - OPI_W'(1'b1);
     data_eg = '0;
-    if (!cand_r.mem) begin
+    if (!cand_r.mem && cand_r.collect) begin
+      next_op.src[SLOT_VS2]  = src_step(cand_r.src[SLOT_VS2]);
+      next_op.collect_remain = cand_r.collect_remain - 5'd1;
+      if (cand_r.collect_remain == '0) begin
+        next_op.collect = 1'b0;
+        next_op.src[SLOT_VS2].valid = 1'b0;
+        next_op.src[SLOT_VS1].valid = cand_r.emit_src_valid[SLOT_VS1];
+        next_op.src[SLOT_VD].valid = cand_r.emit_src_valid[SLOT_VD];
+        next_op.dst.valid = cand_r.emit_dst_valid;
+      end
+    end else if (!cand_r.mem) begin
       next_op.kidx = cand_r.kidx + OPI_W'(1'b1);
       for (int unsigned s = 0; s < SLOTS; s++) begin
-        next_op.src[s] = src_step(cand_r.src[s]);
+        if (cand_r.emit_pair && (s != SLOT_VS2)) begin
+          next_op.src[s] = src_pair_step(cand_r.src[s]);
+        end else begin
+          next_op.src[s] = src_step(cand_r.src[s]);
+        end
       end
       case (cand_r.dst.mode)
         WM_NARROW: begin
@@ -283,5 +321,11 @@ module aly_issue_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> cand_r.valid);
   a_load_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_pop |-> i_load_insn.nops != '0);
+  a_collect_before_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cand_r.valid && cand_r.collect |-> cand_r.remain != '0);
+  a_collect_no_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cand_r.valid && cand_r.collect |-> !cand_r.dst.valid && cand_r.src[SLOT_VS2].valid);
 
 endmodule

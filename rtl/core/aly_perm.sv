@@ -70,9 +70,17 @@ module aly_perm
   logic        [     WINDOW-1:0] open_r;
 
   // operand routing
-  assign opa = i_rd_data[op_r.opa.port];
-  assign opb = i_rd_data[op_r.opb.port];
-  assign opc = i_rd_data[op_r.opc.port];
+  // port 3 does not exist, it reads as port 0
+  always_comb begin
+    opa = i_rd_data[0];
+    opb = i_rd_data[0];
+    opc = i_rd_data[0];
+    for (int unsigned p = 1; p < VRF_RD_PORTS; p++) begin
+      if (op_r.opa.port == 2'(p)) opa = i_rd_data[p];
+      if (op_r.opb.port == 2'(p)) opb = i_rd_data[p];
+      if (op_r.opc.port == 2'(p)) opc = i_rd_data[p];
+    end
+  end
   assign op_class = perm_class(op_r.func);
   assign fred_op = FP_RED && (op_class == CLASS_FRED);
 

@@ -17,6 +17,7 @@ module aly_perm_compress
 );
 
   localparam int unsigned SHIFT_STAGES = EG_ELEM_W;
+  localparam int unsigned EG_BYTE_W = $clog2(EG_BYTES);
 
   typedef struct packed {
     logic [TAG_W-1:0]    tag;
@@ -140,17 +141,16 @@ module aly_perm_compress
 
     for (int unsigned m = 0; m < SHIFT_STAGES; m++) begin
       for (int unsigned o = 0; o < EG_BYTES; o++) begin
-        int unsigned distance;
-        logic        from_above;
+        int unsigned                 distance;
+        logic                        from_above;
+        logic        [EG_BYTE_W-1:0] above;
         distance   = (1 << m) << s1_ctrl_r.sew;
-        from_above = 1'b0;
-        if ((o + distance) < EG_BYTES) begin
-          from_above = live[o+distance] && gap[o+distance][m];
-        end
+        above      = EG_BYTE_W'(o + distance);
+        from_above = ((o + distance) < EG_BYTES) && live[above] && gap[above][m];
         if (from_above) begin
-          data_nxt[o] = data[o+distance];
+          data_nxt[o] = data[above];
           live_nxt[o] = 1'b1;
-          gap_nxt[o]  = gap[o+distance];
+          gap_nxt[o]  = gap[above];
         end else begin
           data_nxt[o] = data[o];
           live_nxt[o] = live[o] && !gap[o][m];

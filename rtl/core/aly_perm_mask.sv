@@ -77,16 +77,16 @@ module aly_perm_mask
 
   function automatic logic [EG_W-1:0] put_elem(logic [EG_W-1:0] word, sew_e sew,
                                                logic [EG_ELEM_W-1:0] k, logic [63:0] element);
-    logic [EG_W-1:0] r;
-    r = word;
+    logic [EG_W-1:0] result;
+    result = word;
     case (sew)
-      SEW8: r[{k, 3'd0}+:8] = element[7:0];
-      SEW16: r[{k[EG_ELEM_W-2:0], 4'd0}+:16] = element[15:0];
-      SEW32: r[{k[EG_ELEM_W-3:0], 5'd0}+:32] = element[31:0];
-      SEW64: r[{k[EG_ELEM_W-4:0], 6'd0}+:64] = element;
+      SEW8: result[{k, 3'd0}+:8] = element[7:0];
+      SEW16: result[{k[EG_ELEM_W-2:0], 4'd0}+:16] = element[15:0];
+      SEW32: result[{k[EG_ELEM_W-3:0], 5'd0}+:32] = element[31:0];
+      SEW64: result[{k[EG_ELEM_W-4:0], 6'd0}+:64] = element;
       default: ;
     endcase
-    return r;
+    return result;
   endfunction
 
   // mask bits in the body of this op, vstart being zero

@@ -80,28 +80,28 @@ module aly_perm_red
   // one 64-bit lane of elements at the given width
   function automatic logic [63:0] lane_op(logic [63:0] a, logic [63:0] b, logic [7:0] func,
                                           sew_e sew);
-    logic [63:0] r;
-    r = '0;
+    logic [63:0] lanes;
+    lanes = '0;
     case (sew)
       SEW8: begin
         for (int unsigned k = 0; k < 8; k++) begin
-          r[k*8+:8] = 8'(elem_op(64'(a[k*8+:8]), 64'(b[k*8+:8]), func, 8));
+          lanes[k*8+:8] = 8'(elem_op(64'(a[k*8+:8]), 64'(b[k*8+:8]), func, 8));
         end
       end
       SEW16: begin
         for (int unsigned k = 0; k < 4; k++) begin
-          r[k*16+:16] = 16'(elem_op(64'(a[k*16+:16]), 64'(b[k*16+:16]), func, 16));
+          lanes[k*16+:16] = 16'(elem_op(64'(a[k*16+:16]), 64'(b[k*16+:16]), func, 16));
         end
       end
       SEW32: begin
         for (int unsigned k = 0; k < 2; k++) begin
-          r[k*32+:32] = 32'(elem_op(64'(a[k*32+:32]), 64'(b[k*32+:32]), func, 32));
+          lanes[k*32+:32] = 32'(elem_op(64'(a[k*32+:32]), 64'(b[k*32+:32]), func, 32));
         end
       end
-      SEW64:   r = elem_op(a, b, func, 64);
-      default: r = '0;
+      SEW64:   lanes = elem_op(a, b, func, 64);
+      default: lanes = '0;
     endcase
-    return r;
+    return lanes;
   endfunction
 
   // neutral element for masked-off inputs

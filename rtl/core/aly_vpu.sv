@@ -128,7 +128,8 @@ module aly_vpu
   // units not in this build
   localparam logic BUILT_MUL = 1'b1;
   localparam logic BUILT_FPU = 1'b1;
-  localparam logic BUILT_PERM = 1'b0;
+  localparam logic BUILT_PERM = 1'b1;
+  localparam logic BUILT_FP_RED = 1'b1;
 
   // dispatch
   logic              disp_valid;
@@ -145,6 +146,7 @@ module aly_vpu
   logic              window_empty;
   logic              ibuf_store;
   logic              disp_busy;
+  logic [STAMP_W-1:0] stamp;
 
   // issue pauses from a trap's result until its flush has emptied the buffer,
   // so that nothing the core sends after taking the trap is flushed
@@ -190,7 +192,8 @@ module aly_vpu
       .i_flush        (flush),
       .i_window_empty (window_empty),
       .o_ibuf_store   (ibuf_store),
-      .o_busy         (disp_busy)
+      .o_busy         (disp_busy),
+      .o_stamp        (stamp)
   );
 
   // instructions whose unit is not built trap as illegal
@@ -200,7 +203,9 @@ module aly_vpu
     case (disp_insn.unit)
       U_MUL: unit_missing = !BUILT_MUL;
       U_FPU: unit_missing = !BUILT_FPU;
-      U_PERM: unit_missing = !BUILT_PERM;
+      U_PERM:
+      unit_missing = !BUILT_PERM ||
+          (!BUILT_FP_RED && (aly_perm_pkg::perm_class(disp_insn.func) == aly_perm_pkg::CLASS_FRED));
       U_NONE, U_ALU, U_LD, U_ST, U_CSR: unit_missing = 1'b0;
       default: unit_missing = 1'b0;
     endcase
@@ -222,6 +227,9 @@ module aly_vpu
   eg_op_t                               fpu_op;
   logic                                 perm_valid;
   eg_op_t                               perm_op;
+  logic                                 perm_ready;
+  done_t                                perm_done;
+  vrf_wr_t                              perm_wr;
   logic                                 mem_valid;
   eg_op_t                               mem_op;
   logic                                 mem_ready;
@@ -237,6 +245,9 @@ module aly_vpu
   vrf_wr_t                              wr1;
   logic                                 store_pending;
   logic                                 head_fault;
+  logic                                 idx_valid;
+  logic                                 idx_store;
+  logic [                         15:0] idx_latency;
   rd_kind_e                             result_rd_kind;
   vrf_wr_t                              mul_wr;
   vrf_wr_t                              fpu_wr;
@@ -288,11 +299,11 @@ module aly_vpu
       .i_fpu_lat          (fpu_lat),
       .o_perm_valid       (perm_valid),
       .o_perm_op          (perm_op),
-      .i_perm_ready       (1'b0),
+      .i_perm_ready       (perm_ready),
       .o_mem_valid        (mem_valid),
       .o_mem_op           (mem_op),
       .i_mem_ready        (mem_ready),
-      .i_perm_done        ('0),
+      .i_perm_done        (perm_done),
       .i_mem_done         (mem_done),
       .i_mem_checked_valid(mem_checked_valid),
       .i_mem_checked_tag  (mem_checked_tag),
@@ -301,11 +312,15 @@ module aly_vpu
       .o_oldest_tag       (oldest_tag),
       .i_ldu_wr           (ldu_wr),
       .o_ldu_wr_gnt       (ldu_wr_gnt),
-      .i_perm_wr          ('0),
+      .i_perm_wr          (perm_wr),
       .o_perm_wr_gnt      (perm_wr_gnt),
       .o_wr1              (wr1),
       .o_store_pending    (store_pending),
-      .o_head_fault       (head_fault)
+      .o_head_fault       (head_fault),
+      .i_stamp            (stamp),
+      .o_idx_valid        (idx_valid),
+      .o_idx_store        (idx_store),
+      .o_idx_latency      (idx_latency)
   );
 
   assign o_cp_result_valid = result_valid && i_rst_n;
@@ -362,18 +377,48 @@ module aly_vpu
       .o_wr     (mul_wr)
   );
 
-  // floating point, four lanes
+  // floating point, four lanes, and the FP adder of the reductions
+  logic                      fp_red_valid;
+  aly_perm_pkg::fp_red_req_t fp_red_req;
+  logic                      fp_red_rsp_valid;
+  aly_perm_pkg::fp_red_rsp_t fp_red_rsp;
+
   aly_fpu_cluster u_fpu (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (flush),
+      .i_valid    (fpu_valid),
+      .i_op       (fpu_op),
+      .i_peek_op  (fpu_op),
+      .i_rd_data  (rd_data),
+      .o_ready    (fpu_ready),
+      .o_lat      (fpu_lat),
+      .o_fma_busy (fma_busy),
+      .o_wr       (fpu_wr),
+      .i_red_valid(fp_red_valid),
+      .i_red_req  (fp_red_req),
+      .o_red_valid(fp_red_rsp_valid),
+      .o_red_rsp  (fp_red_rsp)
+  );
+
+  // permutes, reductions and mask scans
+  aly_perm #(
+      .FP_RED(BUILT_FP_RED)
+  ) u_perm (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_valid   (fpu_valid),
-      .i_op      (fpu_op),
-      .i_peek_op (fpu_op),
+      .i_flush   (flush),
+      .i_valid   (perm_valid),
+      .i_op      (perm_op),
+      .o_ready   (perm_ready),
       .i_rd_data (rd_data),
-      .o_ready   (fpu_ready),
-      .o_lat     (fpu_lat),
-      .o_fma_busy(fma_busy),
-      .o_wr      (fpu_wr)
+      .o_wr      (perm_wr),
+      .i_wr_gnt  (perm_wr_gnt),
+      .o_done    (perm_done),
+      .o_fp_valid(fp_red_valid),
+      .o_fp_req  (fp_red_req),
+      .i_fp_valid(fp_red_rsp_valid),
+      .i_fp_rsp  (fp_red_rsp)
   );
 
   // write port 0 takes the fixed pipes, whose slots the window reserved; idle pipes drive zero
@@ -399,6 +444,7 @@ module aly_vpu
   logic                       b_valid;
   logic                       b_ready;
   axi_err_e                   b_err;
+  logic                       b_refused;
   logic                       axi_abort;
   mem_ctrl_t                  mem_ctrl;
   mem_event_t                 mem_event;
@@ -443,6 +489,7 @@ module aly_vpu
       .i_b_valid      (b_valid),
       .o_b_ready      (b_ready),
       .i_b_err        (b_err),
+      .i_b_refused    (b_refused),
       .o_axi_abort    (axi_abort),
       .i_ctrl         (mem_ctrl),
       .o_event        (mem_event),
@@ -523,6 +570,7 @@ module aly_vpu
       .o_b_valid     (b_valid),
       .i_b_ready     (b_ready),
       .o_b_err       (b_err),
+      .o_b_refused   (b_refused),
       .i_abort       (axi_abort),
       .i_ctrl        (mem_ctrl),
       .o_quarantine  (axi_quarantine),
@@ -581,6 +629,9 @@ module aly_vpu
 
   always_comb begin
     csr_event = mem_event;
+    csr_event.gather_done = idx_valid && !idx_store;
+    csr_event.scatter_done = idx_valid && idx_store;
+    csr_event.idx_latency = idx_latency;
     csr_event.axi_timeout = axi_evt_timeout;
     csr_event.slverr = axi_evt_slverr;
     csr_event.decerr = axi_evt_decerr;
@@ -653,7 +704,7 @@ module aly_vpu
   );
 
   logic unused;
-  assign unused = ^{perm_valid, perm_op, perm_wr_gnt, i_apb_pprot};
+  assign unused = ^{i_apb_pprot};
 
 `ifdef ALY_VPU_DEBUG
   // simulation trace of allocation, retire, flush and register write requests

@@ -77,7 +77,13 @@ module aly_window
     output vrf_wr_t o_wr1,
 
     output logic o_store_pending,
-    output logic o_head_fault
+    output logic o_head_fault,
+
+    // issue-to-result cycles of an indexed access wholly in TCM
+    input  logic [STAMP_W-1:0] i_stamp,
+    output logic               o_idx_valid,
+    output logic               o_idx_store,
+    output logic [       15:0] o_idx_latency
 );
 
   localparam int unsigned CNT_W = TAG_W + 1;
@@ -93,6 +99,7 @@ module aly_window
   logic     [     WINDOW-1:0]                   vxsat_r;
   logic     [     WINDOW-1:0]                   is_mem_r;
   logic     [     WINDOW-1:0]                   is_store_r;
+  logic     [     WINDOW-1:0]                   axi_r;
   logic     [     WINDOW-1:0][             4:0] fflags_r;
   cause_e   [     WINDOW-1:0]                   cause_r;
   logic     [     WINDOW-1:0][        VL_W-1:0] elem_r;
@@ -214,6 +221,7 @@ module aly_window
       vxsat_r <= '0;
       is_mem_r <= '0;
       is_store_r <= '0;
+      axi_r <= '0;
       fflags_r <= '0;
       head_r <= '0;
       tail_r <= '0;
@@ -253,6 +261,7 @@ module aly_window
         trim_r[i_mem_done.tag]   <= i_mem_done.trim && !i_mem_done.fault;
         fflags_r[i_mem_done.tag] <= fflags_r[i_mem_done.tag] | i_mem_done.fflags;
         vxsat_r[i_mem_done.tag]  <= vxsat_r[i_mem_done.tag] | i_mem_done.vxsat;
+        axi_r[i_mem_done.tag]    <= i_mem_done.axi;
       end
 
       if (alloc) begin
@@ -266,6 +275,7 @@ module aly_window
         fflags_r[tail_r] <= '0;
         is_mem_r[tail_r] <= alloc_issues && is_mem_unit(i_insn.unit);
         is_store_r[tail_r] <= i_insn.unit == U_ST;
+        axi_r[tail_r] <= 1'b0;
         tail_r <= tail_r + TAG_W'(1'b1);
       end
       if (retire) begin
@@ -356,6 +366,36 @@ module aly_window
       ret_vxsat_r <= vxsat_r[head_r];
     end
   end
+
+  // indexed access latency
+  logic               idx_valid_r;
+  logic               idx_store_r;
+  logic [STAMP_W-1:0] idx_latency_r;
+  logic               head_indexed;
+
+  assign head_indexed = (insn_r[head_r].mem_mode == MM_IDX_UNORD) ||
+      (insn_r[head_r].mem_mode == MM_IDX_ORD);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idx_valid_r <= 1'b0;
+    end else begin
+      idx_valid_r <= retire && is_mem_r[head_r] && head_indexed && !fault_r[head_r] &&
+          !axi_r[head_r];
+    end
+  end
+
+  // the result reaches the core in the cycle after retire, hence the one
+  always_ff @(posedge i_clk) begin
+    if (retire) begin
+      idx_store_r   <= is_store_r[head_r];
+      idx_latency_r <= i_stamp - insn_r[head_r].stamp + STAMP_W'(1'b1);
+    end
+  end
+
+  assign o_idx_valid = idx_valid_r;
+  assign o_idx_store = idx_store_r;
+  assign o_idx_latency = idx_latency_r;
 
   assign o_result_valid = res_valid_r && i_rst_n;
   assign o_result_id = res_id_r;

@@ -66,6 +66,11 @@ package aly_window_pkg;
     logic [1:0]             data_shift;
     logic [EG_IDX_W-1:0]    field_off;
     logic                   index_valid;
+    logic                   collect;
+    logic [4:0]             collect_remain;
+    logic [SLOTS-1:0]       emit_src_valid;
+    logic                   emit_dst_valid;
+    logic                   emit_pair;
     unit_e                  unit;
     logic [7:0]             func;
     sew_e                   sew;
@@ -101,6 +106,14 @@ package aly_window_pkg;
 
   function automatic logic is_mask_logic(unit_e unit, logic [7:0] func);
     return (unit == U_ALU) && (func >= 8'(ALU_MAND)) && (func <= 8'(ALU_MXNOR));
+  endfunction
+
+  // permutes that read the whole vs2 group before writing the first destination EG
+  function automatic logic is_two_pass(unit_e unit, logic [7:0] func);
+    return (unit == U_PERM) &&
+           ((func == 8'(PERM_SLIDEDOWN)) || (func == 8'(PERM_SLIDE1DOWN)) ||
+            (func == 8'(PERM_FSLIDE1DOWN)) || (func == 8'(PERM_RGATHER_VV)) ||
+            (func == 8'(PERM_RGATHER_VX)) || (func == 8'(PERM_RGATHEREI16)));
   endfunction
 
   // v0 is an operand of merges and carry ops, not a mask, so every body element is written

@@ -25,6 +25,9 @@ package aly_pkg;
   localparam int unsigned IBUF = 4;
   localparam int unsigned CP_ID_W = 5;
   localparam int unsigned OPI_W = 8;
+
+  // low bits of the cycle of an instruction's issue handshake, for the latency registers
+  localparam int unsigned STAMP_W = 16;
   localparam int unsigned VRF_RD_PORTS = 3;
   localparam int unsigned VRF_WR_PORTS = 2;
 
@@ -265,6 +268,7 @@ package aly_pkg;
     logic [11:0]        csr;
     logic [VL_W-1:0]    new_vl;      // vset{i}vl{i} result
     vtype_t             new_vtype;
+    logic [STAMP_W-1:0] stamp;
   } insn_t;
 
   // VRF read request: one EG, spread by 2^spread with part selecting the slice
@@ -355,6 +359,7 @@ package aly_pkg;
     logic [63:0]      scalar;
     logic [4:0]       fflags;
     logic             vxsat;
+    logic             axi;           // a memory instruction reached the AXI manager
   } done_t;
 
   // TCM bank request from the vector side
@@ -406,6 +411,7 @@ package aly_pkg;
   typedef struct packed {
     logic [MAXI_DATA_W-1:0] data;
     axi_err_e               err;
+    logic                   refused;  // answered at once, the port was in quarantine
     logic                   last;
   } axi_rrsp_t;
 

@@ -333,6 +333,12 @@ unsigned body_ops(const Ctx& c, unsigned op_sew) {
   return ceil_div(c.s.vl, 256 / op_sew);
 }
 
+// permutes that collect the whole vs2 group before they emit the destination
+unsigned two_pass_ops(const Ctx& c, unsigned sew, float lmul) {
+  if (c.s.vstart >= c.s.vl) return 0;
+  return egs_of(lmul) + body_ops(c, sew);
+}
+
 bool fp_sew_ok(FpRule r, unsigned sew) {
   switch (r) {
     case F_NORM: return sew == 32 || sew == 64;
@@ -507,7 +513,7 @@ void decode_arith(Ctx& c, const Entry& en, uint64_t rs1v, unsigned frm) {
       c.require_vm();
       e.dst = grp(c.rd, l);
       e.src2 = grp(c.rs2, l, 0, true);
-      e.nops = body_ops(c, sew);
+      e.nops = two_pass_ops(c, sew, l);
       break;
     case S_GATHER16: {
       const float vemul = 16.0f / sew * l;
@@ -520,8 +526,11 @@ void decode_arith(Ctx& c, const Entry& en, uint64_t rs1v, unsigned frm) {
       c.require_vm();
       e.dst = grp(c.rd, l);
       e.src2 = grp(c.rs2, l, 0, true);
-      e.src1 = grp(c.rs1, vemul, 0, true);
-      e.nops = body_ops(c, sew);
+      // the 16-bit indices of one destination EG: half, a quarter or an eighth of an EG at
+      // SEW 16, 32, 64, two EGs at SEW 8 (the second on the vd port)
+      e.src1 = grp(c.rs1, vemul, sew == 64 ? 2 : sew == 32 ? 1 : 0, true);
+      if (sew == 8) e.src3 = e.src1;
+      e.nops = two_pass_ops(c, sew, l);
       break;
     }
     case S_SLIDEUP:
@@ -532,7 +541,7 @@ void decode_arith(Ctx& c, const Entry& en, uint64_t rs1v, unsigned frm) {
       if (en.shape == S_SLIDEUP) c.require(!is_overlapped(c.rd, (int)l, c.rs2, (int)l));
       e.dst = grp(c.rd, l);
       e.src2 = grp(c.rs2, l, 0, true);
-      e.nops = body_ops(c, sew);
+      e.nops = en.shape == S_SLIDEUP ? body_ops(c, sew) : two_pass_ops(c, sew, l);
       break;
     case S_MV_X_S:
       e.rd_kind = en.func == PERM_FMV_F_S ? 2 : 1;
@@ -547,7 +556,11 @@ void decode_arith(Ctx& c, const Entry& en, uint64_t rs1v, unsigned frm) {
       c.require(c.s.vstart == 0);
       e.rd_kind = 1;
       e.src2 = grp(c.rs2, 1, 0, true);
+      if (!c.vm) e.src1 = grp(0, 1, 0, true);
       e.nops = c.s.vstart >= c.s.vl ? 0 : ceil_div(c.s.vl, 256);
+      // the result of an empty body: no bits set, none found
+      e.check_rs1 = true;
+      e.rs1 = en.func == PERM_CPOP ? 0 : ~0ull;
       break;
     case S_MSBF:
       c.require(c.s.vstart == 0);
@@ -556,6 +569,11 @@ void decode_arith(Ctx& c, const Entry& en, uint64_t rs1v, unsigned frm) {
       e.mask_dst = true;
       e.dst = grp(c.rd, 1);
       e.src2 = grp(c.rs2, 1, 0, true);
+      // masked: v0 on the vs1 port, the old destination on the vd port
+      if (!c.vm) {
+        e.src1 = grp(0, 1, 0, true);
+        e.src3 = grp(c.rd, 1, 0, true);
+      }
       e.nops = c.s.vstart >= c.s.vl ? 0 : ceil_div(c.s.vl, 256);
       break;
     case S_IOTA:

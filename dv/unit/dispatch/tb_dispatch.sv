@@ -90,7 +90,8 @@ module tb_dispatch
       .i_flush        (i_flush),
       .i_window_empty (i_window_empty),
       .o_ibuf_store   (o_ibuf_store),
-      .o_busy         (o_busy)
+      .o_busy         (o_busy),
+      .o_stamp        ()
   );
 
   assign o_id = insn.id;

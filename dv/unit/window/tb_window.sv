@@ -148,7 +148,11 @@ module tb_window;
       .o_perm_wr_gnt      (perm_wr_gnt),
       .o_wr1              (wr1),
       .o_store_pending    (store_pending),
-      .o_head_fault       ()
+      .o_head_fault       (),
+      .i_stamp            ('0),
+      .o_idx_valid        (),
+      .o_idx_store        (),
+      .o_idx_latency      ()
   );
 
   // random numbers
@@ -184,6 +188,7 @@ module tb_window;
     int kidx;
     int count;
     bit bits;
+    bit collect;
     eg_op_t seen;
     bit issued;
     function new();
@@ -195,6 +200,7 @@ module tb_window;
       dst_valid = 0;
       wr_eg = NO_EG;
       bits = 0;
+      collect = 0;
       issued = 0;
     endfunction
   endclass
@@ -387,9 +393,13 @@ module tb_window;
     int count;
     n = x.insn;
     wsew = int'(n.vtype.sew);
-    if (n.wide_dst || n.narrow_dst || n.wide_src2) wsew = wsew + 1;
+    if ((n.wide_dst || n.narrow_dst || n.wide_src2) && x.kind != K_PERM) wsew = wsew + 1;
     count = 32 >> wsew;
     x.elems_per_op = count;
+    if (x.kind == K_PERM && is_two_pass(n.unit, n.func)) begin
+      build_two_pass_ops(x, count);
+      return;
+    end
     for (int i = 0; i < int'(n.nops); i++) begin
       OpM   m;
       grp_t g [SLOTS];
@@ -438,6 +448,46 @@ module tb_window;
       x.ops.push_back(m);
     end
     if (x.kind == K_PERM && n.dst.valid) begin
+      for (int e = 0; e < int'(n.dst.count); e++) x.wexp[int'(n.dst.base)+e] = 1;
+    end
+  endfunction
+
+  // two-pass permutes: collect ops over the vs2 group, then one emit op per destination EG
+  function automatic void build_two_pass_ops(Instr x, int count);
+    insn_t n;
+    int    g;
+    n = x.insn;
+    g = int'(n.src2.count);
+    for (int i = 0; i < int'(n.nops); i++) begin
+      OpM m;
+      m = new();
+      m.count = count;
+      if (i < g) begin
+        m.collect = 1;
+        m.kidx = 0;
+        m.src_eg[SLOT_VS2] = int'(n.src2.base) + i;
+      end else begin
+        int j;
+        j = i - g;
+        m.kidx = j;
+        m.dst_valid = n.dst.valid;
+        m.dst_eg = int'(n.dst.base) + j;
+        m.dst_mode = int'(WM_FULL);
+        m.dst_half = 0;
+        m.dst_midx = 0;
+        m.dst_done = 1;
+        if (n.src3.valid) begin
+          m.src_eg[SLOT_VS1] = int'(n.src1.base) + 2 * j;
+          m.src_eg[SLOT_VD]  = int'(n.src3.base) + 2 * j + 1;
+        end else if (n.src1.valid) begin
+          m.src_eg[SLOT_VS1] = int'(n.src1.base) + (j >> n.src1.shift);
+          m.src_spread[SLOT_VS1] = int'(n.src1.shift);
+          m.src_part[SLOT_VS1] = j & ((1 << n.src1.shift) - 1);
+        end
+      end
+      x.ops.push_back(m);
+    end
+    if (n.dst.valid) begin
       for (int e = 0; e < int'(n.dst.count); e++) x.wexp[int'(n.dst.base)+e] = 1;
     end
   endfunction
@@ -652,16 +702,44 @@ module tb_window;
     n.vl = VL_W'(1 + pick(vlmax));
     n.vm = chance(70);
     n.func = 8'(pick(int'(PERM_FMV_S_F) + 1));
+    // the 16-bit index group of vrgatherei16 at SEW 8 is twice the data group
+    if (n.func == 8'(PERM_RGATHEREI16) && sew == 0 && lmul == 3) n.func = 8'(PERM_RGATHER_VV);
     srcegs = (int'(n.vl) * (8 << sew) + EG_W - 1) / EG_W;
     n.vs2 = 5'(pick_reg(regs_of(lmul)));
     n.src2 = make_grp(int'(n.vs2), egs_of(lmul), 0, 1'b1);
-    if (chance(20)) begin
+    if (is_two_pass(U_PERM, n.func)) begin
+      int ilmul;
+      n.nops = OPI_W'(int'(n.src2.count) + srcegs);
+      if (n.func == 8'(PERM_RGATHER_VV)) begin
+        n.vs1  = 5'(pick_reg(regs_of(lmul)));
+        n.src1 = make_grp(int'(n.vs1), egs_of(lmul), 0, 1'b1);
+      end else if (n.func == 8'(PERM_RGATHEREI16)) begin
+        ilmul  = lmul + 1 - sew;
+        n.vs1  = 5'(pick_reg(regs_of(ilmul)));
+        n.src1 = make_grp(int'(n.vs1), egs_of(ilmul), (sew == 0) ? 0 : sew - 1, 1'b1);
+        if (sew == 0) n.src3 = n.src1;
+      end else if (n.func != 8'(PERM_SLIDEDOWN)) begin
+        n.use_scalar = 1'b1;
+        n.rs1 = {rnd(), rnd()};
+      end
+      do begin
+        n.vd  = 5'(pick_reg(regs_of(lmul)));
+        n.dst = make_grp(int'(n.vd), egs_of(lmul), 0, 1'b1);
+      end while (grp_overlap(
+          n.dst, n.src1
+      ) || grp_overlap(
+          n.dst, n.src2
+      ));
+      if (touches_v0(n.dst)) n.vm = 1'b1;
+    end else if (chance(20)) begin
       n.rd_kind = RD_X;
       n.rd = 5'(pick(32));
       n.nops = 1;
       n.vm = 1'b1;
     end else begin
       n.nops = OPI_W'(srcegs);
+      n.wide_dst = (n.func == 8'(PERM_WREDSUMU) || n.func == 8'(PERM_WREDSUM) ||
+                    n.func == 8'(PERM_FWREDUSUM) || n.func == 8'(PERM_FWREDOSUM)) && sew != 3;
       if (chance(40)) begin
         n.vs1  = 5'(pick_reg(regs_of(lmul)));
         n.src1 = make_grp(int'(n.vs1), egs_of(lmul), 0, 1'b1);
@@ -1036,7 +1114,10 @@ module tb_window;
     if (o.first != (o.idx == 0) || o.last != (int'(o.idx) == x.ops.size() - 1)) begin
       fail($sformatf("seq %0d op %0d first/last wrong", x.seq, o.idx));
     end
-    if (m.dst_valid && x.kind != K_PERM) begin
+    if (x.kind == K_PERM && o.wr != m.dst_valid) begin
+      fail($sformatf("seq %0d op %0d wr %0d, expected %0d", x.seq, o.idx, o.wr, m.dst_valid));
+    end
+    if (m.dst_valid && (x.kind != K_PERM || is_two_pass(x.insn.unit, x.insn.func))) begin
       if (int'(o.dst.eg) != m.dst_eg || int'(o.dst.mode) != m.dst_mode ||
           int'(o.dst.half) != m.dst_half || int'(o.dst.midx) != m.dst_midx ||
           (m.dst_mode != int'(WM_MASK) && m.dst_mode != int'(WM_BITS) &&
@@ -1170,6 +1251,7 @@ module tb_window;
         if (!x.fault && !x.trim) fail($sformatf("seq %0d op %0d never issued", x.seq, i));
         continue;
       end
+      if (x.ops[i].collect) continue;
       expect_elems(x, x.ops[i], mask, en, raw);
       if (x.ops[i].seen.elem_en != en) begin
         fail($sformatf("seq %0d op %0d elem_en %h expected %h", x.seq, i, x.ops[i].seen.elem_en, en

@@ -1,4 +1,4 @@
-WINDOW_BUILD := build/test-window
+WINDOW_BUILD ?= build/test-window
 WINDOW_SEEDS := 1 2 3 4 5 6 7 8
 WINDOW_INSNS := 3000
 WINDOW_SOURCES := \
