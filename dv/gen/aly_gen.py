@@ -424,37 +424,61 @@ class Program:
         masked = self.mask()
         kind = rng.random()
         vd = self.dest(masked=masked)
-        if kind < 0.2:
+        if kind < 0.15:
             op = rng.choice(["vslideup", "vslidedown"])
-            self.emit(f"li t0, {rng.choice([0, 1, 3, self.vlmax(), rng.randrange(0, 600)])}")
-            self.emit(f"{op}.vx v{vd}, v{self.group()}, t0{masked}")
-        elif kind < 0.3:
+            if rng.random() < 0.3:
+                self.emit(f"{op}.vi v{vd}, v{self.group()}, {rng.randrange(0, 32)}{masked}")
+            else:
+                self.emit(f"li t0, {rng.choice([0, 1, 3, self.vlmax() - 1, self.vlmax(), self.vlmax() + 1, rng.randrange(0, 600), 1 << 40])}")
+                self.emit(f"{op}.vx v{vd}, v{self.group()}, t0{masked}")
+        elif kind < 0.25:
             self.emit(f"li t0, {rng.randrange(-1000, 1000)}")
             self.emit(f"{rng.choice(['vslide1up', 'vslide1down'])}.vx v{vd}, v{self.group()}, t0{masked}")
+        elif kind < 0.3:
+            scalar = "fa0" if self.sew == 64 else "fa1"
+            self.emit(f"{rng.choice(['vfslide1up', 'vfslide1down'])}.vf v{vd}, v{self.group()}, {scalar}{masked}")
+        elif kind < 0.4:
+            form = rng.randrange(4)
+            if form == 0:
+                self.emit(f"vrgather.vv v{vd}, v{self.group()}, v{self.group()}{masked}")
+            elif form == 1:
+                self.emit(f"li t0, {rng.choice([0, 1, self.vlmax() - 1, self.vlmax(), rng.randrange(0, 1 << 20)])}")
+                self.emit(f"vrgather.vx v{vd}, v{self.group()}, t0{masked}")
+            elif form == 2:
+                self.emit(f"vrgather.vi v{vd}, v{self.group()}, {rng.randrange(0, 32)}{masked}")
+            else:
+                scale = 16 / self.sew
+                self.emit(f"vrgatherei16.vv v{vd}, v{self.group()}, v{self.group(scale)}{masked}")
         elif kind < 0.45:
-            self.emit(f"vrgather.vv v{vd}, v{self.group()}, v{self.group()}{masked}")
-        elif kind < 0.5:
             self.emit(f"vcompress.vm v{vd}, v{self.group()}, v{rng.randrange(0, 32)}")
-        elif kind < 0.7:
-            op = rng.choice(["vredsum", "vredand", "vredor", "vredxor", "vredminu", "vredmin", "vredmaxu", "vredmax"])
+        elif kind < 0.6:
+            op = rng.choice(["vredsum", "vredand", "vredor", "vredxor", "vredminu", "vredmin", "vredmaxu", "vredmax",
+                             "vwredsum", "vwredsumu"])
             self.emit(f"{op}.vs v{rng.randrange(0, 32)}, v{self.group()}, v{rng.randrange(0, 32)}{masked}")
-        elif kind < 0.8:
+        elif kind < 0.67:
+            op = rng.choice(["vfredusum", "vfredosum", "vfredmin", "vfredmax", "vfwredusum", "vfwredosum"])
+            self.emit(f"{op}.vs v{rng.randrange(0, 32)}, v{self.group()}, v{rng.randrange(0, 32)}{masked}")
+        elif kind < 0.75:
             op = rng.choice(["vcpop.m", "vfirst.m"])
             self.emit(f"{op} t2, v{rng.randrange(0, 32)}{masked}")
-        elif kind < 0.9:
+        elif kind < 0.85:
             op = rng.choice(["vmsbf.m", "vmsif.m", "vmsof.m"])
             self.emit(f"{op} v{rng.randrange(1, 32)}, v{rng.randrange(1, 32)}{masked}")
         else:
-            choice = rng.randrange(4)
+            choice = rng.randrange(6)
             if choice == 0:
                 self.emit(f"vid.v v{vd}{masked}")
             elif choice == 1:
                 self.emit(f"viota.m v{vd}, v{rng.randrange(1, 32)}{masked}")
             elif choice == 2:
                 self.emit(f"vmv.x.s t2, v{rng.randrange(0, 32)}")
-            else:
+            elif choice == 3:
                 self.emit(f"li t0, {rng.randrange(-(1 << 40), 1 << 40)}")
                 self.emit(f"vmv.s.x v{rng.randrange(0, 32)}, t0")
+            elif choice == 4:
+                self.emit(f"vfmv.f.s fa2, v{rng.randrange(0, 32)}")
+            else:
+                self.emit(f"vfmv.s.f v{rng.randrange(0, 32)}, {'fa0' if self.sew == 64 else 'fa1'}")
 
     def gen_stride(self):
         rng = self.rng

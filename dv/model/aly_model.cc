@@ -142,6 +142,7 @@ void Model::Impl::exec_opv() {
     require(vstart == 0);
     require(!vill);
   }
+  if (funct3 != kOpCfg && exec_perm()) return;
   switch (funct3) {
     case kOpCfg: exec_vset(); break;
     case kOpFvv:

@@ -7,26 +7,6 @@ void Model::Impl::exec_fp() {
   using namespace fp;
   bool vv = funct3 == kOpFvv;
 
-  if (funct6 == 0x10) {
-    require_vtype();
-    check_fp(sew);
-    require(vm);
-    if (vv) {
-      require(vs1 == 0);
-      uint64_t value = src(vs2, 0, sew);
-      if (sew == 32) value |= 0xffffffff00000000ull;
-      result.rd_kind = 2;
-      result.rd = static_cast<uint8_t>(vd);
-      result.data = value;
-    } else {
-      require(vs2 == 0);
-      uint64_t value = rs1;
-      if (sew == 32) value = (value >> 32) == 0xffffffffull ? value & 0xffffffffull : 0x7fc00000ull;
-      if (vl > 0 && vstart < vl) put(vd, 0, sew, value);
-    }
-    return;
-  }
-
   require_vtype();
   int rm = frm;
   Format f = format_for(sew);
@@ -97,30 +77,6 @@ void Model::Impl::exec_fp() {
     if (negate_addend) z = negate(z, format);
     return fma(format, x, y, z, rm, fflags);
   };
-  auto reduce = [&](bool widening, bool canonicalize_empty, auto op) {
-    check_fp(sew);
-    if (widening) require(sew == 32);
-    require(vstart == 0);
-    check_group(vs2, lmul8);
-    if (vl == 0) return;
-    unsigned acc_width = widening ? wide : sew;
-    Format acc_format = widening ? kF64 : f;
-    uint64_t acc = src(vs1, 0, acc_width);
-    bool any = false;
-    for (uint64_t i = 0; i < vl; ++i) {
-      if (!active(i)) continue;
-      any = true;
-      uint64_t element = src(vs2, i, sew);
-      if (widening) element = up(element);
-      acc = op(acc_format, acc, element);
-    }
-    if (!any && canonicalize_empty && is_nan(acc_format, acc)) {
-      if (is_signaling(acc_format, acc)) fflags |= kNv;
-      acc = canonical_nan(acc_format);
-    }
-    put(vd, 0, acc_width, acc);
-  };
-  auto add_op = [&](Format format, uint64_t a, uint64_t b) { return add(format, a, b, rm, fflags); };
   uint64_t sign = 1ull << (sew - 1);
 
   switch (funct6) {
@@ -154,52 +110,6 @@ void Model::Impl::exec_fp() {
     case 0x2d: single([&](uint64_t a, uint64_t b, uint64_t d) { return fused(f, b, a, d, true, true); }); break;
     case 0x2e: single([&](uint64_t a, uint64_t b, uint64_t d) { return fused(f, b, a, d, false, true); }); break;
     case 0x2f: single([&](uint64_t a, uint64_t b, uint64_t d) { return fused(f, b, a, d, true, false); }); break;
-
-    case 0x01:
-      require(vv);
-      reduce(false, true, add_op);
-      break;
-    case 0x03:
-      require(vv);
-      reduce(false, false, add_op);
-      break;
-    case 0x05:
-      require(vv);
-      reduce(false, false, [&](Format format, uint64_t a, uint64_t b) { return min(format, a, b, fflags); });
-      break;
-    case 0x07:
-      require(vv);
-      reduce(false, false, [&](Format format, uint64_t a, uint64_t b) { return max(format, a, b, fflags); });
-      break;
-    case 0x31:
-      require(vv);
-      reduce(true, true, add_op);
-      break;
-    case 0x33:
-      require(vv);
-      reduce(true, false, add_op);
-      break;
-
-    case 0x0e:
-    case 0x0f: {
-      require(!vv);
-      check_fp(sew);
-      check_group(vd, lmul8);
-      check_group(vs2, lmul8);
-      if (funct6 == 0x0e) check_no_overlap(vd, lmul8, vs2, lmul8);
-      check_masked_dst(vd);
-      for (uint64_t i = vstart; i < vl; ++i) {
-        if (!active(i)) continue;
-        uint64_t value;
-        if (funct6 == 0x0e) {
-          value = i == 0 ? scalar : src(vs2, i - 1, sew);
-        } else {
-          value = i + 1 == vl ? scalar : src(vs2, i + 1, sew);
-        }
-        put(vd, i, sew, value);
-      }
-      break;
-    }
 
     case 0x17: {
       require(!vv);

@@ -133,6 +133,12 @@ struct Model::Impl {
   void exec_int();
   void exec_mvx();
   void exec_fp();
+  bool exec_perm();
+  void exec_perm_int();
+  void exec_perm_mask();
+  void exec_perm_fp();
+  void exec_reduce_int();
+  void exec_reduce_fp();
   void exec_load_store(bool store);
 
   // memory

@@ -142,63 +142,6 @@ void Model::Impl::exec_int() {
     case 0x0a: single(kFormV | kFormX | kFormI, false, [](uint64_t a, uint64_t b) { return a | b; }); break;
     case 0x0b: single(kFormV | kFormX | kFormI, false, [](uint64_t a, uint64_t b) { return a ^ b; }); break;
 
-    case 0x0c: {
-      check_group(vd, lmul8);
-      check_group(vs2, lmul8);
-      check_no_overlap(vd, lmul8, vs2, lmul8);
-      if (vv) {
-        check_group(vs1, lmul8);
-        check_no_overlap(vd, lmul8, vs1, lmul8);
-      }
-      check_masked_dst(vd);
-      for (uint64_t i = vstart; i < vl; ++i) {
-        if (!active(i)) continue;
-        uint64_t index = vv ? src(vs1, i, sew) : form == kFormI ? uimm : rs1;
-        put(vd, i, sew, index < vlmax ? src(vs2, index, sew) : 0);
-      }
-      break;
-    }
-    case 0x0e: {
-      if (vv) {
-        int index_emul8 = lmul8 * 16 / static_cast<int>(sew);
-        check_group(vd, lmul8);
-        check_group(vs2, lmul8);
-        check_group(vs1, index_emul8);
-        check_no_overlap(vd, lmul8, vs2, lmul8);
-        check_no_overlap(vd, lmul8, vs1, index_emul8);
-        check_masked_dst(vd);
-        for (uint64_t i = vstart; i < vl; ++i) {
-          if (!active(i)) continue;
-          uint64_t index = src(vs1, i, 16);
-          put(vd, i, sew, index < vlmax ? src(vs2, index, sew) : 0);
-        }
-        break;
-      }
-      check_group(vd, lmul8);
-      check_group(vs2, lmul8);
-      check_no_overlap(vd, lmul8, vs2, lmul8);
-      check_masked_dst(vd);
-      uint64_t offset = form == kFormI ? uimm : rs1;
-      for (uint64_t i = std::max(vstart, offset); i < vl; ++i) {
-        if (!active(i)) continue;
-        put(vd, i, sew, src(vs2, i - offset, sew));
-      }
-      break;
-    }
-    case 0x0f: {
-      allow(kFormX | kFormI);
-      check_group(vd, lmul8);
-      check_group(vs2, lmul8);
-      check_masked_dst(vd);
-      uint64_t offset = form == kFormI ? uimm : rs1;
-      for (uint64_t i = vstart; i < vl; ++i) {
-        if (!active(i)) continue;
-        bool inside = offset < vlmax && i < vlmax - offset;
-        put(vd, i, sew, inside ? src(vs2, i + offset, sew) : 0);
-      }
-      break;
-    }
-
     case 0x10:
     case 0x12: {
       bool subtract = funct6 == 0x12;
@@ -343,24 +286,6 @@ void Model::Impl::exec_int() {
       });
       break;
 
-    case 0x30:
-    case 0x31: {
-      allow(kFormV);
-      require(sew < 64);
-      require(vstart == 0);
-      check_group(vs2, lmul8);
-      if (vl == 0) break;
-      bool is_signed = funct6 == 0x31;
-      uint64_t wide = 2 * sew;
-      uint64_t sum = src(vs1, 0, 2 * sew);
-      for (uint64_t i = 0; i < vl; ++i) {
-        if (!active(i)) continue;
-        uint64_t a = src(vs2, i, sew);
-        sum += is_signed ? sext(a, sew) : a;
-      }
-      put(vd, 0, static_cast<unsigned>(wide), sum & width_mask(2 * sew));
-      break;
-    }
     default: illegal();
   }
 }
@@ -368,63 +293,6 @@ void Model::Impl::exec_int() {
 void Model::Impl::exec_mvx() {
   bool vv = funct3 == kOpMvv;
   uint64_t mask = width_mask(sew);
-
-  // integer reductions
-  if (funct6 <= 0x07 && vv) {
-    require_vtype();
-    require(vstart == 0);
-    check_group(vs2, lmul8);
-    if (vl == 0) return;
-    uint64_t acc = src(vs1, 0, sew);
-    for (uint64_t i = 0; i < vl; ++i) {
-      if (!active(i)) continue;
-      uint64_t a = src(vs2, i, sew);
-      int64_t sa = as_signed(a, sew), sacc = as_signed(acc, sew);
-      switch (funct6) {
-        case 0: acc = acc + a; break;
-        case 1: acc &= a; break;
-        case 2: acc |= a; break;
-        case 3: acc ^= a; break;
-        case 4: acc = std::min(acc, a); break;
-        case 5: acc = sa < sacc ? a : acc; break;
-        case 6: acc = std::max(acc, a); break;
-        default: acc = sa > sacc ? a : acc; break;
-      }
-      acc &= mask;
-    }
-    put(vd, 0, sew, acc);
-    return;
-  }
-
-  // vmv.x.s, vcpop.m, vfirst.m
-  if (funct6 == 0x10 && vv) {
-    require_vtype();
-    result.rd_kind = 1;
-    result.rd = static_cast<uint8_t>(vd);
-    if (vs1 == 0x00) {
-      require(vm);
-      result.data = sext(src(vs2, 0, sew), sew);
-      return;
-    }
-    require(vs1 == 0x10 || vs1 == 0x11);
-    require(vstart == 0);
-    uint64_t count = 0;
-    int64_t first = -1;
-    for (uint64_t i = 0; i < vl; ++i) {
-      if (!active(i) || !src_bit(vs2, i)) continue;
-      if (first < 0) first = static_cast<int64_t>(i);
-      ++count;
-    }
-    result.data = vs1 == 0x10 ? count : static_cast<uint64_t>(first);
-    return;
-  }
-  // vmv.s.x
-  if (funct6 == 0x10) {
-    require_vtype();
-    require(vm && vs2 == 0);
-    if (vl > 0 && vstart < vl) put(vd, 0, sew, rs1 & mask);
-    return;
-  }
 
   require_vtype();
   uint64_t scalar = rs1 & mask;
@@ -485,29 +353,6 @@ void Model::Impl::exec_mvx() {
         return static_cast<uint64_t>(roundoff_signed(static_cast<i128>(s(a)) - s(b), 1, vxrm));
       });
       break;
-    case 0x0e: {
-      require(!vv);
-      check_group(vd, lmul8);
-      check_group(vs2, lmul8);
-      check_no_overlap(vd, lmul8, vs2, lmul8);
-      check_masked_dst(vd);
-      for (uint64_t i = vstart; i < vl; ++i) {
-        if (!active(i)) continue;
-        put(vd, i, sew, i == 0 ? scalar : src(vs2, i - 1, sew));
-      }
-      break;
-    }
-    case 0x0f: {
-      require(!vv);
-      check_group(vd, lmul8);
-      check_group(vs2, lmul8);
-      check_masked_dst(vd);
-      for (uint64_t i = vstart; i < vl; ++i) {
-        if (!active(i)) continue;
-        put(vd, i, sew, i + 1 == vl ? scalar : src(vs2, i + 1, sew));
-      }
-      break;
-    }
     case 0x12: {
       require(vv);
       unsigned factor;
@@ -532,63 +377,6 @@ void Model::Impl::exec_mvx() {
         if (!active(i)) continue;
         uint64_t a = src(vs2, i, from);
         put(vd, i, sew, (is_signed ? sext(a, from) : a) & mask);
-      }
-      break;
-    }
-    case 0x14: {
-      require(vv);
-      if (vs1 == 0x01 || vs1 == 0x02 || vs1 == 0x03) {
-        require(vstart == 0);
-        require(vd != vs2);
-        check_masked_dst(vd);
-        bool found = false;
-        for (uint64_t i = 0; i < vl; ++i) {
-          if (!active(i)) continue;
-          bool bit = src_bit(vs2, i);
-          bool out;
-          if (found) {
-            out = false;
-          } else if (bit) {
-            found = true;
-            out = vs1 != 0x01;
-          } else {
-            out = vs1 != 0x02;
-          }
-          put_bit(vd, i, out);
-        }
-      } else if (vs1 == 0x10) {
-        require(vstart == 0);
-        check_group(vd, lmul8);
-        check_no_overlap(vd, lmul8, vs2, 8);
-        check_masked_dst(vd);
-        uint64_t count = 0;
-        for (uint64_t i = 0; i < vl; ++i) {
-          if (!active(i)) continue;
-          put(vd, i, sew, count & mask);
-          if (src_bit(vs2, i)) ++count;
-        }
-      } else if (vs1 == 0x11) {
-        require(vs2 == 0);
-        check_group(vd, lmul8);
-        check_masked_dst(vd);
-        for (uint64_t i = vstart; i < vl; ++i) {
-          if (active(i)) put(vd, i, sew, i & mask);
-        }
-      } else {
-        illegal();
-      }
-      break;
-    }
-    case 0x17: {
-      require(vv && vm);
-      require(vstart == 0);
-      check_group(vd, lmul8);
-      check_group(vs2, lmul8);
-      check_no_overlap(vd, lmul8, vs2, lmul8);
-      check_no_overlap(vd, lmul8, vs1, 8);
-      uint64_t j = 0;
-      for (uint64_t i = 0; i < vl; ++i) {
-        if (src_bit(vs1, i)) put(vd, j++, sew, src(vs2, i, sew));
       }
       break;
     }

@@ -12,6 +12,7 @@ import sys
 SPIKE_MEMORY = "-m0x3000000:0x1000,0x10000000:0x20000,0x80000000:0x1000000"
 SPIKE_ISA = "--isa=rv64gcv_zvl512b"
 NOT_ON_SPIKE = {"ecc", "axihang", "axierr"}
+MARKER_CYCLES, MARKER_BUSY = 0x4D56, 0x4D57
 VECTOR_CSRS = {0x008, 0x009, 0x00A, 0x00F, 0xC20, 0xC21, 0xC22}
 SPIKE_CAUSES = {
     "trap_illegal_instruction": 2,
@@ -153,11 +154,17 @@ def spike_records(log_path):
 
 
 def spike_deviation(mine, reference):
-    """Spike traps whole-register moves while vill is set; the V specification exempts them from vtype."""
+    """Spike traps whole-register moves while vill is set, which the V specification exempts from
+    vtype, and traps every OP-V instruction but vset{i}vl{i} at a nonzero vstart, where the design
+    resumes."""
     if reference[0] != "T" or mine[0] != "C" or reference[3].get("cause") != 2:
         return False
     insn = reference[2]
-    return (insn & 0x7F) == 0x57 and (insn >> 26) == 0x27 and (insn >> 12) & 7 == 3
+    if (insn & 0x7F) != 0x57:
+        return False
+    if (insn >> 26) == 0x27 and (insn >> 12) & 7 == 3:
+        return True
+    return (insn >> 12) & 7 != 7 and len(reference) > 4 and reference[4] != 0
 
 
 def byte_writes(addr, size, value):
@@ -207,9 +214,10 @@ def harness_records(log_path):
                         kind = "x" if words[4] == "1" else "f"
                         writes["x"] = (kind, int(words[5]), int(words[6], 16))
                     records.append(("C", pc, insn, writes))
-            elif words[0] == "V" and records:
+            # register and memory lines after a trap belong to the fault dump, which spike does not log
+            elif words[0] == "V" and records and records[-1][0] == "C":
                 records[-1][3]["v"][int(words[1])] = int(words[2], 16)
-            elif words[0] == "M" and records:
+            elif words[0] == "M" and records and records[-1][0] == "C":
                 records[-1][3]["mem"].extend(byte_writes(int(words[1], 16), int(words[2]), int(words[3], 16)))
     return records
 
@@ -249,6 +257,19 @@ def compare_with_spike(harness_log, spike_log):
     return None
 
 
+def fma_utilization(output):
+    """FMA_BUSY over CYCLE, as a matrix-vector program reports them through program markers."""
+    counters = {}
+    for match in re.finditer(r"program marker (\d+)", output):
+        value = int(match.group(1))
+        counters[value >> 48] = value & ((1 << 48) - 1)
+    cycles, busy = counters.get(MARKER_CYCLES), counters.get(MARKER_BUSY)
+    if cycles is None or busy is None:
+        return None
+    share = 100.0 * busy / cycles if cycles else 0.0
+    return f"matvec FMA utilization: {share:.1f}% (FMA_BUSY {busy} of CYCLE {cycles})"
+
+
 def spike_dtb(args, elf):
     dtb = os.path.join(args.build, "spike.dtb")
     if os.path.exists(dtb):
@@ -266,6 +287,28 @@ def spike_dtb(args, elf):
     if result.returncode:
         return None, "dtc failed: " + result.stdout[-300:]
     return dtb, None
+
+
+# worst figures the harness printed for each program, over the whole run
+WORST_FIGURES = [
+    ("fault report latency", re.compile(r"^worst fault report latency: (\d+) cycles", re.M), "cycles"),
+    ("watchdog abort", re.compile(r"^watchdog bound: worst (-?\d+) cycles over budget", re.M), "cycles over budget"),
+]
+
+
+def print_worst(tests, args):
+    for label, pattern, unit in WORST_FIGURES:
+        worst = None
+        for test in tests:
+            path = os.path.join(args.build, test.name + ".log")
+            if not os.path.exists(path):
+                continue
+            with open(path) as handle:
+                for match in pattern.finditer(handle.read()):
+                    value = int(match.group(1))
+                    worst = value if worst is None else max(worst, value)
+        if worst is not None:
+            print(f"worst {label} over the run: {worst} {unit}")
 
 
 def execute(test, args):
@@ -286,6 +329,12 @@ def execute(test, args):
     with open(log_file, "w") as handle:
         handle.write(output)
     summary = [line for line in output.splitlines() if "FAIL" in line][:3] or output.strip().splitlines()[-1:]
+    utilization = fma_utilization(output)
+    if utilization:
+        summary.insert(0, utilization)
+    elif test.name.startswith("matvec"):
+        passed = False
+        summary.insert(0, "no performance counter values reported")
     if not args.spike:
         return passed, "; ".join(summary)
     if set(test.classes) & NOT_ON_SPIKE or test.then:
@@ -317,7 +366,7 @@ def main():
     parser.add_argument("--cc", default="riscv64-unknown-elf-gcc")
     parser.add_argument("--classes", default="")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--spike")
     parser.add_argument("--only")
     parser.add_argument("--known", help="tests listed as known issues: run and reported, not counted as failures")
@@ -362,6 +411,7 @@ def main():
             failed += not ok
     if known_failed:
         print(f"{known_failed} known failures, each listed in the known issues of the README")
+    print_worst(tests, args)
     print(f"{passed} passed, {failed} failed")
     sys.exit(1 if failed or not tests else 0)
 

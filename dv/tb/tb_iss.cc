@@ -218,6 +218,9 @@ void Core::control_write(uint64_t offset, uint64_t value) {
     case 0x18:
       note("program marker %llu", (unsigned long long)value);
       return;
+    case 0x20:
+      l2_.release_hang(value);
+      return;
     default:
       return;
   }
@@ -225,6 +228,37 @@ void Core::control_write(uint64_t offset, uint64_t value) {
 
 bool Core::load(uint64_t addr, unsigned size, uint64_t& value, bool& blocked) {
   blocked = false;
+
+  // register block: PSLVERR and any load but an aligned word trap as access faults with the address in tval
+  if (addr >= TB_APB_BASE && addr < TB_APB_BASE + TB_APB_SIZE) {
+    blocked = true;
+    if (size != 4 || (addr & 3) || !sub_.registers) {
+      if (!sub_.registers) fail("register load at %#llx with no APB manager", (unsigned long long)addr);
+      trap(5, addr, s_.pc);
+      return true;
+    }
+    uint32_t insn = uint32_t(memory_.read(s_.pc, 4));
+    RegisterAccess access;
+    access.addr = uint32_t(addr - TB_APB_BASE);
+    access.done = [this, insn, addr](uint32_t data, bool error) {
+      sub_wait_ = false;
+      if (error) {
+        trap(5, addr, s_.pc);
+        return;
+      }
+      unsigned rd = field(insn, 11, 7);
+      if ((insn & 0x7f) == 0x07)
+        s_.f[rd] = 0xffffffff00000000ull | data;
+      else if (rd)
+        s_.x[rd] = field(insn, 14, 12) & 4 ? uint64_t(data) : uint64_t(int64_t(int32_t(data)));
+      s_.pc += 4;
+      instructions++;
+    };
+    sub_.registers(std::move(access));
+    sub_wait_ = true;
+    return true;
+  }
+
   if (!in_tcm(addr)) {
     value = memory_.read(addr, size);
     return true;
@@ -272,6 +306,32 @@ bool Core::load(uint64_t addr, unsigned size, uint64_t& value, bool& blocked) {
 
 bool Core::store(uint64_t addr, unsigned size, uint64_t value, bool& blocked) {
   blocked = false;
+  // narrow stores become one transfer with the strobes of their bytes
+  if (addr >= TB_APB_BASE && addr < TB_APB_BASE + TB_APB_SIZE) {
+    blocked = true;
+    if (size > 4 || (addr & (size - 1)) || !sub_.registers) {
+      if (!sub_.registers) fail("register store at %#llx with no APB manager", (unsigned long long)addr);
+      trap(7, addr, s_.pc);
+      return true;
+    }
+    RegisterAccess access;
+    access.addr = uint32_t(addr - TB_APB_BASE) & ~3u;
+    access.write = true;
+    access.data = uint32_t(value << (8 * (addr & 3)));
+    access.strb = uint8_t(((1u << size) - 1) << (addr & 3));
+    access.done = [this, addr](uint32_t, bool error) {
+      sub_wait_ = false;
+      if (error) {
+        trap(7, addr, s_.pc);
+        return;
+      }
+      s_.pc += 4;
+      instructions++;
+    };
+    sub_.registers(std::move(access));
+    sub_wait_ = true;
+    return true;
+  }
   for (unsigned i = 0; i < size; i++) ref_.write8(addr + i, uint8_t(value >> (8 * i)));
   if (tohost_ && addr == tohost_) {
     exit_code_ = value;

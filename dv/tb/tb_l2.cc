@@ -26,9 +26,12 @@ L2Kind L2Model::kind_at(uint64_t addr) const {
   return L2Kind::kOkay;
 }
 
+// a hung target never performs a write, and answers with SLVERR once released
 int L2Model::resp_of(uint64_t addr) const {
   switch (kind_at(addr)) {
-    case L2Kind::kSlverr: return RESP_SLVERR;
+    case L2Kind::kSlverr:
+    case L2Kind::kHang:
+    case L2Kind::kHangData: return RESP_SLVERR;
     case L2Kind::kDecerr: return RESP_DECERR;
     default: return RESP_OKAY;
   }
@@ -41,9 +44,21 @@ uint64_t L2Model::beat_addr(const Burst& burst, unsigned beat) {
   return beat == 0 ? burst.addr : aligned + beat * bytes;
 }
 
+void L2Model::release_hang(uint64_t addr) {
+  for (auto& region : regions_)
+    if (addr >= region.base && addr < region.base + region.size &&
+        (region.kind == L2Kind::kHang || region.kind == L2Kind::kHangData)) {
+      region.kind = L2Kind::kSlverr;
+      note("hung AXI target at %#llx released", (unsigned long long)region.base);
+      return;
+    }
+  fail("no hung AXI target at %#llx to release", (unsigned long long)addr);
+}
+
 void L2Model::reset() {
   reads_.clear();
   writes_.clear();
+  error_open_ = close_pending_ = false;
   ar_pending_ = aw_pending_ = w_pending_ = false;
   r_valid_ = b_valid_ = false;
 }
@@ -159,6 +174,7 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     burst.id = top->o_maxi_arid;
     burst.due = cycle + rng_.range(settings.latency_min, settings.latency_max);
     check_request("AR", burst.addr, burst.len, burst.size, burst.burst);
+    note("axi AR %#llx len %u size %u", (unsigned long long)burst.addr, burst.len, burst.size);
     reads_.push_back(burst);
     if (reads_.size() > max_reads) max_reads = reads_.size();
     if (reads_.size() > MAXI_OUTSTANDING) fail("axi: %zu reads in flight", reads_.size());
@@ -172,7 +188,12 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     burst.size = top->o_maxi_awsize;
     burst.burst = top->o_maxi_awburst;
     burst.id = top->o_maxi_awid;
+    burst.serial = ++serial_;
+    burst.after_error = error_open_;
+    if (burst.after_error) posted_bursts++;
+    if (close_pending_) error_open_ = close_pending_ = false;
     check_request("AW", burst.addr, burst.len, burst.size, burst.burst);
+    note("axi AW %#llx len %u size %u", (unsigned long long)burst.addr, burst.len, burst.size);
     writes_.push_back(burst);
     if (writes_.size() > max_writes) max_writes = writes_.size();
     if (writes_.size() > MAXI_OUTSTANDING) fail("axi: %zu writes in flight", writes_.size());
@@ -207,7 +228,7 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
             uint64_t byte_addr = (addr & ~15ull) + lane;
             uint8_t value = wide_byte(top->o_maxi_wdata, lane);
             memory_.write8(byte_addr, value);
-            written.push_back({byte_addr, value});
+            (target->after_error ? posted_bytes : written).push_back({byte_addr, value, target->serial});
           }
       }
       beats_written++;
@@ -232,8 +253,24 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
 
   // write response taken
   if (b_valid_ && top->o_maxi_bready) {
+    Burst failed = writes_.front();
     writes_.pop_front();
     b_valid_ = false;
+    if (failed.resp != RESP_OKAY && posted) {
+      error_open_ = true;
+      for (auto& burst : writes_)
+        if (!burst.after_error) {
+          burst.after_error = true;
+          posted_bursts++;
+        }
+      for (size_t i = 0; i < written.size();)
+        if (written[i].burst > failed.serial) {
+          posted_bytes.push_back(written[i]);
+          written.erase(written.begin() + i);
+        } else {
+          i++;
+        }
+    }
   }
 }
 

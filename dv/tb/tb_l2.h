@@ -28,6 +28,7 @@ class L2Model {
   L2Model(SparseMemory& memory, Rng& rng) : memory_(memory), rng_(rng) {}
 
   void add_region(const L2Region& region) { regions_.push_back(region); }
+  void release_hang(uint64_t addr);   // the hung target at addr answers everything late, with SLVERR
   L2Kind kind_at(uint64_t addr) const;
   L2Settings settings;
 
@@ -38,9 +39,23 @@ class L2Model {
   struct WriteByte {
     uint64_t addr;
     uint8_t data;
+    uint64_t burst = 0;
   };
   // bytes written with an OKAY response, in bus order, consumed by the harness checker
   std::deque<WriteByte> written;
+
+  // with posted writes, bursts behind a failed one may still be performed; their bytes are kept apart until the
+  // fault has been reported, and the harness copies them into the reference model
+  bool posted = false;
+  std::deque<WriteByte> posted_bytes;
+  uint64_t posted_bursts = 0;      // bursts performed behind a failed one
+  void close_error() {
+    // an address offered before the fault was reported still belongs to the failed instruction
+    if (aw_pending_)
+      close_pending_ = true;
+    else
+      error_open_ = false;
+  }
   unsigned max_reads = 0;
   unsigned max_writes = 0;
   uint64_t beats_read = 0;
@@ -58,6 +73,8 @@ class L2Model {
     uint64_t due = 0;
     int resp = 0;
     bool data_done = false;
+    uint64_t serial = 0;
+    bool after_error = false;
   };
   static uint64_t beat_addr(const Burst& burst, unsigned beat);
   void check_request(const char* channel, uint64_t addr, unsigned len, unsigned size, unsigned burst);
@@ -73,6 +90,9 @@ class L2Model {
   bool ar_pending_ = false, aw_pending_ = false, w_pending_ = false;
   uint64_t ar_seen_[4] = {}, aw_seen_[4] = {};
   uint32_t w_seen_[9] = {};
+  uint64_t serial_ = 0;
+  bool error_open_ = false;
+  bool close_pending_ = false;
 };
 
 }  // namespace tb

@@ -9,6 +9,7 @@
 #include "tb_ecc.h"
 #include "tb_elf.h"
 #include "tb_l2.h"
+#include "tb_bound.h"
 #include "tb_sub.h"
 #include "verilated.h"
 
@@ -26,6 +27,8 @@ struct Options {
   std::string log;
   bool traffic = true;
   bool quiet_bus = false;
+  bool saturate = false;
+  std::string bound;
 };
 
 struct ProgramConfig {
@@ -35,6 +38,9 @@ struct ProgramConfig {
   uint64_t max_cycles = 0;
   int traffic = -1;
   int latency_min = -1, latency_max = -1;
+  unsigned watchdog = 0;                  // the first access faults of the program are watchdog aborts to be timed
+  unsigned min_reads = 0, min_writes = 0; // AXI transactions the program must have in flight at some point
+  double ready_probability = -1, valid_probability = -1;
 };
 
 ProgramConfig parse_config(const ElfImage& image) {
@@ -67,10 +73,27 @@ ProgramConfig parse_config(const ElfImage& image) {
       words >> config.traffic;
     } else if (key == "latency") {
       words >> config.latency_min >> config.latency_max;
+    } else if (key == "watchdog") {
+      config.watchdog = 1;
+      words >> config.watchdog;
+    } else if (key == "outstanding") {
+      words >> config.min_reads >> config.min_writes;
+    } else if (key == "stalls") {
+      words >> config.ready_probability >> config.valid_probability;
     }
   }
   return config;
 }
+
+constexpr uint32_t APB_CTRL = 0x004;
+constexpr uint32_t CTRL_RESET = 0x2;
+constexpr uint32_t CTRL_POSTED_WRITES = 0x1;
+constexpr uint32_t APB_IRQ_STATUS = 0x00C;
+constexpr uint32_t APB_IRQ_ENABLE = 0x010;
+constexpr uint32_t APB_WDOG_BUDGET = 0x014;
+constexpr uint32_t IRQ_BITS = 0x3f;
+constexpr uint32_t IRQ_ENABLE_RESET = 0x7;
+constexpr uint32_t WDOG_BUDGET_RESET = 4096;
 
 // APB manager: one transfer at a time, each access phase held until PREADY
 class Apb {
@@ -82,9 +105,20 @@ class Apb {
   void read(uint32_t addr, std::function<void(uint32_t)> done) {
     queue_.push_back({addr, 0, std::move(done)});
   }
+  void access(RegisterAccess request) {
+    Transfer transfer{request.addr, 0, nullptr};
+    transfer.write = request.write;
+    transfer.wdata = request.data;
+    transfer.strb = request.strb;
+    transfer.program = std::move(request.done);
+    queue_.push_back(std::move(transfer));
+  }
   void reset() {
     active_ = false;
     queue_.clear();
+    wdog_budget = WDOG_BUDGET_RESET;
+    irq_enable = IRQ_ENABLE_RESET;
+    ctrl = CTRL_RESET;
   }
   void drive(Valy_vpu* top, bool in_reset) {
     if (!in_reset && !active_ && !queue_.empty()) {
@@ -96,10 +130,10 @@ class Apb {
     }
     top->i_apb_psel = active_ && !in_reset;
     top->i_apb_penable = active_ && access_ && !in_reset;
-    top->i_apb_pwrite = 0;
+    top->i_apb_pwrite = active_ ? current_.write : rng_.next() & 1;
     top->i_apb_paddr = active_ ? current_.addr : rng_.next() & 0xfff;
-    top->i_apb_pwdata = uint32_t(rng_.next());
-    top->i_apb_pstrb = 0;
+    top->i_apb_pwdata = active_ && current_.write ? current_.wdata : uint32_t(rng_.next());
+    top->i_apb_pstrb = active_ && current_.write ? current_.strb : 0;
     top->i_apb_pprot = 0;
   }
   void sample(Valy_vpu* top, bool in_reset) {
@@ -110,9 +144,36 @@ class Apb {
     if (!active_) return;
     if (!access_) {
       access_ = true;
+      access_cycles_ = 0;
       return;
     }
-    if (top->o_apb_pready) {
+
+    // exactly one wait state
+    access_cycles_++;
+    if (bool(top->o_apb_pready) != (access_cycles_ == 2))
+      fail("APB %s %03x: PREADY %d in access cycle %u", current_.write ? "write" : "read", current_.addr, top->o_apb_pready,
+           access_cycles_);
+    if (top->o_apb_pready && current_.program) {
+      // the program sees PSLVERR as an access fault and checks it itself
+      bool error = top->o_apb_pslverr;
+      if (current_.write && !error) written(current_.addr, current_.wdata, current_.strb);
+      if (error && !current_.write && top->o_apb_prdata != 0)
+        fail("APB read %03x: PSLVERR with data %08x, expected zero", current_.addr, top->o_apb_prdata);
+
+      // the interrupt level follows the status just read, since nothing else runs during a program access
+      if (!current_.write && !error && (current_.addr & ~3u) == APB_IRQ_STATUS) {
+        bool expected = (top->o_apb_prdata & irq_enable & IRQ_BITS) != 0;
+        irq_checks++;
+        if (bool(top->o_irq_error) != expected)
+          fail("o_irq_error %d with IRQ_STATUS %02x and IRQ_ENABLE %02x", top->o_irq_error, top->o_apb_prdata, irq_enable);
+      }
+      note("apb %s %03x data %08x%s", current_.write ? "write" : "read", current_.addr,
+           current_.write ? current_.wdata : uint32_t(top->o_apb_prdata), error ? " PSLVERR" : "");
+      auto program = std::move(current_.program);
+      active_ = false;
+      done++;
+      program(top->o_apb_prdata, error);
+    } else if (top->o_apb_pready) {
       if (top->o_apb_pslverr) fail("APB read %03x: PSLVERR", current_.addr);
       if (current_.done)
         current_.done(top->o_apb_prdata);
@@ -127,17 +188,37 @@ class Apb {
   }
   uint64_t done = 0;
   bool idle() const { return !active_ && queue_.empty(); }
+  uint32_t wdog_budget = WDOG_BUDGET_RESET;
+  uint32_t irq_enable = IRQ_ENABLE_RESET;
+  uint32_t ctrl = CTRL_RESET;
+  uint64_t irq_checks = 0;
+  std::function<void(uint32_t addr)> on_write;   // after a completed program write
 
  private:
   struct Transfer {
     uint32_t addr;
     uint32_t expected;
     std::function<void(uint32_t)> done;
+    bool write = false;
+    uint32_t wdata = 0;
+    uint8_t strb = 0;
+    std::function<void(uint32_t, bool)> program;
   };
+  void written(uint32_t addr, uint32_t data, uint8_t strb) {
+    if ((addr & ~3u) == APB_CTRL && (strb & 1)) ctrl = data & 0xff;
+    if ((addr & ~3u) == APB_IRQ_ENABLE)
+      for (unsigned i = 0; i < 4; i++)
+        if (strb >> i & 1) irq_enable = (irq_enable & ~(0xffu << (8 * i))) | (data & (0xffu << (8 * i)));
+    if ((addr & ~3u) == APB_WDOG_BUDGET)
+      for (unsigned i = 0; i < 4; i++)
+        if (strb >> i & 1) wdog_budget = (wdog_budget & ~(0xffu << (8 * i))) | (data & (0xffu << (8 * i)));
+    if (on_write) on_write(addr & ~3u);
+  }
   Rng& rng_;
   std::deque<Transfer> queue_;
   Transfer current_{};
   bool active_ = false, access_ = false;
+  unsigned access_cycles_ = 0;
   uint64_t started_ = 0;
 };
 
@@ -149,13 +230,15 @@ constexpr unsigned ERRCNT_ECC_CORRECTED = 4;
 constexpr unsigned ERRCNT_ECC_UNCORRECTED = 5;
 constexpr unsigned ERRCNT_SUBORDINATE = 10;
 constexpr uint32_t FAULT_REPORT_LIMIT = 16;
+constexpr uint32_t WATCHDOG_SLACK = 32;
 const char* const ERRCNT_NAMES[ERRCNT_CAUSES] = {"illegal", "misaligned", "pmp", "range", "ecc_corrected", "ecc_uncorrected",
                                                  "slverr", "decerr", "axi_timeout", "watchdog", "subordinate"};
 
 void usage() {
   std::printf(
       "usage: Valy_vpu --elf PROGRAM [--then PROGRAM --reset-at CYCLE] [--seed N] [--max-cycles N]\n"
-      "                [--stall-cycles N] [--log FILE] [--no-traffic] [--verbose]\n");
+      "                [--stall-cycles N] [--log FILE] [--no-traffic] [--verbose]\n"
+      "                [--saturate] [--bound FILE]\n");
 }
 
 }  // namespace
@@ -179,6 +262,8 @@ int main(int argc, char** argv) {
     else if (arg == "--stall-cycles") options.stall_cycles = std::stoull(value(), nullptr, 0);
     else if (arg == "--log") options.log = value();
     else if (arg == "--no-traffic") options.traffic = false;
+    else if (arg == "--saturate") options.saturate = true;
+    else if (arg == "--bound") options.bound = value();
     else if (arg == "--verbose") verbose = true;
     else if (arg[0] == '+') continue;
     else {
@@ -244,7 +329,22 @@ int main(int argc, char** argv) {
     l2.settings.latency_min = config.latency_min;
     l2.settings.latency_max = config.latency_max;
   }
+  if (config.ready_probability >= 0) {
+    l2.settings.ready_probability = config.ready_probability;
+    l2.settings.valid_probability = config.valid_probability;
+  }
   sub.traffic = options.traffic && config.traffic != 0;
+  sub.saturate = options.saturate;
+  StoreWatch store_watch(reference);
+  BoundLog bound_log(reference, options.bound);
+  if (bound_log.active()) {
+    // the core takes every transfer at once, so a latency holds only the design's own cycles
+    core.settings.issue_valid_probability = 1;
+    core.settings.commit_delay_max = 0;
+    core.settings.result_ready_probability = 1;
+    core.settings.junk_probability = 0;
+    core.settings.rekill_probability = 0;
+  }
   core.check_ranges = config.checks;
   if (core.check_ranges.empty()) core.check_ranges = {{TCM_BASE, 0x18000}, {TCM_BASE + 0x1C000, 0x3800}};
   if (!config.fault_checks.empty()) core.fault_ranges = config.fault_checks;
@@ -284,6 +384,10 @@ int main(int argc, char** argv) {
   uint64_t reset_edges = 0;
   bool irq_last = false;
   uint64_t irq_edges = 0;
+  uint64_t committed_at[32] = {};
+  uint64_t last_result = 0, access_faults = 0;
+  int64_t worst_over = 0, best_over = 0;
+  bool result_shown = false;
   queue_preload();
   apb.read(0x000, 0x414C5901);
 
@@ -294,6 +398,15 @@ int main(int argc, char** argv) {
   uint64_t quiet_since = 0;
   uint64_t corrected_base = 0, uncorrected_base = 0;
   uint64_t corrected_seen = 0, uncorrected_seen = 0, sub_errors = 0;
+
+  // program register accesses; a write to an error counter clears it, so the end-of-run check starts again there
+  sub.registers = [&apb](RegisterAccess access) { apb.access(std::move(access)); };
+  apb.on_write = [&](uint32_t addr) {
+    if (addr == APB_ERRCNT + 4 * ERRCNT_ILLEGAL) core.illegal_reported = 0;
+    if (addr == APB_ERRCNT + 4 * ERRCNT_ECC_CORRECTED) corrected_base = ecc_corrected_reads();
+    if (addr == APB_ERRCNT + 4 * ERRCNT_ECC_UNCORRECTED) uncorrected_base = ecc_uncorrected_reads();
+    if (addr == APB_ERRCNT + 4 * ERRCNT_SUBORDINATE) sub.slverr_responses = 0;
+  };
 
   while (true) {
     bool in_reset = reset_left > 0;
@@ -312,10 +425,36 @@ int main(int argc, char** argv) {
     // transfers of this cycle; outputs are checked for reset values from the first clock edge in reset
     reset_settled = reset_edges > 0;
     core.sample(top.get(), in_reset);
+    store_watch.sample(top.get(), in_reset);
+    bound_log.sample(top.get(), in_reset);
+    l2.posted = apb.ctrl & CTRL_POSTED_WRITES;
     l2.sample(top.get(), in_reset);
+    for (auto& byte : l2.posted_bytes) reference.write8(byte.addr, byte.data);
+    l2.posted_bytes.clear();
     sub.sample(top.get(), in_reset);
     apb.sample(top.get(), in_reset);
     if (top->o_irq_error && !irq_last) irq_edges++;
+
+    // watchdog timing from the ports: an instruction is oldest once committed and every older result is taken
+    if (!in_reset) {
+      if (top->i_cp_commit_valid && !top->i_cp_commit_kill) committed_at[top->i_cp_commit_id & 31] = cycle;
+      if (top->o_cp_result_valid && top->o_cp_result_exc && !result_shown &&
+          (top->o_cp_result_cause == 5 || top->o_cp_result_cause == 7)) {
+        uint64_t oldest = std::max(committed_at[top->o_cp_result_id & 31], last_result);
+        int64_t over = int64_t(cycle - oldest) - int64_t(apb.wdog_budget);
+        note("access fault %llu cycles after becoming oldest, budget %u", (unsigned long long)(cycle - oldest), apb.wdog_budget);
+        if (access_faults < config.watchdog) {
+          if (!access_faults || over > worst_over) worst_over = over;
+          if (!access_faults || over < best_over) best_over = over;
+        }
+        access_faults++;
+      }
+      result_shown = top->o_cp_result_valid && !top->i_cp_result_ready;
+      if (top->o_cp_result_valid && top->i_cp_result_ready && top->o_cp_result_exc) l2.close_error();
+      if (top->o_cp_result_valid && top->i_cp_result_ready) last_result = cycle;
+    } else {
+      result_shown = false;
+    }
     irq_last = top->o_irq_error;
 
     top->i_clk = 1;
@@ -359,6 +498,7 @@ int main(int argc, char** argv) {
       sub.reset();
       apb.reset();
       core.vpu_reset();
+      store_watch.reset();
       reference.reset();
       ecc_clear();
       reference.clear_ecc_errors();
@@ -406,6 +546,23 @@ int main(int argc, char** argv) {
     fail("program reported failure code %llu", (unsigned long long)(core.exit_code() >> 1));
   if (!Reference::linked()) fail("reference model not linked");
   if (apb.done == 0) fail("no APB transfer completed");
+  if (config.watchdog) {
+    // the count starts no earlier than the harness sees the instruction become oldest, so an abort below the budget is early
+    if (access_faults < config.watchdog) {
+      fail("%llu access faults, expected at least %u watchdog aborts", (unsigned long long)access_faults, config.watchdog);
+    } else {
+      std::printf("watchdog bound: worst %lld cycles over budget\n", (long long)worst_over);
+      if (worst_over > WATCHDOG_SLACK) fail("watchdog abort %lld cycles over budget, above %u", (long long)worst_over, WATCHDOG_SLACK);
+      if (best_over < 0) fail("watchdog abort %lld cycles before the budget ran out", (long long)-best_over);
+    }
+  }
+  if (config.min_reads || config.min_writes) {
+    std::printf("axi in flight: at most %u reads and %u writes\n", l2.max_reads, l2.max_writes);
+    if (l2.max_reads < config.min_reads) fail("at most %u AXI reads in flight, expected %u", l2.max_reads, config.min_reads);
+    if (l2.max_writes < config.min_writes) fail("at most %u AXI writes in flight, expected %u", l2.max_writes, config.min_writes);
+  }
+  if (l2.posted_bursts) std::printf("posted writes: %llu bursts performed behind a failed one\n", (unsigned long long)l2.posted_bursts);
+  if (apb.irq_checks) std::printf("interrupt level checked at %llu IRQ_STATUS reads\n", (unsigned long long)apb.irq_checks);
 
   // worst-case latencies and error counters
   if (status_queued && apb.idle()) {
@@ -434,6 +591,7 @@ int main(int argc, char** argv) {
     fail("status registers not read at the end of the run");
   }
 
+  store_watch.finish(options.saturate);
   top->final();
   if (log) std::fclose(log);
   std::printf(

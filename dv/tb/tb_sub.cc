@@ -15,7 +15,7 @@ void SubDriver::reset() {
 
 void SubDriver::start_traffic() {
   SubTransfer transfer;
-  if (rng_.chance(0.06)) {
+  if (!saturate && rng_.chance(0.06)) {
     // probe outside the TCM
     transfer.write = rng_.chance(0.5);
     transfer.addr = rng_.chance(0.5) ? TCM_BASE + TCM_SIZE + (rng_.range(0, 0xfff) & ~7ull) : TCM_BASE - 8 * rng_.range(1, 64);
@@ -24,15 +24,15 @@ void SubDriver::start_traffic() {
     transfer.strb = {0xff};
     transfer.expect.assign(1, 3);
   } else {
-    transfer.write = rng_.chance(0.5);
-    transfer.beats = rng_.range(1, 8);
-    uint64_t offset = rng_.range(0, scratch_size / 8 - transfer.beats) * 8;
+    transfer.write = rng_.chance(saturate ? 0.75 : 0.5);
+    transfer.beats = saturate ? 256 : rng_.range(1, 8);
+    uint64_t offset = saturate ? rng_.range(0, scratch_size / 2048 - 1) * 2048 : rng_.range(0, scratch_size / 8 - transfer.beats) * 8;
     uint64_t page_end = ((scratch_base + offset) | 0xfff) + 1;
     if (scratch_base + offset + transfer.beats * 8 > page_end) transfer.beats = (page_end - scratch_base - offset) / 8;
     transfer.addr = scratch_base + offset;
     for (unsigned beat = 0; beat < transfer.beats; beat++) {
       transfer.data.push_back(rng_.next());
-      transfer.strb.push_back(rng_.chance(0.7) ? 0xff : uint8_t(rng_.next()));
+      transfer.strb.push_back(saturate ? uint8_t((rng_.next() & 0x7e) | 1) : rng_.chance(0.7) ? 0xff : uint8_t(rng_.next()));
       transfer.expect.push_back(0);
     }
     if (transfer.write) {
@@ -73,7 +73,7 @@ void SubDriver::drive(Valy_vpu* top, bool in_reset) {
     b_ready_ = r_ready_ = false;
     return;
   }
-  if (!active_ && queue_.empty() && traffic && !hung && rng_.chance(traffic_probability)) start_traffic();
+  if (!active_ && queue_.empty() && traffic && !hung && (saturate || rng_.chance(traffic_probability))) start_traffic();
   if (!active_ && !queue_.empty() && !hung) {
     current_ = std::move(queue_.front());
     queue_.pop_front();
@@ -104,8 +104,8 @@ void SubDriver::drive(Valy_vpu* top, bool in_reset) {
   top->i_saxi_arlen = current_.beats - 1;
   top->i_saxi_arsize = current_.size;
   top->i_saxi_arburst = 1;
-  b_ready_ = rng_.chance(ready_probability);
-  r_ready_ = rng_.chance(ready_probability);
+  b_ready_ = saturate || rng_.chance(ready_probability);
+  r_ready_ = saturate || rng_.chance(ready_probability);
   top->i_saxi_bready = b_ready_;
   top->i_saxi_rready = r_ready_;
 }

@@ -8,6 +8,19 @@
 
 namespace tb {
 
+// APB register block as the scalar core sees it
+constexpr uint64_t TB_APB_BASE = 0x03010000ull;
+constexpr uint64_t TB_APB_SIZE = 0x1000ull;
+
+// a 32-bit register access of the scalar core, carried out by the harness as one APB transfer
+struct RegisterAccess {
+  uint32_t addr = 0;
+  bool write = false;
+  uint32_t data = 0;
+  uint8_t strb = 0xf;
+  std::function<void(uint32_t data, bool error)> done;
+};
+
 // one transaction on the AXI subordinate port of the TCM
 struct SubTransfer {
   bool write = false;
@@ -40,6 +53,7 @@ class SubDriver {
   // random traffic
   bool traffic = false;
   double traffic_probability = 0.02;
+  bool saturate = false;   // back-to-back long bursts of partial writes, so the port wants its slot on every bank
   uint64_t scratch_base = TCM_BASE + 0x18000;
   uint64_t scratch_size = 0x4000;
   double ready_probability = 0.8;
@@ -48,6 +62,7 @@ class SubDriver {
   uint64_t worst_wait = 0;
   uint64_t slverr_responses = 0;   // beats since the last reset
   bool hung = false;
+  std::function<void(RegisterAccess)> registers;   // the harness's APB manager
 
  private:
   void start_traffic();

@@ -115,6 +115,7 @@ void test_widening();
 void test_mask();
 void test_permute();
 void test_reduction();
+void test_perm_rules();
 void test_memory();
 void test_faults();
 void test_pmp();

@@ -10,6 +10,7 @@ int main() {
   test_mask();
   test_permute();
   test_reduction();
+  test_perm_rules();
   test_memory();
   test_faults();
   test_pmp();

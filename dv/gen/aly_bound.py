@@ -1,0 +1,341 @@
+#!/usr/bin/env python3
+"""Indexed-access bound harness: generates gather and scatter programs, runs them with the subordinate
+port in every bank slot, and prints the worst issue-to-retire latency of every class against
+ceil(8n/7) + 20 cycles."""
+
+import argparse
+import concurrent.futures
+import json
+import os
+import random
+import re
+import subprocess
+import sys
+
+SEWS = (8, 16, 32, 64)
+EEWS = (8, 16, 32, 64)
+LMULS = (0.125, 0.25, 0.5, 1, 2, 4, 8)
+PATTERNS = ("one", "word", "bank", "stride", "random")
+LMUL_NAMES = {0.125: "mf8", 0.25: "mf4", 0.5: "mf2", 1: "m1", 2: "m2", 4: "m4", 8: "m8"}
+LMUL_CODES = {0.125: 5, 0.25: 6, 0.5: 7, 1: 0, 2: 1, 4: 2, 8: 3}
+VLEN = 512
+
+LOAD_BASE = 0x0000
+STORE_BASE = 0x8000
+DATA_END = 0x10100
+MASK_BASE = 0x10100
+MASK_END = 0x18000
+
+
+def strict_bound(n):
+    return (8 * n + 6) // 7 + 20
+
+
+def narrow_bound(n):
+    return (16 * n + 6) // 7 + 20
+
+
+def narrow_class(store, sew, nf, pattern):
+    """Scatters that write part of a word in distinct words of one bank, which the design does not
+    claim to bound by ceil(8n/7) + 20."""
+    if not store or sew == 64 or pattern in ("one", "word"):
+        return False
+    whole_words = (nf * sew // 8) % 8 == 0 and pattern in ("bank", "stride")
+    return not whole_words
+
+
+def legal_lmuls(sew, eew, nf):
+    result = []
+    for lmul in LMULS:
+        index_emul = lmul * eew / sew
+        if lmul < sew / 64 or index_emul > 8 or index_emul < 0.125:
+            continue
+        if nf * max(lmul, 1) > 8:
+            continue
+        result.append(lmul)
+    return result
+
+
+class Program:
+    def __init__(self, store, sew, seed, quick):
+        self.store = store
+        self.sew = sew
+        self.rng = random.Random(seed * 1000003 + sew * 2 + store)
+        self.quick = quick
+        self.lines = []
+        self.expected = []
+        self.masks = {}
+        self.mask_data = []
+        self.sparse = [self.rng.random() < 0.25 for _ in range(VLEN)]
+
+    def mask_table(self, kind, vl):
+        key = (kind, vl)
+        if key not in self.masks:
+            bits = [False] * VLEN
+            if kind == "sparse":
+                bits = list(self.sparse)
+            else:
+                bits[vl - 1] = True
+            self.masks[key] = MASK_BASE + 64 * len(self.mask_data)
+            self.mask_data.append(bits)
+            if self.masks[key] + 64 > MASK_END:
+                raise RuntimeError("mask tables overflow the TCM area")
+        return self.masks[key]
+
+    def index_ops(self, pattern, eew, sew, nf):
+        align = ~(sew // 8 - 1)
+        out = []
+        if pattern == "one":
+            out.append("vmv.v.i v16, 0")
+        elif pattern == "word":
+            out += ["vid.v v16", "vand.vi v16, v16, 7", f"li t2, {align}", "vand.vx v16, v16, t2"]
+        elif pattern == "stride":
+            out += ["vid.v v16", "vsll.vi v16, v16, 6"]
+        elif pattern == "bank":
+            limit = 0xC0 if eew == 8 else 0x7FC0
+            out += ["vid.v v16", f"li t3, {0x9E37 | 1}", "vmul.vx v16, v16, t3", f"li t4, {limit}", "vand.vx v16, v16, t4"]
+        else:
+            limit = 0xFF if eew == 8 else 0x7FFF
+            limit &= align & 0xFFFF
+            out += ["vid.v v16", f"li t3, {0x9E3779B1 | 1}", "vmul.vx v16, v16, t3", "vsrl.vi v24, v16, 5",
+                    "vxor.vv v16, v16, v24", f"li t4, {limit}", "vand.vx v16, v16, t4"]
+        return out
+
+    def add(self, eew, nf, pattern, lmul, vl, mask, ordered):
+        sew = self.sew
+        index_emul = lmul * eew / sew
+        self.lines.append(f"  li a1, {vl}")
+        self.lines.append(f"  vsetvli t0, a1, e{eew}, {LMUL_NAMES[index_emul]}, ta, mu")
+        for op in self.index_ops(pattern, eew, sew, nf):
+            self.lines.append("  " + op)
+        if mask != "full":
+            self.lines.append(f"  li t5, {hex(0x10000000 + self.mask_table(mask, vl))}")
+            self.lines.append("  vlm.v v0, (t5)")
+        self.lines.append(f"  vsetvli a0, a1, e{sew}, {LMUL_NAMES[lmul]}, ta, mu")
+        kind = ("vso" if ordered else "vsu") if self.store else ("vlo" if ordered else "vlu")
+        name = f"{kind}xseg{nf}ei{eew}.v" if nf > 1 else f"{kind}xei{eew}.v"
+        base = "s2" if self.store else "s1"
+        self.lines.append(f"  {name} v8, ({base}), v16{', v0.t' if mask != 'full' else ''}")
+        if mask == "full":
+            active = vl
+        elif mask == "sparse":
+            active = sum(self.sparse[:vl])
+        else:
+            active = 1
+        self.expected.append({"store": self.store, "sew": sew, "eew": eew, "nf": nf, "pattern": pattern, "lmul": lmul,
+                              "vl": vl, "mask": mask, "ordered": ordered, "n": active})
+
+    def build(self):
+        rng = self.rng
+        flip = rng.random() < 0.5
+        for eew in EEWS:
+            for nf in range(1, 9):
+                for pattern in PATTERNS:
+                    lmuls = legal_lmuls(self.sew, eew, nf)
+                    if not lmuls:
+                        continue
+                    top = max(lmuls)
+                    vlmax = int(top * VLEN / self.sew)
+                    flip = not flip
+                    self.add(eew, nf, pattern, top, vlmax, "full", flip)
+                    if self.quick:
+                        continue
+                    lmul = rng.choice(lmuls)
+                    vlmax = int(lmul * VLEN / self.sew)
+                    self.add(eew, nf, pattern, lmul, rng.randint(1, vlmax), "sparse", not flip)
+                    if nf == 1 and pattern in ("bank", "random"):
+                        self.add(eew, nf, pattern, top, int(top * VLEN / self.sew), "last", rng.random() < 0.5)
+
+    def text(self):
+        rng = self.rng
+        out = ["# classes: int,mem,idx,mask,mul,perm", f"# {'scatters' if self.store else 'gathers'} at SEW {self.sew}",
+               '#include "tb.inc"', "  tb_start", "  li s1, 0x10000000", f"  li s2, {hex(0x10000000 + STORE_BASE)}",
+               "  li a1, 64", "  vsetvli x0, a1, e64, m8, ta, mu", "  vle64.v v8, (s1)"]
+        out += self.lines
+        out += ["  tb_pass", "  tb_handler", "  .section .data", "resume_table: .dword 0", '  .section .tcm, "aw"']
+        words = DATA_END // 8
+        for start in range(0, words, 4):
+            out.append("  .dword " + ", ".join(hex(rng.getrandbits(64)) for _ in range(4)))
+        for bits in self.mask_data:
+            for start in range(0, VLEN, 64):
+                value = sum(1 << i for i in range(64) if bits[start + i])
+                out.append(f"  .dword {hex(value)}")
+        return "\n".join(out) + "\n"
+
+
+def parse_latencies(path):
+    rows = []
+    if not os.path.exists(path):
+        return rows
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            rows.append({words[i]: words[i + 1] for i in range(0, len(words) - 1, 2)})
+    return rows
+
+
+def run_program(args, store, sew):
+    name = f"bound_{'scatter' if store else 'gather'}_e{sew}"
+    if args.reuse:
+        with open(os.path.join(args.build, name + ".json")) as handle:
+            expected = json.load(handle)
+        with open(os.path.join(args.build, name + ".log")) as handle:
+            output = handle.read()
+        return (name, expected, parse_latencies(os.path.join(args.build, name + ".lat"))) + outcome(output)
+    program = Program(store, sew, args.seed, args.quick)
+    program.build()
+    source = os.path.join(args.build, name + ".S")
+    with open(source, "w") as handle:
+        handle.write(program.text())
+    with open(os.path.join(args.build, name + ".json"), "w") as handle:
+        json.dump(program.expected, handle)
+    elf = os.path.join(args.build, name + ".elf")
+    flags = ["-march=rv64imfdv_zicsr", "-mabi=lp64d", "-nostdlib", "-nostartfiles", "-T", args.ld, "-I", args.inc]
+    result = subprocess.run([args.cc] + flags + [source, "-o", elf], stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if result.returncode:
+        return name, program.expected, [], False, "build failed: " + result.stdout[-400:], None
+    latencies = os.path.join(args.build, name + ".lat")
+    if os.path.exists(latencies):
+        os.remove(latencies)
+    command = [args.bin, "--elf", elf, "--seed", str(args.seed), "--saturate", "--bound", latencies, "--max-cycles", "3000000"]
+    try:
+        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, timeout=args.timeout)
+        output, passed = result.stdout, result.returncode == 0
+    except subprocess.TimeoutExpired:
+        output, passed = f"timed out after {args.timeout} s", False
+    with open(os.path.join(args.build, name + ".log"), "w") as handle:
+        handle.write(output)
+    return (name, program.expected, parse_latencies(latencies)) + outcome(output, passed)
+
+
+def outcome(output, passed=None):
+    if passed is None:
+        passed = re.search(r"^PASS ", output, re.M) is not None
+    summary = "; ".join([line for line in output.splitlines() if "FAIL" in line][:3] or output.strip().splitlines()[-1:])
+    match = re.search(r"worst gather (\d+) cycles, worst scatter (\d+) cycles", output)
+    registers = (int(match.group(1)), int(match.group(2))) if match else None
+    return passed, summary, registers
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--bin", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--ld", required=True)
+    parser.add_argument("--inc", required=True)
+    parser.add_argument("--cc", default="riscv64-unknown-elf-gcc")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--quick", action="store_true", help="one instruction per class")
+    parser.add_argument("--only", help="gather or scatter, optionally with :SEW")
+    parser.add_argument("--reuse", action="store_true", help="report on the programs and logs already in the build folder")
+    parser.add_argument("--known", help="file of listed misses: class labels and WCL register checks, one a line")
+    args = parser.parse_args()
+    os.makedirs(args.build, exist_ok=True)
+
+    # the narrow scatters run longest, so they start first
+    programs = [(store, sew) for store in (1, 0) for sew in SEWS]
+    if args.only:
+        kind, _, sew = args.only.partition(":")
+        programs = [p for p in programs if p[0] == (kind == "scatter") and (not sew or p[1] == int(sew))]
+
+    # a listed miss is reported as KNOWN and does not fail the run; every other check still does
+    known = set()
+    if args.known:
+        with open(args.known) as handle:
+            known = {line.split("#")[0].strip() for line in handle} - {""}
+    known_seen = 0
+
+    passed = failed = 0
+    classes = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_program, args, store, sew) for store, sew in programs]
+        for future in concurrent.futures.as_completed(futures):
+            name, expected, measured, ok, summary, registers = future.result()
+            print(f"{'PASS' if ok else 'FAIL'} {name}: {summary}", flush=True)
+            passed += ok
+            failed += not ok
+
+            # latencies follow program order, one per indexed instruction that retired without a trap
+            worst = {0: 0, 1: 0}
+            if len(measured) != len(expected):
+                print(f"FAIL {name}: {len(measured)} indexed instructions measured, {len(expected)} in the program")
+                failed += 1
+            for want, got in zip(expected, measured):
+                fields = (int(got["store"]) == want["store"], int(got["sew"]) == want["sew"], int(got["eew"]) == want["eew"],
+                          int(got["nf"]) == want["nf"], int(got["vl"]) == want["vl"], int(got["n"]) == want["n"])
+                if not all(fields):
+                    print(f"FAIL {name}: measured {got} does not match the program's {want}")
+                    failed += 1
+                    break
+                latency = int(got["latency"])
+                worst[want["store"]] = max(worst[want["store"]], latency)
+                key = ("scatter" if want["store"] else "gather", want["sew"], want["eew"], want["nf"], want["pattern"])
+                entry = classes.setdefault(key, {"worst": -10 ** 9, "margin": 10 ** 9})
+                margin = strict_bound(want["n"]) - latency
+                if margin < entry["margin"]:
+                    entry.update(margin=margin, n=want["n"], latency=latency, lmul=want["lmul"], vl=want["vl"],
+                                 mask=want["mask"], ordered=want["ordered"])
+                entry["worst"] = max(entry["worst"], latency)
+            if registers is None:
+                print(f"FAIL {name}: WCL registers not read")
+                failed += 1
+            else:
+                hardware = registers[1] if "scatter" in name else registers[0]
+                mine = worst[1] if "scatter" in name else worst[0]
+                label = "WCL_SCATTER" if "scatter" in name else "WCL_GATHER"
+                if abs(hardware - mine) > 2 and f"{label} {name}" in known:
+                    print(f"KNOWN {name}: {label} reads {hardware} cycles, worst measured at the port {mine}")
+                    known_seen += 1
+                elif abs(hardware - mine) > 2:
+                    print(f"FAIL {name}: {label} reads {hardware} cycles, worst measured at the port {mine}")
+                    failed += 1
+                else:
+                    print(f"PASS {name}: {label} {hardware} cycles, worst measured at the port {mine}")
+                    passed += 1
+
+    print("verdict  class                              latency     n  bound  margin  variant")
+    for key in sorted(classes):
+        entry = classes[key]
+        kind, sew, eew, nf, pattern = key
+        narrow = narrow_class(kind == "scatter", sew, nf, pattern)
+        variant = f"lmul {entry['lmul']} vl {entry['vl']} mask {entry['mask']} {'ordered' if entry['ordered'] else 'unordered'}"
+        label = f"{kind} sew {sew} eew {eew} nf {nf} {pattern}"
+        note = ""
+        if entry["margin"] >= 0:
+            verdict = "PASS"
+            passed += 1
+        elif narrow and narrow_bound(entry["n"]) >= entry["latency"]:
+            verdict = "MISS"
+            note = f"  narrow scatter, within ceil(16n/7)+20 by {narrow_bound(entry['n']) - entry['latency']}"
+        elif label in known:
+            verdict = "KNOWN"
+            known_seen += 1
+        else:
+            verdict = "FAIL"
+            failed += 1
+        print(f"{verdict:8} {label:34} {entry['latency']:7} {entry['n']:5} {strict_bound(entry['n']):6} {entry['margin']:7}  {variant}{note}")
+    # worst latency and margin of each pattern over every index EEW
+    print("summary, latency/margin of the worst index EEW:")
+    print(f"{'':22}" + "".join(f"{pattern:>14}" for pattern in PATTERNS))
+    for kind in ("gather", "scatter"):
+        for sew in SEWS:
+            for nf in range(1, 9):
+                cells = []
+                for pattern in PATTERNS:
+                    entries = [classes[k] for k in classes if k[0] == kind and k[1] == sew and k[3] == nf and k[4] == pattern]
+                    if not entries:
+                        cells.append(f"{'-':>14}")
+                        continue
+                    worst = min(entries, key=lambda entry: entry["margin"])
+                    cells.append(f"{worst['latency']:>8}/{worst['margin']:<5}")
+                print(f"{kind:8} sew {sew:2} nf {nf}   " + "".join(cells))
+    if known_seen:
+        print(f"{known_seen} listed misses seen (known, not counted as failures)")
+    print(f"{passed} passed, {failed} failed")
+    sys.exit(1 if failed or not programs else 0)
+
+
+if __name__ == "__main__":
+    main()

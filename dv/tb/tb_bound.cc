@@ -1,0 +1,298 @@
+#include "tb_bound.h"
+
+#include "Valy_vpu__Dpi.h"
+#include "tb_decode.h"
+
+namespace tb {
+
+namespace {
+
+StoreWatch* watch = nullptr;
+
+// results are checked a few cycles late, so the last write's response is in even if it trails the result
+constexpr uint64_t SETTLE_CYCLES = 8;
+constexpr uint64_t RESPONSE_LATENCY = 2;
+
+bool is_vector_memory(uint32_t insn) {
+  unsigned opcode = insn & 0x7f;
+  unsigned width = field(insn, 14, 12);
+  return (opcode == 0x07 || opcode == 0x27) && (width == 0 || width >= 5);
+}
+
+bool is_indexed(uint32_t insn) { return is_vector_memory(insn) && (field(insn, 26, 26) == 1); }
+
+}  // namespace
+
+const PortOrder::Entry* PortOrder::sample(Valy_vpu* top) {
+  if (top->i_cp_issue_valid && top->o_cp_issue_ready)
+    entries_.push_back({top->i_cp_issue_id, top->i_cp_issue_insn, top->i_cp_issue_rs1, cycle});
+
+  // a commit names the oldest uncommitted instruction; a kill also drops every younger one
+  if (top->i_cp_commit_valid)
+    for (size_t i = 0; i < entries_.size(); i++) {
+      if (entries_[i].committed) continue;
+      if (entries_[i].id != top->i_cp_commit_id) break;
+      if (top->i_cp_commit_kill)
+        entries_.erase(entries_.begin() + i, entries_.end());
+      else
+        entries_[i].committed = true;
+      break;
+    }
+
+  if (!top->o_cp_result_valid || entries_.empty()) return nullptr;
+  if (!entries_.front().presented) entries_.front().presented = cycle;
+  if (!top->i_cp_result_ready) return nullptr;
+  taken_ = entries_.front();
+  entries_.pop_front();
+  if (top->o_cp_result_exc) entries_.clear();
+  return &taken_;
+}
+
+StoreWatch::StoreWatch(Reference& reference) : ref_(reference) { watch = this; }
+
+StoreWatch::~StoreWatch() {
+  if (watch == this) watch = nullptr;
+}
+
+void StoreWatch::reset() {
+  order_.clear();
+  for (auto& queue : pending_) queue.clear();
+  performed_.clear();
+  expected_.clear();
+}
+
+void StoreWatch::grant(unsigned bank, bool write, unsigned word, uint64_t data, uint8_t strb) {
+  if (!write) return;
+  writes_seen++;
+  BankWrite entry;
+  entry.cycle = cycle;
+  entry.bank = bank;
+  entry.addr = TCM_BASE + (uint64_t(word) << 6) + (uint64_t(bank) << 3);
+  entry.data = data;
+  entry.strb = strb;
+  pending_[bank].push_back(entry);
+  note("tcm write bank %u word %#llx strb %02x data %016llx", bank, (unsigned long long)entry.addr, strb, (unsigned long long)data);
+}
+
+void StoreWatch::response(unsigned bank, bool write, bool err) {
+  if (!write) return;
+  if (pending_[bank].empty()) {
+    fail("TCM bank %u: write response with no write granted", bank);
+    return;
+  }
+  BankWrite entry = pending_[bank].front();
+  pending_[bank].pop_front();
+  if (cycle - entry.cycle != RESPONSE_LATENCY)
+    fail("TCM bank %u: write response %llu cycles after its grant", bank, (unsigned long long)(cycle - entry.cycle));
+  if (err) {
+    writes_failed++;
+    return;
+  }
+  performed_.push_back(entry);
+}
+
+void StoreWatch::waiting(unsigned bank) { bank_waits[bank][cycle % 8]++; }
+
+void StoreWatch::sample(Valy_vpu* top, bool in_reset) {
+  if (in_reset || !enabled) return;
+  const PortOrder::Entry* taken = order_.sample(top);
+  if (taken) {
+    if ((taken->insn & 0x7f) == 0x27 && is_vector_memory(taken->insn) && Reference::linked()) {
+      Expected entry;
+      entry.cycle = cycle;
+      entry.insn = taken->insn;
+      entry.rs1 = taken->rs1;
+      uint32_t insn = entry.insn;
+      bool whole = field(insn, 27, 26) == 0 && field(insn, 24, 20) == 8;
+      entry.dump = whole && entry.rs1 >= DUMP_BASE && entry.rs1 < DUMP_BASE + DUMP_SIZE;
+      if (!entry.dump)
+        for (auto& write : ref_.mem_writes)
+          if (in_tcm(write.addr)) entry.writes.push_back(write);
+      expected_.push_back(std::move(entry));
+    }
+  }
+  while (!expected_.empty() && expected_.front().cycle + SETTLE_CYCLES <= cycle) {
+    Expected entry = std::move(expected_.front());
+    expected_.pop_front();
+    if (!broken_) check(entry);
+  }
+}
+
+void StoreWatch::mismatch(const Expected& expected, const char* format, ...) {
+  char text[512];
+  va_list args;
+  va_start(args, format);
+  std::vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  fail("store %08x (rs1 %#llx, result at cycle %llu): %s", expected.insn, (unsigned long long)expected.rs1,
+       (unsigned long long)expected.cycle, text);
+  std::printf("store check stopped after its first mismatch\n");
+  broken_ = true;
+  performed_.clear();
+}
+
+void StoreWatch::check(const Expected& expected) {
+  struct Byte {
+    uint8_t value;
+    unsigned element;
+  };
+  uint32_t insn = expected.insn;
+  unsigned fields = field(insn, 31, 29) + 1;
+  bool ordered = field(insn, 27, 26) == 3;
+  bool whole = field(insn, 27, 26) == 0 && field(insn, 24, 20) == 8;
+
+  // model writes per byte in element order; a segment counts as one element
+  std::map<uint64_t, std::deque<Byte>> bytes;
+  size_t remaining = 0;
+  if (expected.dump) {
+    for (uint64_t addr = expected.rs1; addr < expected.rs1 + 64ull * fields; addr++) bytes[addr].push_back({0, 0});
+    remaining = 64ull * fields;
+  } else {
+    unsigned group = whole ? 1 : fields;
+    for (size_t k = 0; k < expected.writes.size(); k++) {
+      const MemWrite& write = expected.writes[k];
+      for (unsigned i = 0; i < write.size; i++) bytes[write.addr + i].push_back({uint8_t(write.data >> (8 * i)), unsigned(k / group)});
+      remaining += write.size;
+    }
+  }
+  size_t total = remaining;
+
+  // consume the performed writes in the order the banks took them
+  std::map<unsigned, std::pair<uint64_t, uint64_t>> span;
+  while (remaining && !performed_.empty()) {
+    BankWrite write = performed_.front();
+    performed_.pop_front();
+    for (unsigned i = 0; i < 8; i++) {
+      if (!(write.strb >> i & 1)) continue;
+      uint64_t addr = write.addr + i;
+      uint8_t value = uint8_t(write.data >> (8 * i));
+      auto it = bytes.find(addr);
+      if (it == bytes.end() || it->second.empty()) {
+        mismatch(expected, "byte %#llx written (%02x, bank %u, cycle %llu) more often than the model writes it", (unsigned long long)addr,
+                 value, write.bank, (unsigned long long)write.cycle);
+        return;
+      }
+      Byte want = it->second.front();
+      it->second.pop_front();
+      if (!expected.dump && want.value != value) {
+        mismatch(expected, "byte %#llx written %02x at cycle %llu, model %02x (element %u; order or value wrong)",
+                 (unsigned long long)addr, value, (unsigned long long)write.cycle, want.value, want.element);
+        return;
+      }
+      remaining--;
+      auto found = span.find(want.element);
+      if (found == span.end())
+        span[want.element] = {write.cycle, write.cycle};
+      else
+        found->second.second = write.cycle;
+    }
+  }
+  if (remaining) {
+    uint64_t first = 0;
+    unsigned element = 0;
+    for (auto& entry : bytes)
+      if (!entry.second.empty()) {
+        first = entry.first;
+        element = entry.second.front().element;
+        break;
+      }
+    mismatch(expected, "%zu of %zu bytes never written, first %#llx (element %u)", remaining, total, (unsigned long long)first, element);
+    return;
+  }
+
+  // ordered scatter: no byte of an element is taken before every earlier element is taken
+  if (ordered && !expected.dump) {
+    uint64_t latest = 0;
+    unsigned latest_element = 0;
+    for (auto& entry : span) {
+      if (entry.second.first < latest) {
+        // the writes themselves matched, so the check goes on with the next store
+        fail("store %08x (rs1 %#llx, result at cycle %llu): ordered scatter: element %u taken at cycle %llu, before element %u at "
+             "cycle %llu",
+             insn, (unsigned long long)expected.rs1, (unsigned long long)expected.cycle, entry.first,
+             (unsigned long long)entry.second.first, latest_element, (unsigned long long)latest);
+        order_failures++;
+        break;
+      }
+      if (entry.second.second >= latest) {
+        latest = entry.second.second;
+        latest_element = entry.first;
+      }
+    }
+    ordered_checked++;
+  }
+  stores_checked++;
+  bytes_checked += total;
+}
+
+void StoreWatch::finish(bool bank_report) {
+  while (!expected_.empty()) {
+    Expected entry = std::move(expected_.front());
+    expected_.pop_front();
+    if (!broken_) check(entry);
+  }
+  if (!broken_ && !performed_.empty())
+    fail("%zu vector TCM writes that no store accounts for, first %#llx at cycle %llu", performed_.size(),
+         (unsigned long long)performed_.front().addr, (unsigned long long)performed_.front().cycle);
+  for (unsigned bank = 0; bank < 8; bank++)
+    if (!pending_[bank].empty()) fail("TCM bank %u: %zu writes granted without a response", bank, pending_[bank].size());
+  if (bank_report) {
+    // a bank's waits gather on the phase of the subordinate slot when the port holds it
+    for (unsigned bank = 0; bank < 8; bank++) {
+      std::printf("bank %u vector waits by cycle mod 8:", bank);
+      for (unsigned phase = 0; phase < 8; phase++) std::printf(" %llu", (unsigned long long)bank_waits[bank][phase]);
+      std::printf("\n");
+    }
+  }
+  std::printf("store check: %llu stores, %llu bytes, %llu ordered scatters (%llu out of order), %llu TCM writes, %llu not performed\n",
+              (unsigned long long)stores_checked, (unsigned long long)bytes_checked, (unsigned long long)ordered_checked,
+              (unsigned long long)order_failures,
+              (unsigned long long)writes_seen, (unsigned long long)writes_failed);
+}
+
+BoundLog::BoundLog(Reference& reference, const std::string& path) : ref_(reference) {
+  if (path.empty()) return;
+  file_ = std::fopen(path.c_str(), "w");
+  if (!file_) fail("cannot write %s", path.c_str());
+}
+
+BoundLog::~BoundLog() {
+  if (file_) std::fclose(file_);
+}
+
+void BoundLog::sample(Valy_vpu* top, bool in_reset) {
+  if (in_reset || !file_) return;
+  const PortOrder::Entry* taken = order_.sample(top);
+  if (!taken || !is_indexed(taken->insn) || top->o_cp_result_exc) return;
+  uint32_t insn = taken->insn;
+  uint64_t retired = taken->presented;
+
+  // active elements, or segments, from the model state after the instruction
+  uint64_t vl = ref_.vl();
+  uint64_t vtype = ref_.vtype();
+  bool masked = !field(insn, 25, 25);
+  uint64_t active = 0;
+  const uint8_t* mask = ref_.vreg(0);
+  for (uint64_t e = 0; e < vl; e++)
+    if (!masked || (mask[e / 8] >> (e % 8) & 1)) active++;
+  static const unsigned INDEX_EEW[8] = {8, 0, 0, 0, 0, 16, 32, 64};
+  std::fprintf(file_, "insn %08x store %u ordered %u sew %u lmul %llu eew %u nf %u vl %llu n %llu issue %llu retire %llu latency %llu\n",
+               insn, (insn & 0x7f) == 0x27, field(insn, 27, 26) == 3, 8u << ((vtype >> 3) & 7), (unsigned long long)(vtype & 7),
+               INDEX_EEW[field(insn, 14, 12)], field(insn, 31, 29) + 1, (unsigned long long)vl, (unsigned long long)active,
+               (unsigned long long)taken->issued, (unsigned long long)retired, (unsigned long long)(retired - taken->issued));
+  measured++;
+}
+
+}  // namespace tb
+
+void aly_tcm_watch_grant(int bank, int write, int word, long long data, int strb) {
+  if (tb::watch) tb::watch->grant(unsigned(bank), write != 0, unsigned(word), uint64_t(data), uint8_t(strb));
+}
+
+void aly_tcm_watch_response(int bank, int write, int err) {
+  if (tb::watch) tb::watch->response(unsigned(bank), write != 0, err != 0);
+}
+
+void aly_tcm_watch_wait(int bank) {
+  if (tb::watch) tb::watch->waiting(unsigned(bank));
+}
