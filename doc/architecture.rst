@@ -150,6 +150,27 @@ and reductions, mask operands and v0 used as a mask, segment accesses, and any
 source read with an EEW different from the one it was written with. Mask
 destinations count as written only when the instruction completes.
 
+Permutation sequencing
+----------------------
+
+Slides down (vslidedown, vslide1down, vfslide1down) and the gathers (vrgather,
+vrgatherei16) can need any EG of the source group for any destination EG, so the
+window sends them in two passes. The collect pass reads every EG of the vs2 group
+into the permutation unit and writes nothing. The emit pass sends one op per
+destination EG j, for j from 0 to ceil(vl / E) - 1 with E = 256 / SEW, carrying
+the element enables of those elements and, for the gathers with a vector index,
+the index EGs that belong to them. Slides up never need a vs2 EG above the one
+they write and go in one pass. Widening reductions enable their vs2 elements at
+SEW. Masked vcpop.m, vfirst.m, vmsbf.m, vmsif.m and vmsof.m read v0 as an operand,
+and the last three also read the old vd, whose masked-off bits they keep.
+
+Reductions take element 0 of vs1 with the first op and write element 0 of vd after
+the last. FP reductions add one element at a time through a pipelined adder beside
+the FMA lanes (add, minimum and maximum, with FP32 to FP64 conversion for the
+widening forms, answering in a fixed 5 cycles). Both vfredosum and vfredusum
+therefore sum in element order and give the same result. Every permutation
+finishes in a time bounded by vl.
+
 Register-file ports
 -------------------
 
@@ -203,10 +224,16 @@ becomes an access fault on that element.
 Stores read their data through the normal port allocation and hold checked
 element writes in the store data queue until the store may write memory.
 Unit-stride stores merge into whole words, so only the first and last words of a
-run need a read-modify-write. A write is performed only when no earlier element of
-the same store can still fault. Ordered scatters are performed in element order,
-elements to one word are performed in element order for every form, and each
-element is written exactly once. Younger load elements that overlap a word in the
+run need a read-modify-write. Segment stores gather the fields of a chunk first and
+then write segment by segment, one merged request per 64-bit word that a segment
+touches, so a segment uses each bank at most once. Segment loads still request once
+per field. A write is performed only when no earlier element or field of the same
+store can still fault. An element of an ordered scatter is granted by its bank no
+earlier than the element before it, so up to four elements of one ordered scatter
+can be granted in one cycle in different banks. Every element of a store has the
+same width and takes the same time from grant to SRAM write, so no element is
+performed before an earlier one. Elements to one word are performed in element
+order for every form, and each element is written exactly once. Younger load elements that overlap a word in the
 store data queue wait until that store has entered its bank queue, and each bank
 queue keeps program order per word. There is no store-to-load forwarding.
 

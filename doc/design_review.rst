@@ -80,31 +80,40 @@ specification. A test marked planned does not exist yet.
      - Abort time against budget + 32 with a silent AXI target behind long
        arithmetic in ``make test-lsu`` (loads, a strided store, a gather, budget 0,
        slow TCM with random budgets, each resumed and checked for exactly-once
-       writes). The same at the top level: planned.
+       writes). At the top level ``dv/tests/cases/axi_watchdog_behind.S`` (hung
+       load behind a divide chain, budget 64), ``axi_watchdog_load.S`` and
+       ``axi_watchdog_store.S``, with the abort time checked by the harness.
    * - 7
      - vsoxei16 at SEW 16 with 256 elements in distinct words of bank 0 needs a
        read and a write slot per element, 586 cycles against a bound of 313.
+       As built, a store releases no later element while a partial-word write
+       of it is in flight, so narrow scatters take about 5.3 cycles per element
+       for every index pattern (1371 cycles for this case).
      - High
      - None. One-port macros with a 64 + 8 bit word cannot merge a narrow element
        without a read. The miss is listed among the known target misses with its measured
        figure.
-     - Bound harness in ``make test-top``, worst case for every element width:
-       planned.
+     - ``make test-bound``, worst case for every element width and pattern.
+       The narrow scatter classes are listed misses.
    * - 8
      - vluxseg8ei16 at SEW 8 with 64 segments of 8 bytes in bank 0 makes one
        request per field, 512 bank requests and 586 cycles against 94.
      - Medium
      - Segment accesses request once per 64-bit word a segment touches, so each
-       segment uses each bank at most once and n counts segments.
-     - Indexed segment loads and stores in one bank in the bound harness: planned.
+       segment uses each bank at most once and n counts segments. Built for
+       segment stores. Segment loads still request once per field.
+     - ``make test-lsu`` (requests per word for segment stores, and the failing
+       ``make test-lsu-segload`` for loads), ``make test-bound`` (segment classes,
+       the load classes listed as misses).
    * - 9
      - A store to an AXI target that never answers is aborted, but the abandoned
        write keeps store drained low and the core's next fence never completes.
      - Medium
      - Abandoned transactions are not counted in store drained, and a quarantine
        status bit shows them (Store drained).
-     - ``make test-axi`` (quarantine). Abort on a hung target followed by a fence
-       and TCM work at the top level: planned.
+     - ``make test-axi`` (quarantine). At the top level
+       ``dv/tests/cases/axi_watchdog_store.S`` and ``axi_timeout.S`` (abort on a
+       hung target, fence, TCM work during the quarantine, its end).
    * - 10
      - The VPU is reset after 6 of 16 W beats of a burst. After reset the beats of
        a new burst complete the old one at the old address.
@@ -190,6 +199,8 @@ specification. A test marked planned does not exist yet.
      - The address generator selects up to four next active elements from the
        mask and passes over inactive index groups, and the load and store units
        skip fully inactive data EGs.
-     - ``dv/tests/cases/review_sparse_gather.S`` checks the result only. The
-       skip over inactive elements is not built and the bound is not measured, so
-       the case stays open.
+     - ``dv/tests/cases/review_sparse_gather.S`` checks the result, and
+       ``make test-bound`` measures the sparse classes. The address generator
+       passes an op with no active element in one cycle, but the window still
+       sends every op, so a gather with only its last element active takes
+       34 or 35 cycles against 22 and the case stays open.

@@ -501,7 +501,7 @@ to read-only registers are ignored without error. Byte strobes apply to RW field
      - WCL_GATHER
      - RO, write clears
      - 0
-     - Worst cycles from issue to retire of an indexed load wholly in TCM.
+     - Worst cycles from the issue handshake to the first cycle of the result message of an indexed load that accessed only the TCM and ended without a fault.
    * - 0x084
      - WCL_SCATTER
      - RO, write clears

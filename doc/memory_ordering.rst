@@ -37,8 +37,10 @@ reaches a merge register is already released. The message model checks the wider
 form of the rule, in which later elements may be merged early and wait in the
 merge register for their release, and it passes full-word writes through the
 register too. A store element is performed when its bytes are written to the SRAM,
-and a store is checked when all its elements are performed. Ordered scatters
-release an element only after every earlier element has been performed. Two
+and a store is checked when all its elements are performed. An element of an
+ordered scatter is granted by its bank no earlier than the cycle in which the
+element before it is granted, and every element of one store takes the same time
+from grant to SRAM write, so no element is performed before an earlier one. Two
 elements of one store that meet in one register are written in element order by
 the same write-back.
 
