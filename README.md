@@ -33,24 +33,26 @@ in `tools/README.rst`.
 
 ## Status
 
-This build integrates dispatch, the window, the register file, the integer ALU, the
-multiplier and divider, the FPU, the memory pipeline with the TCM, the AXI manager
-and the APB registers. The permutation unit is built and passes its own testbench,
-but the window does not yet drive it, so its instructions trap as illegal
-instructions in this build. Everything that is missing or short of its target is in
-the known-issues list below.
+This build integrates every unit: dispatch, the window, the register file, the
+integer ALU, the multiplier and divider, the FPU with its reduction adder, the
+permutation unit, the memory pipeline with the TCM, the AXI manager and the APB
+registers. Everything that is missing or short of its target is in the
+known-issues list below.
 
 ## Running
 
 ```
 make ci          # lint, test, elab and mutants: the command CI runs (.ci/run)
-make test        # unit testbenches and the top-level programs
+make test        # unit testbenches, model self-tests, top-level programs, bound harness
 make lint        # Verilator -Wall and slang
 make elab        # elaboration check for latches, loops and driver faults
 make mutants     # the planted faults of dv/mutants/mutants.tsv against their tests
 make synth       # whole-design synthesis and timing at the slow corner
+make test-bound  # indexed-access latency per class against ceil(8n/7) + 20
+make test-matvec # FMA utilization of the 64x64 FP64 matrix-vector product
+make formal-bank # bank arbiter proofs (outside CI)
 make model       # Murphi models of the memory ordering rules (outside CI)
-make spike-check # top-level programs compared with Spike
+make spike-check # top-level programs compared with Spike (outside CI)
 ```
 
 The top-level testbench needs `gcc-riscv64-unknown-elf` and `device-tree-compiler`
@@ -59,77 +61,95 @@ build served by PyPI has no `--varch` option, so it runs with
 `--isa=rv64gcv_zvl512b` for VLEN 512.
 
 Unit testbenches exist for dispatch, the window, the register file, the ALU, the
-multiplier, the FPU (with a separate FMA testbench against the project's exact
-software FP and Berkeley SoftFloat vectors), the permutation unit, the memory
-pipeline, the TCM, the AXI manager and the APB registers. The top-level harness
-(`dv/tb`) runs RV64 programs from `dv/tests/cases` and the generator `dv/gen` on a
-scalar core model and compares every committed vector register write, memory write
-and result message with the reference model in `dv/model`.
+multiplier, the FPU (with separate FMA and reduction-adder checks against the
+project's exact software FP and Berkeley SoftFloat vectors), the permutation unit,
+the memory pipeline, the bank arbiter, the TCM, the AXI manager and the APB
+registers. The top-level harness (`dv/tb`) runs RV64 programs from `dv/tests/cases`
+and the generator `dv/gen` on a scalar core model and compares every committed
+vector register write, memory write and result message with the reference model in
+`dv/model`. Programs reach the APB registers through the harness at `TB_APB`
+(`dv/tests/cases/tb.inc`). A checker bound to the TCM's request ports checks in
+every run that each store element is written exactly once, and in element order
+for ordered scatters.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Clock, whole design at the ASAP7 slow corner (synthesis estimate with wires, clock tree and port buffers, before placement) | 2.60 ns | 2.86 ns (missed by 0.26 ns) | `make synth` |
-| Cells and area after synthesis | | 725,595 cells (88,403 registers), 135,285 um2 | `make synth` |
-| Fault report, worst cycles after the later of becoming oldest and detection | 16 | 3 cycles (WCL_FAULT, worst over the 50 programs) | `make test-top` |
-| Top-level programs | | 50 passed, 0 failed (every class except the permutation unit's) | `make test-top` |
-| Planted faults killed by their unit tests | | 27 of 28 killed, 1 waived with its reason in `dv/mutants/waivers.tsv` | `make mutants` |
+| Clock, whole design at the ASAP7 slow corner (synthesis estimate with wires, clock tree and port buffers, before placement) | 2.60 ns | 2.618 ns estimated (missed by 18 ps) | `make synth` |
+| Cells and area after synthesis | | 949,488 cells (108,864 registers), 158,493 um2 | `make synth` |
+| Fault report, worst cycles after the later of becoming oldest and detection | 16 | 3 cycles (WCL_FAULT, worst over the run) | `make test-top` |
+| Watchdog abort, worst cycles over the budget, hung AXI target | 32 | 23 cycles | `make test-top` |
+| AXI transactions in flight | 8 reads, 8 writes | 8 reads, 8 writes (`axi_backpressure.S`) | `make test-top` |
+| Matrix-vector product, FMA lanes busy from first load to last commit | 85% | 84.5% (FMA_BUSY 1024 of 1212 cycles) (missed) | `make test-matvec` |
+| Indexed access wholly in TCM, cycles from issue | ceil(8n/7) + 20 | 81 of 1296 classes met, worst per class printed (targets missed below) | `make test-bound` |
+| Top-level programs | | 85 passed, 0 failed, 1 known failure (`matvec_fp64`) | `make test-top` |
+| Planted faults killed by their unit tests | | {MUT} | `make mutants` |
 
 ## Known issues
 
 Features not built yet:
 
-- The window does not drive the permutation unit (`aly_perm`), so slides, gathers,
-  compress, reductions, vcpop, vfirst, vmsbf/vmsif/vmsof, viota, vid and the scalar
-  moves trap as illegal instructions. The unit passes its own testbench
-  (`make test-perm`). Its FP reductions also need an FP adder port to the FPU.
+- Segment loads request once per field, not once per 64-bit word a segment touches
+  (segment stores go by word). `make test-lsu-segload` fails on it.
+- The window sends every memory op of an instruction even when none of its
+  elements is active. The address generator passes such an op in one cycle, but a
+  sparse gather or scatter still misses its bound (`make test-lsu-sparse` fails on
+  it).
+- A load reports checked only together with its completion, after its last register
+  write, not once its reads have returned without error. The next load's data then
+  waits behind the write barrier and fills the hold buffer, so consecutive
+  unit-stride loads take about 18 cycles for 16 EGs (`make test-lsu-stream` fails on
+  it), which keeps the matrix-vector product below its target.
 - AXI bursts cover at most one element group (four words, up to three 128-bit beats),
   not a whole unit-stride run, and bytes of inactive elements inside an active word
   are read.
-- Segment stores release field by field, so field 0 of a later segment can be written
-  before an earlier field faults, and an aborted segment access restarts from its
-  vstart and rewrites fields already written (they are counted in FLOG_WRITTEN).
-- Indexed and segment accesses request once per element, not once per 64-bit word a
-  segment touches. Masked-off elements are skipped only within an element group, so
-  a sparse mask still walks every index group.
-- Coverage, formal proofs, place and route, equivalence and the gate-level test are
-  not run yet. The simulator builds the same harness in its Verilator-compatible mode,
-  but that build is not part of CI.
+- Coverage, place and route, equivalence and the gate-level test are not run yet.
+  The bank arbiter's bounded proof passes at depth 9, and its unbounded proof was
+  undecided when stopped (`make formal-bank`, outside CI). The simulator builds the
+  same harness in its Verilator-compatible mode, but that build is not part of CI.
+- `make spike-check` runs outside CI, because it runs every top-level program a
+  second time (about 17 minutes for the permutation and FP edge programs on 2 cores).
 
-Targets not measured or missed:
+Targets missed:
 
-- Clock: the whole design misses 2.60 ns in synthesis (figure above, after two rounds
-  of fixes). Worst setup slack per unit by ideal clocks (`make synth`): FPU -0.81 ns
-  (FP32 FMA, stage 3 sum into the stage 4 normalization), memory pipeline -0.65 ns
-  (address-generation stage 1 and the bank queues), APB registers -0.56 ns (64-bit
-  cycle counter), TCM -0.49 ns (from the subordinate port's address input), register
-  file -0.48 ns (the window's read request), window -0.44 ns, ALU -0.42 ns. The ALU,
-  multiplier, FPU, register file, TCM and APB blocks each meet 2.60 ns when
-  synthesized alone, and the memory pipeline alone misses by 0.61 ns; the
-  whole-design figures add the paths between units and the port delays.
-- Gather and scatter bound, ceil(8n/7) + 20 cycles: not measured. WCL_GATHER and
-  WCL_SCATTER exist, but no bound harness runs yet. Narrow scatters (elements below
-  64 bits in distinct words of one bank) cannot meet it with one-port macros and a
-  64 + 8 bit word: each element costs a read and a write slot, about ceil(16n/7) + 20.
-- Matrix-vector FMA utilization (85%): not measured yet.
-- Watchdog bound (budget + 32 cycles): measured only in the memory pipeline's own
-  testbench (`make test-lsu`, worst budget + 22 cycles with a never-responding AXI
-  target), not yet at the top level. The bound holds only while the TCM gives the
-  vector side 7 of every 8 cycles.
+- Clock: the whole design misses 2.60 ns by 18 ps in synthesis's layout estimate
+  (`make synth`), after two rounds of fixes. Worst setup slack per unit by ideal
+  clocks before buffer repair: FPU -0.75 ns (convert result), address generator
+  -0.71 ns (stage 2 register), ALU -0.69 ns (element-width decode fan-out), bank
+  queues -0.66 ns, memory-pipeline fault selection -0.57 ns, permutation unit
+  -0.54 ns, register file -0.41 ns, window -0.37 ns, dispatch -0.37 ns.
+- Gather and scatter bound, ceil(8n/7) + 20 cycles (`make test-bound`): full-mask
+  single-field gathers and 64-bit scatters meet it with 0 to 4 cycles to spare.
+  Narrow scatters take about 5.3 cycles per element for every index pattern (2721
+  cycles for 512 SEW-8 elements against 606), beyond even the ceil(16n/7) + 20 that
+  one-port macros allow. Segment gathers miss because loads request once per field
+  (vluxseg8ei8 with 64 segments at one stride: 615 cycles against 94), 64-bit segment
+  scatters miss by up to 68 cycles (98 against 30 for eight fields), and a gather or
+  scatter with only its last element active takes 34 or 35 cycles against 22.
+- Matrix-vector FMA utilization: 84.5% against 85% (`make test-matvec`), after two
+  attempts (a deeper hold buffer, which changed nothing, and the address generator's
+  first op set up in advance). The load's late checked report above is the cause.
 
-Known failing tests (they stay in the suite and are listed in
-`dv/tests/known_failures.txt`):
+Known failing tests (they stay in the suite and do not fail CI):
 
-None at present.
+- `matvec_fp64` (`dv/tests/known_failures.txt`), FMA utilization below 85%.
+- `make test-lsu-segload`, `make test-lsu-sparse` and `make test-lsu-stream`, run by
+  `make test` as known failures (`KNOWN_UNIT_FAILS` in the Makefile).
+- 1215 classes of `make test-bound`, listed in `dv/tests/bound_known.txt`.
 
 Weaknesses found while building:
 
 - The window's read-port placement can leave ports idle for a cycle when an older
   unit stalls after placement.
-- A segment is PMP-checked as one range on its first field, so a segment that
-  straddles two granting regions faults, with tval at the field-0 address. ECC or
-  AXI errors on later fields of a segment store are not precise.
-- Ordered scatters keep element order within a word, not across banks.
-- Partial-word stores of one instruction go one at a time (about 4 cycles each),
+- Partial-word stores of one instruction go one at a time (about 5 cycles each),
   because each must know it cannot fault before the next is written.
+- All ordered scatters share one element sequence, so a later ordered scatter also
+  waits for the elements of an earlier one.
+- FP reductions add one element per round trip through the FPU's adder, up to about
+  35 cycles per element (4,441 cycles for a vfwredosum of 128 elements in
+  `perm_reduce_fp.S`).
+- The TCM's request ports carry no element number, so the store checker finds
+  elements by address and value, and checks element order at the bank grant.
+- aly_agu, aly_lsu and aly_window are past 600 lines; the segment walk of the
+  address generator should move into a module of its own.
