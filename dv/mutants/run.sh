@@ -60,11 +60,35 @@ open(path, "w").write("\n".join(lines))
     rm -rf "$copy"
     return 0
   fi
+  # a survivor listed as equivalent must be proved so again on this copy
+  local proof
+  proof=$(awk -F'\t' -v id="$id" '$1 == id {print $2 "\t" $3}' "$here/equivalent.tsv" 2>/dev/null)
+  if [ -n "$proof" ]; then
+    local top files gold gate
+    top=${proof%%$'\t'*}
+    files=${proof#*$'\t'}
+    gold=""
+    gate=""
+    for f in $files; do
+      gold="$gold $repo/$f"
+      gate="$gate $copy/$f"
+    done
+    mkdir -p "$copy/equiv"
+    printf '[gold]\nread_slang%s --top %s --ignore-assertions\nprep -top %s\n\n[gate]\nread_slang%s --top %s --ignore-assertions\nprep -top %s\n\n[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n' \
+      "$gold" "$top" "$top" "$gate" "$top" "$top" > "$copy/equiv/m$id.eqy"
+    if (cd "$copy/equiv" && timeout "$limit" eqy -f "m$id.eqy" > eqy.out 2>&1) && grep -q "DONE (PASS" "$copy/equiv/eqy.out"; then
+      echo "mutant $id ($unit $file:$line): survived $test, proved equivalent by eqy"
+      rm -rf "$copy"
+      return 4
+    fi
+    echo "mutant $id ($unit $file:$line): survived $test, equivalence proof failed"
+    return 2
+  fi
   echo "mutant $id ($unit $file:$line): SURVIVED $test"
   return 2
 }
 export -f one
-export work repo limit
+export work repo limit here
 
 results="$work/results.txt"
 : > "$results"
@@ -83,5 +107,6 @@ for id in $(awk '$2 == 2 {print $3}' "$results"); do
     survived=$((survived + 1))
   fi
 done
-echo "mutants: $killed killed, $survived survived, $waived waived, $broken need attention"
+equivalent=$(grep -c "^rc 4 " "$results")
+echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $broken need attention"
 [ "$broken" -eq 0 ] && [ "$survived" -eq 0 ]

@@ -492,6 +492,9 @@ module aly_bank_queue
 
     grant_bound_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) late == '0);
+    monitor_reset_a :
+    assert property (@(posedge i_clk) i_rst_n && !$past(i_rst_n) |->
+      !stalled_r && partial_gnt_r == '0 && rule_kept_r);
     free_count_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       free_r == PTR_W'(DEPTH) - (write_ptr_r - free_ptr_r));

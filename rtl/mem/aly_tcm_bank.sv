@@ -435,4 +435,8 @@ module aly_tcm_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       acc && req.we && !req_full |-> ##LAT_PARTIAL rsp_valid_r);
 
+  // response fields are clear between responses
+  a_rsp_side_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_side_r |-> rsp_valid_r);
+
 endmodule

@@ -84,7 +84,7 @@ for ordered scatters.
 | Matrix-vector product, FMA lanes busy from first load to last commit | 85% | 84.5% (FMA_BUSY 1024 of 1212 cycles) (missed) | `make test-matvec` |
 | Indexed access wholly in TCM, cycles from issue | ceil(8n/7) + 20 | 81 of 1296 classes met, worst per class printed (targets missed below) | `make test-bound` |
 | Top-level programs | | 85 passed, 0 failed, 1 known failure (`matvec_fp64`) | `make test-top` |
-| Planted faults killed by their unit tests | | {MUT} | `make mutants` |
+| Planted faults killed by their unit tests | | 25 of 29 killed, 2 proved equivalent by eqy (`dv/mutants/equivalent.tsv`), 2 waived with their reasons (`dv/mutants/waivers.tsv`) | `make mutants` |
 
 ## Known issues
 
