@@ -53,6 +53,10 @@ rtl/mem/aly_axi.sv
 rtl/mem/aly_bank_queue.sv
 rtl/mem/aly_csr.sv
 rtl/mem/aly_ldu.sv
+rtl/mem/aly_lsu_wdog.sv
+rtl/mem/aly_lsu_iq.sv
+rtl/mem/aly_lsu_fault.sv
+rtl/mem/aly_lsu_report.sv
 rtl/mem/aly_lsu.sv
 rtl/mem/aly_pmp.sv
 rtl/mem/aly_secded_dec.sv

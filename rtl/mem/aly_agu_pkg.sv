@@ -129,4 +129,21 @@ package aly_agu_pkg;
     logic [63:0]     tval;
   } mem_fault_t;
 
+  // one memory instruction in program order between its first beat and its report
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic             store;
+    logic             fof;
+    logic             segment;
+    logic             agu_done;
+    logic             load_done;
+    logic             aborted;
+    logic [CNT_W-1:0] outstanding;
+    logic [VL_W-1:0]  vstart;
+    logic [VL_W-1:0]  cursor;        // one past the highest element sent to memory
+    logic [2:0]       cursor_field;
+    logic [VL_W:0]    unsure;        // elements of abandoned AXI writes
+    logic             axi;           // an element went to the AXI manager
+  } lsu_iq_t;
+
 endpackage

@@ -11,6 +11,10 @@ LSU_RTL := \
 	rtl/mem/aly_bank_queue.sv \
 	rtl/mem/aly_ldu.sv \
 	rtl/mem/aly_stu.sv \
+	rtl/mem/aly_lsu_wdog.sv \
+	rtl/mem/aly_lsu_iq.sv \
+	rtl/mem/aly_lsu_fault.sv \
+	rtl/mem/aly_lsu_report.sv \
 	rtl/mem/aly_lsu.sv
 
 LSU_TB := dv/unit/lsu/tb_lsu.sv

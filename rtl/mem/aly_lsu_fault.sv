@@ -1,0 +1,209 @@
+module aly_lsu_fault
+  import aly_pkg::*;
+  import aly_agu_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // responses
+    input logic       [RSP_PORTS-1:0]               i_load_fault,
+    input mem_fault_t [RSP_PORTS-1:0]               i_load_fault_info,
+    input logic       [RSP_PORTS-1:0][IQ_IDX_W-1:0] i_load_fault_iq,
+    input logic       [RSP_PORTS-1:0]               i_store_fault,
+    input mem_fault_t [RSP_PORTS-1:0]               i_store_fault_info,
+    input logic       [RSP_PORTS-1:0][IQ_IDX_W-1:0] i_store_fault_iq,
+
+    // beat in address stage 2
+    // only the slot elements and fields are compared
+    /* verilator lint_off UNUSEDSIGNAL */
+    input agu_beat_t  i_beat,
+    input agu_check_t i_check,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                i_take,
+    input logic                i_alloc,
+    input logic                i_full,
+    input logic [IQ_IDX_W-1:0] i_beat_iq,
+    input logic [IQ_IDX_W-1:0] i_tail,
+
+    // watchdog abort of the head
+    input logic                i_abort_go,
+    input logic                i_abort_in_iq,
+    input logic                i_abort_store,
+    input logic [    VL_W-1:0] i_abort_vstart,
+    // the head's bookkeeping fields are not all needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lsu_iq_t             i_head,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [IQ_IDX_W-1:0] i_head_idx,
+    input logic                i_stu_abort_valid,
+    input logic [    VL_W-1:0] i_stu_abort_elem,
+    input logic [         2:0] i_stu_abort_field,
+
+    // first fault of every entry in element order
+    output mem_fault_t [IQ_DEPTH-1:0] o_fault
+);
+
+  // one candidate per bank, two AXI reads, two AXI writes and the abort
+  localparam int unsigned CANDS = TCM_BANKS + 5;
+  localparam int unsigned TREE = 1 << $clog2(CANDS);
+  localparam int unsigned CAND_W = $clog2(TREE);
+
+  mem_fault_t [IQ_DEPTH-1:0] fault_r;
+  mem_fault_t [IQ_DEPTH-1:0] fault_nxt;
+
+  // the fault an abort records: the first element not sent, or the first store element held back
+  mem_fault_t abort_fault;
+
+  always_comb begin
+    logic [VL_W-1:0] elem;
+    logic [     2:0] field;
+    elem  = i_head.cursor;
+    field = i_head.cursor_field;
+    if (i_head.store && i_stu_abort_valid &&
+        (i_head.agu_done || {i_stu_abort_elem, i_stu_abort_field} < {elem, field})) begin
+      elem  = i_stu_abort_elem;
+      field = i_stu_abort_field;
+    end
+    abort_fault = '0;
+    abort_fault.valid = i_abort_go && i_abort_in_iq &&
+        (!i_head.agu_done || (i_head.store && i_stu_abort_valid));
+    abort_fault.cause = i_head.store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+    abort_fault.src = FSRC_WATCHDOG;
+    // segment loads are sent field by field, so only vstart is safe
+    abort_fault.elem  = i_head.segment ? i_head.vstart : elem;
+    abort_fault.field = i_head.segment ? 3'd0 : field;
+  end
+
+  // candidates, padded to the tree size so the winner's index never leaves the array
+  logic       [TREE-1:0]               cand_valid;
+  logic       [TREE-1:0][IQ_IDX_W-1:0] cand_iq;
+  mem_fault_t [TREE-1:0]               cand;
+
+  always_comb begin
+    cand_valid = '0;
+    cand_iq    = '0;
+    cand       = '0;
+    // a bank answers a read or a write in a cycle, never both
+    for (int unsigned b = 0; b < TCM_BANKS; b++) begin
+      cand_valid[b] = i_load_fault[b] || i_store_fault[b];
+      cand_iq[b]    = i_load_fault[b] ? i_load_fault_iq[b] : i_store_fault_iq[b];
+      cand[b]       = i_load_fault[b] ? i_load_fault_info[b] : i_store_fault_info[b];
+    end
+    for (int unsigned p = 0; p < 2; p++) begin
+      cand_valid[TCM_BANKS+p]   = i_load_fault[TCM_BANKS+p];
+      cand_iq[TCM_BANKS+p]      = i_load_fault_iq[TCM_BANKS+p];
+      cand[TCM_BANKS+p]         = i_load_fault_info[TCM_BANKS+p];
+      cand_valid[TCM_BANKS+2+p] = i_store_fault[TCM_BANKS+p];
+      cand_iq[TCM_BANKS+2+p]    = i_store_fault_iq[TCM_BANKS+p];
+      cand[TCM_BANKS+2+p]       = i_store_fault_info[TCM_BANKS+p];
+    end
+    cand_valid[CANDS-1] = abort_fault.valid;
+    cand_iq[CANDS-1]    = i_head_idx;
+    cand[CANDS-1]       = abort_fault;
+  end
+
+  function automatic mem_fault_t earlier(mem_fault_t a, mem_fault_t b);
+    if (!b.valid) return a;
+    if (!a.valid) return b;
+    return ({b.elem, b.field} < {a.elem, a.field}) ? b : a;
+  endfunction
+
+  // a tree per entry compares elements only, the winning record is selected once at its end
+  logic                                    agu_record;
+  logic                                    agu_alloc;
+  mem_fault_t [IQ_DEPTH-1:0]               other_fault;
+  logic       [IQ_DEPTH-1:0][AGU_SLOTS-1:0] slot_first;
+
+  // the beat's own fault is kept from the cycle it is offered, it never moves below that element
+  assign agu_record = i_take && i_check.fault && (!i_alloc || !i_full);
+  assign agu_alloc  = i_take && i_alloc && !i_full;
+
+  always_comb begin
+    for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
+      logic       [TREE-1:0]             valid;
+      logic       [TREE-1:0][  VL_W+2:0] elem;
+      logic       [TREE-1:0][CAND_W-1:0] pick;
+      mem_fault_t                        best;
+      mem_fault_t                        base;
+      valid = '0;
+      elem  = '0;
+      pick  = '0;
+      for (int unsigned c = 0; c < CANDS; c++) begin
+        valid[c] = cand_valid[c] && cand_iq[c] == IQ_IDX_W'(i);
+        elem[c]  = {cand[c].elem, cand[c].field};
+        pick[c]  = CAND_W'(c);
+      end
+      for (int unsigned width = TREE / 2; width >= 1; width = width / 2) begin
+        for (int unsigned c = 0; c < width; c++) begin
+          if (!valid[2*c] || (valid[2*c+1] && elem[2*c+1] < elem[2*c])) begin
+            valid[c] = valid[2*c+1];
+            elem[c]  = elem[2*c+1];
+            pick[c]  = pick[2*c+1];
+          end else begin
+            valid[c] = valid[2*c];
+            elem[c]  = elem[2*c];
+            pick[c]  = pick[2*c];
+          end
+        end
+      end
+      best       = cand[pick[0]];
+      best.valid = valid[0];
+      base       = fault_r[i];
+      if (agu_alloc && i_tail == IQ_IDX_W'(i)) base = '0;
+      other_fault[i] = earlier(base, best);
+      for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+        slot_first[i][k] = !other_fault[i].valid ||
+            {i_beat.slot[k].elem, i_beat.slot[k].field} <
+            {other_fault[i].elem, other_fault[i].field};
+      end
+    end
+  end
+
+  // the beat's fault and the abort of an instruction that never sent an element
+  mem_fault_t agu_fault;
+
+  always_comb begin
+    agu_fault       = '0;
+    agu_fault.valid = 1'b1;
+    agu_fault.cause = i_check.cause;
+    agu_fault.src   = i_check.src;
+    agu_fault.elem  = i_beat.slot[i_check.fault_slot].elem;
+    agu_fault.field = i_check.field;
+    agu_fault.tval  = i_check.tval;
+    for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
+      fault_nxt[i] = other_fault[i];
+      if (agu_record && i_beat_iq == IQ_IDX_W'(i) && slot_first[i][i_check.fault_slot]) begin
+        fault_nxt[i] = agu_fault;
+      end
+      if (i_abort_go && !i_abort_in_iq && i_tail == IQ_IDX_W'(i)) begin
+        fault_nxt[i]       = '0;
+        fault_nxt[i].valid = 1'b1;
+        fault_nxt[i].cause = i_abort_store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+        fault_nxt[i].src   = FSRC_WATCHDOG;
+        fault_nxt[i].elem  = i_abort_vstart;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_r <= '0;
+    end else begin
+      fault_r <= fault_nxt;
+    end
+  end
+
+  assign o_fault = fault_r;
+
+  fault_never_later_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_take && !(agu_alloc && i_beat_iq == i_tail) |->
+    (fault_nxt[i_beat_iq].valid || !fault_r[i_beat_iq].valid) &&
+    (!fault_r[i_beat_iq].valid ||
+     {fault_nxt[i_beat_iq].elem, fault_nxt[i_beat_iq].field} <=
+     {fault_r[i_beat_iq].elem, fault_r[i_beat_iq].field} ||
+     (i_abort_go && !i_abort_in_iq)));
+  abort_on_head_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_fault.valid |-> i_abort_go);
+
+endmodule

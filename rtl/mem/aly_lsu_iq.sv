@@ -1,0 +1,230 @@
+module aly_lsu_iq
+  import aly_pkg::*;
+  import aly_agu_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+
+    // beat in address stage 2
+    // the queue reads the beat's bookkeeping, not its data
+    /* verilator lint_off UNUSEDSIGNAL */
+    input agu_beat_t i_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                           i_fire,
+    input logic                           i_stop,
+    input logic      [   AGU_SLOTS-1:0]   i_go_axi,
+    input logic      [             2:0]   i_go_count,
+    input logic      [        VL_W-1:0]   i_alloc_vstart,
+    output logic                          o_alloc,
+    output logic                          o_full,
+    output logic     [    IQ_IDX_W-1:0]   o_beat_iq,
+    output logic     [  HOLD_IDX_W-1:0]   o_beat_hold,
+    output logic     [    IQ_IDX_W-1:0]   o_tail,
+    output logic                          o_empty,
+
+    // hold buffer
+    input  logic                  i_hold_alloc,
+    input  logic [HOLD_IDX_W-1:0] i_hold_tail,
+    input  logic                  i_hold_done,
+    input  logic [  IQ_IDX_W-1:0] i_hold_done_iq,
+    output logic [HOLD_IDX_W-1:0] o_cur_hold,
+
+    // store unit
+    input logic [IQ_DEPTH-1:0][CNT_W-1:0] i_finished,
+    input logic                           i_unsure,
+    input logic [IQ_IDX_W-1:0]            i_unsure_iq,
+    input logic [         5:0]            i_unsure_count,
+
+    // abort
+    input logic             i_abort_go,
+    input logic             i_abort_in_iq,
+    input logic [TAG_W-1:0] i_abort_tag,
+    input logic             i_abort_store,
+    input logic [ VL_W-1:0] i_abort_vstart,
+
+    // ordered scatters by tag
+    input  logic [  WINDOW-1:0] i_ordered,
+    output logic [IQ_DEPTH-1:0] o_ordered,
+
+    // head and its completion
+    output lsu_iq_t             o_head,
+    output logic                o_head_valid,
+    output logic [IQ_IDX_W-1:0] o_head_idx,
+    output logic                o_head_complete,
+    output logic                o_store_busy
+);
+
+  lsu_iq_t [  IQ_DEPTH-1:0]            iq_r;
+  logic    [  IQ_DEPTH-1:0]            iq_valid_r;
+  logic    [    IQ_IDX_W:0]            iq_head_r;
+  logic    [    IQ_IDX_W:0]            iq_tail_r;
+  logic    [  IQ_IDX_W-1:0]            cur_iq_r;
+  logic    [HOLD_IDX_W-1:0]            cur_hold_r;
+  logic    [  IQ_DEPTH-1:0][CNT_W-1:0] finished_r;
+
+  assign o_full      = (iq_tail_r - iq_head_r) == (IQ_IDX_W + 1)'(IQ_DEPTH);
+  assign o_empty     = iq_head_r == iq_tail_r;
+  assign o_alloc     = i_beat.op_first && i_beat.beat_first;
+  assign o_tail      = iq_tail_r[IQ_IDX_W-1:0];
+  assign o_beat_iq   = o_alloc ? iq_tail_r[IQ_IDX_W-1:0] : cur_iq_r;
+  assign o_beat_hold = i_beat.beat_first ? i_hold_tail : cur_hold_r;
+  assign o_cur_hold  = cur_hold_r;
+
+  // element after the last one a beat sends, a segment cut between beats ends at a field
+  logic            beat_any;
+  logic [VL_W-1:0] beat_end;
+  logic [     2:0] beat_end_field;
+
+  always_comb begin
+    beat_any = 1'b0;
+    beat_end = '0;
+    for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+      logic [3:0] bytes;
+      bytes = {1'b0, i_beat.slot[k].addr_end[2:0]} - {1'b0, i_beat.slot[k].addr[2:0]} + 4'd1;
+      if (i_beat.slot[k].valid) begin
+        beat_any = 1'b1;
+        beat_end = i_beat.slot[k].elem +
+            (i_beat.unit ? VL_W'(bytes >> i_beat.eew) : VL_W'(1'b1));
+      end
+    end
+    beat_end_field = '0;
+    if (i_beat.seg_more) begin
+      beat_end       = i_beat.slot[0].elem;
+      beat_end_field = i_beat.next_field;
+    end
+  end
+
+  // performed and dropped stores count a cycle late, after their faults are recorded, which keeps
+  // the store release logic off the queue update
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      finished_r <= '0;
+    end else begin
+      finished_r <= i_finished;
+    end
+  end
+
+  // head
+  assign o_head_idx      = iq_head_r[IQ_IDX_W-1:0];
+  assign o_head          = iq_r[o_head_idx];
+  assign o_head_valid    = iq_valid_r[o_head_idx];
+  assign o_head_complete = o_head_valid && o_head.agu_done &&
+      (o_head.store ? o_head.outstanding == '0 : o_head.load_done);
+
+  // entries
+  always_ff @(posedge i_clk) begin
+    for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
+      lsu_iq_t next;
+      next = iq_r[i];
+      if (i_fire && o_alloc && iq_tail_r[IQ_IDX_W-1:0] == IQ_IDX_W'(i)) begin
+        next.tag          = i_beat.tag;
+        next.store        = i_beat.store;
+        next.fof          = i_beat.fof;
+        next.segment      = i_beat.segment;
+        next.agu_done     = 1'b0;
+        next.load_done    = 1'b0;
+        next.aborted      = 1'b0;
+        next.outstanding  = '0;
+        next.vstart       = i_alloc_vstart;
+        next.cursor       = i_alloc_vstart;
+        next.cursor_field = '0;
+        next.unsure       = '0;
+        next.axi          = 1'b0;
+      end
+      if (i_fire && o_beat_iq == IQ_IDX_W'(i)) begin
+        if (i_go_axi != '0) next.axi = 1'b1;
+        if (i_beat.store) next.outstanding = next.outstanding + CNT_W'(i_go_count);
+        if ((i_beat.op_last && i_beat.beat_last) || i_stop) next.agu_done = 1'b1;
+        if (beat_any) begin
+          next.cursor       = beat_end;
+          next.cursor_field = beat_end_field;
+        end
+      end
+      if (i_abort_go && o_head_idx == IQ_IDX_W'(i)) begin
+        if (!i_abort_in_iq) begin
+          next.tag          = i_abort_tag;
+          next.store        = i_abort_store;
+          next.fof          = 1'b0;
+          next.segment      = 1'b0;
+          next.load_done    = 1'b1;
+          next.outstanding  = '0;
+          next.vstart       = i_abort_vstart;
+          next.cursor       = i_abort_vstart;
+          next.cursor_field = '0;
+          next.unsure       = '0;
+          next.axi          = 1'b0;
+        end
+        next.agu_done = 1'b1;
+        next.aborted  = 1'b1;
+      end
+      if (i_hold_done && i_hold_done_iq == IQ_IDX_W'(i)) next.load_done = 1'b1;
+      if (i_unsure && i_unsure_iq == IQ_IDX_W'(i)) begin
+        next.unsure = next.unsure + (VL_W + 1)'(i_unsure_count);
+      end
+      next.outstanding = next.outstanding - finished_r[i];
+      iq_r[i] <= next;
+    end
+  end
+
+  // pointers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      iq_head_r  <= '0;
+      iq_tail_r  <= '0;
+      iq_valid_r <= '0;
+      cur_iq_r   <= '0;
+      cur_hold_r <= '0;
+    end else begin
+      if (i_fire && o_alloc) begin
+        iq_tail_r                           <= iq_tail_r + (IQ_IDX_W + 1)'(1'b1);
+        iq_valid_r[iq_tail_r[IQ_IDX_W-1:0]] <= 1'b1;
+        cur_iq_r                            <= iq_tail_r[IQ_IDX_W-1:0];
+      end
+      if (i_abort_go && !i_abort_in_iq) begin
+        iq_tail_r                           <= iq_tail_r + (IQ_IDX_W + 1)'(1'b1);
+        iq_valid_r[iq_tail_r[IQ_IDX_W-1:0]] <= 1'b1;
+      end
+      if (i_hold_alloc) cur_hold_r <= i_hold_tail;
+      if (o_head_complete) begin
+        iq_head_r                           <= iq_head_r + (IQ_IDX_W + 1)'(1'b1);
+        iq_valid_r[iq_head_r[IQ_IDX_W-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  // ordered scatters keep element order across the bank queues
+  always_comb begin
+    for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
+      o_ordered[i] = i_ordered[iq_r[i].tag];
+    end
+  end
+
+  // stores not yet performed keep the drained flag low
+  always_comb begin
+    o_store_busy = 1'b0;
+    for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
+      if (iq_valid_r[i] && iq_r[i].store) o_store_busy = 1'b1;
+    end
+  end
+
+  iq_overflow_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_fire && o_alloc |-> !o_full);
+  iq_order_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_fire && !o_alloc |-> iq_valid_r[cur_iq_r] && iq_r[cur_iq_r].tag == i_beat.tag);
+  outstanding_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_head_valid |-> o_head.outstanding >= finished_r[o_head_idx]);
+  valid_count_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    $countones(iq_valid_r) == 32'(iq_tail_r - iq_head_r));
+  complete_valid_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_head_complete |-> !o_empty);
+  hold_done_valid_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_hold_done |-> iq_valid_r[i_hold_done_iq] && !iq_r[i_hold_done_iq].store);
+
+endmodule

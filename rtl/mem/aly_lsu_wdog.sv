@@ -1,0 +1,137 @@
+module aly_lsu_wdog
+  import aly_pkg::*;
+  import aly_agu_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+
+    // instructions taken by the address generator
+    input logic             i_new_valid,
+    input logic [TAG_W-1:0] i_new_tag,
+    input logic             i_new_store,
+    input logic             i_new_ordered,
+    input logic [ VL_W-1:0] i_new_vstart,
+
+    // oldest window entry
+    input logic             i_oldest_valid,
+    input logic [TAG_W-1:0] i_oldest_tag,
+    input logic [     31:0] i_budget,
+
+    // queue head
+    input logic             i_head_valid,
+    input logic [TAG_W-1:0] i_head_tag,
+    input logic             i_head_store,
+    input logic             i_head_agu_done,
+    input logic             i_head_aborted,
+    input logic             i_head_complete,
+
+    // per-instruction lookups
+    input  logic [ TAG_W-1:0] i_alloc_tag,
+    output logic [  VL_W-1:0] o_alloc_vstart,
+    output logic [WINDOW-1:0] o_ordered,
+
+    // abort
+    output logic             o_abort_go,
+    output logic             o_aborting,
+    output logic [TAG_W-1:0] o_abort_tag,
+    output logic             o_abort_in_iq,
+    output logic             o_abort_store,
+    output logic [ VL_W-1:0] o_abort_vstart,
+    output logic             o_agu_kill,
+    output logic             o_abort_close
+);
+
+  logic [WINDOW-1:0]           mine_r;
+  logic [WINDOW-1:0]           mine_store_r;
+  logic [WINDOW-1:0]           mine_ordered_r;
+  logic [WINDOW-1:0][VL_W-1:0] mine_vstart_r;
+  logic                        watching;
+  logic                        wd_valid_r;
+  logic [ TAG_W-1:0]           wd_tag_r;
+  logic [      31:0]           wd_count_r;
+  logic                        wd_fired_r;
+  logic                        abort_r;
+  logic [ TAG_W-1:0]           abort_tag_r;
+  logic                        aborting_r;
+
+  // instruction attributes by tag
+  always_ff @(posedge i_clk) begin
+    if (i_new_valid) begin
+      mine_store_r[i_new_tag]   <= i_new_store;
+      mine_ordered_r[i_new_tag] <= i_new_ordered;
+      mine_vstart_r[i_new_tag]  <= i_new_vstart;
+    end
+  end
+
+  assign o_alloc_vstart = mine_vstart_r[i_alloc_tag];
+  assign o_ordered      = mine_ordered_r;
+
+  // count while the oldest window entry is an unchecked memory instruction of ours
+  assign watching = i_oldest_valid && mine_r[i_oldest_tag];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      mine_r      <= '0;
+      wd_valid_r  <= 1'b0;
+      wd_tag_r    <= '0;
+      wd_count_r  <= '0;
+      wd_fired_r  <= 1'b0;
+      abort_r     <= 1'b0;
+      abort_tag_r <= '0;
+    end else begin
+      if (i_head_complete) mine_r[i_head_tag] <= 1'b0;
+      if (i_new_valid) mine_r[i_new_tag] <= 1'b1;
+      abort_r <= 1'b0;
+      if (!watching) begin
+        wd_valid_r <= 1'b0;
+      end else if (!wd_valid_r || wd_tag_r != i_oldest_tag) begin
+        wd_valid_r <= 1'b1;
+        wd_tag_r   <= i_oldest_tag;
+        wd_count_r <= 32'd1;
+        wd_fired_r <= 1'b0;
+      end else begin
+        if (wd_count_r != '1) wd_count_r <= wd_count_r + 32'd1;
+        if (!wd_fired_r && wd_count_r >= i_budget) begin
+          abort_r     <= 1'b1;
+          abort_tag_r <= wd_tag_r;
+          wd_fired_r  <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // abort, the aborted instruction is the oldest, so it is the queue head once allocated
+  assign o_abort_in_iq = i_head_valid && i_head_tag == abort_tag_r;
+  assign o_abort_go    = abort_r && mine_r[abort_tag_r] && !i_flush &&
+      !(i_head_complete && i_head_tag == abort_tag_r);
+  assign o_aborting    = aborting_r || o_abort_go;
+  assign o_agu_kill    = o_abort_go && !(o_abort_in_iq && i_head_agu_done);
+  assign o_abort_close = o_abort_go && o_abort_in_iq && !i_head_store && !i_head_agu_done;
+  assign o_abort_tag    = abort_tag_r;
+  assign o_abort_store  = mine_store_r[abort_tag_r];
+  assign o_abort_vstart = mine_vstart_r[abort_tag_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      aborting_r <= 1'b0;
+    end else if (o_abort_go) begin
+      aborting_r <= 1'b1;
+    end else if (i_head_complete && i_head_aborted) begin
+      aborting_r <= 1'b0;
+    end
+  end
+
+  abort_once_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_abort_go |-> !aborting_r);
+  abort_fired_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_abort_go |-> $past(wd_valid_r) && $past(wd_tag_r) == abort_tag_r);
+  abort_known_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_abort_go |-> mine_r[abort_tag_r]);
+  abort_ends_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_head_complete && i_head_aborted |-> o_aborting);
+
+endmodule
