@@ -1,8 +1,11 @@
-# commands of the team's commercial tools; everything outside tools/ calls these targets
+# commands of the synthesis tool and the simulator; everything outside tools/ calls these targets and variables
 
 GATESYN ?= gatesyn
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_DIR := $(BUILD)/synth
+
+# the simulator's Verilator-compatible build, which takes Verilator's options and C++ harnesses
+SIM_VERILATE ?= poppy verilate
 
 # elaboration check: no latch, loop, undriven or multiply driven net
 elab:
