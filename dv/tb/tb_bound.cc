@@ -97,7 +97,7 @@ void StoreWatch::sample(Valy_vpu* top, bool in_reset) {
   if (in_reset || !enabled) return;
   const PortOrder::Entry* taken = order_.sample(top);
   if (taken) {
-    if ((taken->insn & 0x7f) == 0x27 && is_vector_memory(taken->insn) && Reference::linked()) {
+    if ((taken->insn & 0x7f) == 0x27 && is_vector_memory(taken->insn)) {
       Expected entry;
       entry.cycle = cycle;
       entry.insn = taken->insn;

@@ -266,11 +266,6 @@ void Core::check_program_result(Entry& entry, const aly::Result& dut) {
     else if (dut.rd_kind) std::fprintf(log, " R %u %u %llx", dut.rd_kind, dut.rd, (unsigned long long)dut.data);
     std::fputc('\n', log);
   }
-  if (!Reference::linked()) {
-    if (!model_missing_reported_) fail("reference model not linked, so no result can be checked");
-    model_missing_reported_ = true;
-    return;
-  }
   if (!ref_.started()) ref_.start(model_config(), initial, image_ranges);
 
   unsigned opcode = entry.insn & 0x7f;
@@ -353,7 +348,6 @@ void Core::queue_memory_compare(uint64_t base, uint64_t size) {
       transfer.expect.push_back(ecc_double_at(addr + i * 8 - TCM_BASE) ? 2 : 0);
     }
     transfer.done = [this](const SubTransfer& t, const std::vector<uint64_t>& data, const std::vector<int>& resp) {
-      if (!Reference::linked()) return;
       for (unsigned beat = 0; beat < data.size() && beat < resp.size(); beat++) {
         if (resp[beat] != 0) continue;
         for (unsigned i = 0; i < 8; i++) {
@@ -387,7 +381,7 @@ void Core::queue_dump(bool at_end, bool memory_fault) {
   };
   auto csr_check = [this](const char* name, std::function<uint64_t()> expected) {
     return [this, name, expected](const aly::Result& result) {
-      if (Reference::linked() && ref_.started() && result.data != expected())
+      if (ref_.started() && result.data != expected())
         fail("%s is %#llx, model %#llx", name, (unsigned long long)result.data, (unsigned long long)expected());
     };
   };
@@ -404,7 +398,7 @@ void Core::queue_dump(bool at_end, bool memory_fault) {
   vector_step(CSRRS_X5 | (0x009u << 20), 0, csr_check("vxsat", [this]() { return uint64_t(ref_.vxsat()); }));
   vector_step(CSRRS_X5 | (0x008u << 20), 0, [this, saved_vstart](const aly::Result& result) {
     *saved_vstart = result.data;
-    if (Reference::linked() && ref_.started() && result.data != ref_.vstart())
+    if (ref_.started() && result.data != ref_.vstart())
       fail("vstart is %llu, model %llu", (unsigned long long)result.data, (unsigned long long)ref_.vstart());
   });
   vector_step(CSRRWI_X0 | (0x008u << 20), 0, nullptr);
@@ -436,7 +430,7 @@ void Core::queue_dump(bool at_end, bool memory_fault) {
       piece.expect.push_back(0);
     }
     piece.done = [this, part](const SubTransfer&, const std::vector<uint64_t>& data, const std::vector<int>&) {
-      if (!Reference::linked() || !ref_.started()) return;
+      if (!ref_.started()) return;
       for (int reg = 0; reg < 8; reg++) {
         int index = part * 8 + reg;
         const uint8_t* expected = ref_.vreg(index);
@@ -464,7 +458,7 @@ void Core::queue_dump(bool at_end, bool memory_fault) {
   release.action = [this, at_end]() {
     pins_forced_ = false;
     if (at_end) {
-      if (Reference::linked() && ref_.started()) {
+      if (ref_.started()) {
         for (uint64_t page : memory_.page_numbers())
           for (uint64_t addr = page * SparseMemory::PAGE; addr < (page + 1) * SparseMemory::PAGE; addr++)
             if (memory_.read8(addr) != ref_.read8(addr) && addr != tohost_) {

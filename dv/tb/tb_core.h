@@ -155,7 +155,6 @@ class Core {
   bool issue_valid_ = false, commit_valid_ = false, commit_kill_ = false, result_ready_ = false;
   size_t commit_index_ = 0;
   uint64_t last_progress_ = 0;
-  bool model_missing_reported_ = false;
   std::deque<Pending> harness_;
   uint64_t oldest_since_ = 0;
   unsigned oldest_id_ = ~0u;

@@ -280,7 +280,7 @@ bool Core::load(uint64_t addr, unsigned size, uint64_t& value, bool& blocked) {
     }
     uint64_t lane = data[0] >> (8 * (addr & 7));
     uint64_t raw = size == 8 ? lane : lane & ((1ull << (8 * size)) - 1);
-    if (ref_.started() && Reference::linked()) {
+    if (ref_.started()) {
       uint64_t expected = 0;
       for (unsigned i = 0; i < size; i++) expected |= uint64_t(ref_.read8(addr + i)) << (8 * i);
       if (expected != raw)

@@ -544,7 +544,6 @@ int main(int argc, char** argv) {
 
   if (core.done() && core.exit_code() != 1)
     fail("program reported failure code %llu", (unsigned long long)(core.exit_code() >> 1));
-  if (!Reference::linked()) fail("reference model not linked");
   if (apb.done == 0) fail("no APB transfer completed");
   if (config.watchdog) {
     // the count starts no earlier than the harness sees the instruction become oldest, so an abort below the budget is early

@@ -2,39 +2,7 @@
 
 namespace tb {
 
-#ifdef ALY_NO_MODEL
-
-namespace {
-uint8_t zero_register[64] = {};
-}
-
-Reference::~Reference() {}
-bool Reference::linked() { return false; }
-void Reference::start(const aly::ModelConfig& settings, const SparseMemory&, const std::vector<std::pair<uint64_t, uint64_t>>&) {
-  config = settings;
-  started_ = true;
-}
-aly::Result Reference::execute(const aly::Issue&) {
-  vreg_writes.clear();
-  mem_writes.clear();
-  return aly::Result();
-}
-void Reference::reset() {}
-const uint8_t* Reference::vreg(int) const { return zero_register; }
-uint64_t Reference::vl() const { return 0; }
-uint64_t Reference::vtype() const { return 0; }
-uint64_t Reference::vstart() const { return 0; }
-uint8_t Reference::vxrm() const { return 0; }
-bool Reference::vxsat() const { return false; }
-uint8_t Reference::read8(uint64_t addr) const { return pending_.read8(addr); }
-void Reference::write8(uint64_t addr, uint8_t value) { pending_.write8(addr, value); }
-void Reference::inject_ecc_error(uint64_t) {}
-void Reference::clear_ecc_errors() {}
-
-#else
-
 Reference::~Reference() { delete model_; }
-bool Reference::linked() { return true; }
 
 void Reference::start(const aly::ModelConfig& settings, const SparseMemory& image,
                       const std::vector<std::pair<uint64_t, uint64_t>>& ranges) {
@@ -91,7 +59,5 @@ void Reference::clear_ecc_errors() {
   pending_ecc_.clear();
   if (model_) model_->clear_ecc_errors();
 }
-
-#endif
 
 }  // namespace tb

@@ -23,7 +23,6 @@ class Reference {
   Reference(const Reference&) = delete;
   Reference& operator=(const Reference&) = delete;
   ~Reference();
-  static bool linked();
   bool started() const { return started_; }
   void start(const aly::ModelConfig& config, const SparseMemory& image, const std::vector<std::pair<uint64_t, uint64_t>>& ranges);
   aly::Result execute(const aly::Issue& issue);
