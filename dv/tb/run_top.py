@@ -370,6 +370,7 @@ def main():
     parser.add_argument("--spike")
     parser.add_argument("--only")
     parser.add_argument("--known", help="tests listed as known issues: run and reported, not counted as failures")
+    parser.add_argument("--results", help="file that receives one line per test: PASS, FAIL or KNOWN and its name")
     args = parser.parse_args()
     known = {}
     if args.known and os.path.exists(args.known):
@@ -391,6 +392,7 @@ def main():
         tests.append(test)
 
     passed = failed = known_failed = 0
+    outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(execute, test, args): test for test in tests}
         for future in concurrent.futures.as_completed(futures):
@@ -399,6 +401,7 @@ def main():
                 ok, detail = future.result()
             except Exception as error:  # a crash of the runner itself is a failure of that test
                 ok, detail = False, f"runner error: {error}"
+            outcomes.append(f"{'PASS' if ok else 'KNOWN' if test.name in known else 'FAIL'} {test.name}")
             if not ok and test.name in known:
                 print(f"KNOWN FAIL {test.name}: {detail} (known issue: {known[test.name]})", flush=True)
                 known_failed += 1
@@ -412,6 +415,9 @@ def main():
     if known_failed:
         print(f"{known_failed} known failures, each listed in the known issues of the README")
     print_worst(tests, args)
+    if args.results:
+        with open(args.results, "w") as handle:
+            handle.write("".join(line + "\n" for line in sorted(outcomes, key=lambda line: line.split()[1])))
     print(f"{passed} passed, {failed} failed")
     sys.exit(1 if failed or not tests else 0)
 
