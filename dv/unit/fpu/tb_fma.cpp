@@ -164,5 +164,6 @@ int main(int argc, char** argv) {
     }
   }
   std::printf("%ld passed, %ld failed\n", passed, failed);
+  top->final();
   return failed ? 1 : 0;
 }

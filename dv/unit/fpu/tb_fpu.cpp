@@ -299,6 +299,7 @@ class Bench {
     ctx_ = std::make_unique<VerilatedContext>();
     top_ = std::make_unique<Vtb_fpu_top>(ctx_.get());
   }
+  ~Bench() { top_->final(); }
 
   void reset() {
     top_->i_rst_n = 0;

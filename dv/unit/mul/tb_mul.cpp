@@ -199,6 +199,7 @@ class Bench {
     memset(div_overflow_, 0, sizeof(div_overflow_));
     memset(div_ops_, 0, sizeof(div_ops_));
   }
+  ~Bench() { top_->final(); }
   int run(int cycles);
   int run_divider(int rounds);
   void print_divider() const;
