@@ -1,0 +1,83 @@
+# line and branch coverage of the RTL over the unit testbenches and the top-level programs
+
+COV_BUILD := $(BUILD)/coverage
+COV_DATA := $(COV_BUILD)/data
+COV_DIR := dv/coverage
+COV_HOOK := $(COV_DIR)/aly_coverage_hook.sv $(COV_DIR)/aly_vpu_cover.sv $(COV_DIR)/aly_coverage_bind.sv \
+	$(abspath $(COV_DIR)/aly_coverage_hook.cc)
+COV_VFLAGS := --coverage-line --coverage-user $(COV_HOOK) -CFLAGS -DALY_COVERAGE_DIR=\\\"$(COV_DATA)\\\"
+COV_UNIT_STAMP := $(COV_BUILD)/units.stamp
+COV_TOP_BIN := $(COV_BUILD)/top/obj/Valy_vpu
+COV_TOP_RESULTS := $(COV_BUILD)/top/results.txt
+COV_UNIT_RESULTS := $(COV_BUILD)/units.txt
+
+.PHONY: coverage coverage-units coverage-top coverage-record
+
+# with COVERAGE=1 the unit testbenches build with coverage counters into folders of their own
+ifeq ($(COVERAGE),1)
+ALU_TEST_DIR := $(COV_BUILD)/alu
+AXI_BUILD := $(COV_BUILD)/axi
+BANKQ_BUILD := $(COV_BUILD)/bankq
+CSR_BUILD := $(COV_BUILD)/csr
+DISPATCH_BUILD := $(COV_BUILD)/dispatch
+FPU_TEST_DIR := $(COV_BUILD)/fpu
+LSU_BUILD := $(COV_BUILD)/lsu
+MUL_TEST_DIR := $(COV_BUILD)/mul
+PERM_TEST_DIR := $(COV_BUILD)/perm
+TCM_TEST_DIR := $(COV_BUILD)/tcm
+VRF_TEST_DIR := $(COV_BUILD)/vrf
+WINDOW_BUILD := $(COV_BUILD)/window
+UNIT_VFLAGS += $(COV_VFLAGS)
+AXI_VFLAGS += $(COV_VFLAGS)
+CSR_VFLAGS += $(COV_VFLAGS)
+WINDOW_VFLAGS += $(COV_VFLAGS)
+BANKQ_VERILATOR := $(VERILATOR) $(COV_VFLAGS)
+LSU_VERILATOR := $(VERILATOR) $(COV_VFLAGS)
+test-dispatch: VERILATOR := $(VERILATOR) $(COV_VFLAGS)
+endif
+
+# every unit test passes with counters on; each run leaves one data file
+COV_UNIT_JOBS ?= 4
+
+$(COV_UNIT_STAMP): $(wildcard rtl/*/*.sv rtl/*.f dv/unit/*/* dv/models/*.sv dv/model/*.cc dv/model/*.h) $(COV_HOOK)
+	@mkdir -p $(COV_DATA)
+	rm -f $(COV_DATA)/tb_*.dat $@
+	@printf '%s\n' $(UNIT_TESTS) | xargs -P $(COV_UNIT_JOBS) -I UNIT sh -c \
+	  '$(MAKE) -s COVERAGE=1 UNIT > $(COV_BUILD)/UNIT.log 2>&1 && echo "PASS UNIT" || echo "FAIL UNIT"' \
+	  | sort -k 2 > $(COV_UNIT_RESULTS)
+	@rm -f coverage.dat
+	@cat $(COV_UNIT_RESULTS)
+	@for unit in $$(awk '$$1 == "FAIL" {print $$2}' $(COV_UNIT_RESULTS)); do \
+	  echo "$$unit failed, log in $(COV_BUILD)/$$unit.log:"; tail -20 $(COV_BUILD)/$$unit.log; done
+	@if grep -q '^FAIL' $(COV_UNIT_RESULTS) || [ $$(grep -c '^PASS' $(COV_UNIT_RESULTS)) -ne $(words $(UNIT_TESTS)) ]; \
+	  then exit 1; fi
+	touch $@
+
+coverage-units: $(COV_UNIT_STAMP)
+
+$(COV_TOP_BIN): $(TB_BIN_DEPS) $(COV_HOOK)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(TB_VFLAGS) $(COV_VFLAGS) -Mdir $(dir $@) $(TB_RTL) $(TB_SV) $(abspath $(TB_SRCS) $(TB_MODEL_SRCS)) \
+		> $(COV_BUILD)/top/build.log 2>&1 || (tail -40 $(COV_BUILD)/top/build.log; exit 1)
+
+# the top-level programs of make test on the counting build
+coverage-top: $(COV_TOP_BIN)
+	@mkdir -p $(COV_DATA)
+	rm -f $(COV_DATA)/aly_vpu*.dat
+	python3 $(TB_DIR)/run_top.py --bin $(COV_TOP_BIN) --build $(COV_BUILD)/top --cases $(TB_CASES) --gen $(TB_GEN) \
+		--ld $(TB_LD) --cc $(RISCV_CC) --classes "$(TB_CLASSES)" --jobs $(TB_JOBS) \
+		--known dv/tests/known_failures.txt --results $(COV_TOP_RESULTS)
+
+COV_REPORT = python3 $(COV_DIR)/report.py --data $(COV_BUILD)/merged.dat --files $(RTL_F) --units $(COV_DIR)/units.txt \
+	--exclusions $(COV_DIR)/exclusions.txt --known $(COV_DIR)/known_figures.txt \
+	--cover-points $(COV_DIR)/cover_points.txt --cover-misses $(COV_DIR)/cover_misses.txt \
+	--results $(COV_TOP_RESULTS) --results $(COV_UNIT_RESULTS) --traces $(COV_BUILD)/top --report $(COV_BUILD)/report.txt
+
+coverage: $(COV_UNIT_STAMP) coverage-top
+	verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_DATA)/*.dat
+	verilator_coverage --write-info $(COV_BUILD)/merged.info $(COV_BUILD)/merged.dat
+	$(COV_REPORT)
+
+# records the figures of the last make coverage as the ones a later run must not fall below
+coverage-record:
+	$(COV_REPORT) --record
