@@ -14,14 +14,25 @@ $(shell mkdir -p $(BUILD))
 
 .PHONY: all ci lint lint-verilator lint-slang test test-known elab synth pnr model mutants mutants-draw clean
 
+# steps of make ci, in order; each one's time is printed
+CI_STEPS := lint test elab coverage mutants
+
 all: ci
 
-# the whole check that runs on every landing
+# the whole check that runs on every landing; the unit testbenches are built once, with coverage
+# counters, and the coverage harness is built while the tests run
 ci:
-	$(MAKE) lint
-	$(MAKE) test
-	$(MAKE) elab
-	$(MAKE) mutants
+	@begin=$$(date +%s); \
+	for step in $(CI_STEPS); do \
+	  start=$$(date +%s); \
+	  case $$step in \
+	    test) $(MAKE) -j 3 --output-sync=target test $(COV_TOP_BIN) COVERAGE=1 ;; \
+	    *) $(MAKE) $$step ;; \
+	  esac || { echo "ci: $$step failed after $$(( $$(date +%s) - start )) s"; exit 1; }; \
+	  echo "ci: $$step passed in $$(( $$(date +%s) - start )) s"; \
+	done; \
+	echo "ci: all steps passed in $$(( $$(date +%s) - begin )) s"
+	@echo "tests: $$(cat $(TB_BUILD)/results.txt $(COV_UNIT_RESULTS) | grep -c '^PASS') passed, $$(cat $(TB_BUILD)/results.txt $(COV_UNIT_RESULTS) | grep -c '^FAIL') failed"
 
 lint: lint-verilator lint-slang
 
@@ -38,13 +49,17 @@ include $(wildcard dv/unit/*/unit.mk)
 -include mk/model.mk
 -include mk/formal.mk
 include tools/tools.mk
+include mk/coverage.mk
 
-test: $(UNIT_TESTS) test-known test-model test-top test-bound
+# with COVERAGE=1 the unit tests run on their coverage builds, which make coverage then reads
+TEST_UNITS := $(if $(filter 1,$(COVERAGE)),coverage-units,$(UNIT_TESTS))
+
+test: $(TEST_UNITS) test-known test-model test-top test-bound
 
 # unit tests that fail on a known issue of the design: run and reported, not counted
 KNOWN_UNIT_FAILS ?= test-lsu-segload test-lsu-sparse test-lsu-stream
 
-test-known: $(UNIT_TESTS)
+test-known: $(TEST_UNITS)
 	@for t in $(KNOWN_UNIT_FAILS); do \
 	  if $(MAKE) -s $$t > $(BUILD)/$$t.log 2>&1; then echo "$$t: passes, remove it from KNOWN_UNIT_FAILS"; \
 	  else echo "KNOWN FAIL $$t (known issue, log in build/$$t.log)"; fi; \
