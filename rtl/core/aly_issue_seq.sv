@@ -318,14 +318,15 @@ module aly_issue_seq
 
   // assertions
   a_issue_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> cand_r.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_issue || cand_r.valid);
   a_load_nonzero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_pop |-> i_load_insn.nops != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_load_pop || i_load_insn.nops != '0);
   a_collect_before_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cand_r.valid && cand_r.collect |-> cand_r.remain != '0);
+    !(cand_r.valid && cand_r.collect) || cand_r.remain != '0);
   a_collect_no_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cand_r.valid && cand_r.collect |-> !cand_r.dst.valid && cand_r.src[SLOT_VS2].valid);
+    !(cand_r.valid && cand_r.collect) || (!cand_r.dst.valid && cand_r.src[SLOT_VS2].valid));
 
 endmodule
