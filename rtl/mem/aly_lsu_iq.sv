@@ -63,7 +63,10 @@ module aly_lsu_iq
   logic    [HOLD_IDX_W-1:0]            cur_hold_r;
   logic    [  IQ_DEPTH-1:0][CNT_W-1:0] finished_r;
 
-  assign o_full      = (iq_tail_r - iq_head_r) == (IQ_IDX_W + 1)'(IQ_DEPTH);
+  logic [IQ_IDX_W:0] iq_count;
+
+  assign iq_count    = iq_tail_r - iq_head_r;
+  assign o_full      = iq_count == (IQ_IDX_W + 1)'(IQ_DEPTH);
   assign o_empty     = iq_head_r == iq_tail_r;
   assign o_alloc     = i_beat.op_first && i_beat.beat_first;
   assign o_tail      = iq_tail_r[IQ_IDX_W-1:0];
@@ -219,7 +222,7 @@ module aly_lsu_iq
     o_head_valid |-> o_head.outstanding >= finished_r[o_head_idx]);
   valid_count_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    $countones(iq_valid_r) == 32'(iq_tail_r - iq_head_r));
+    $countones(iq_valid_r) == 32'(iq_count));
   complete_valid_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     o_head_complete |-> !o_empty);
