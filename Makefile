@@ -37,6 +37,7 @@ include $(wildcard dv/unit/*/unit.mk)
 -include dv/tb/tb.mk
 -include mk/model.mk
 -include mk/formal.mk
+-include mk/regress.mk
 include tools/tools.mk
 
 test: $(UNIT_TESTS) test-known test-model test-top test-bound

@@ -3,16 +3,25 @@
 
 import argparse
 import concurrent.futures
+import itertools
 import os
 import re
 import shlex
 import subprocess
 import sys
+import time
 
 SPIKE_MEMORY = "-m0x3000000:0x1000,0x10000000:0x20000,0x80000000:0x1000000"
 SPIKE_ISA = "--isa=rv64gcv_zvl512b"
 NOT_ON_SPIKE = {"ecc", "axihang", "axierr"}
 MARKER_CYCLES, MARKER_BUSY = 0x4D56, 0x4D57
+MARKER_REDUCTION = 0x4652
+REDUCTION_SPANS = {
+    0: "baseline span, SEW 64", 1: "vfredusum SEW 64 LMUL 8 vl 64", 2: "vfredosum SEW 64 LMUL 8 vl 64",
+    3: "vfredmin SEW 64 LMUL 8 vl 64", 4: "vfredmax SEW 64 LMUL 8 vl 64", 5: "vfredusum SEW 32 LMUL 8 vl 128",
+    6: "vfredosum SEW 32 LMUL 8 vl 128", 7: "vfredmin SEW 32 LMUL 8 vl 128", 8: "vfredmax SEW 32 LMUL 8 vl 128",
+    9: "vfwredusum SEW 32 LMUL 8 vl 128", 10: "vfwredosum SEW 32 LMUL 8 vl 128", 11: "baseline span, SEW 32",
+}
 VECTOR_CSRS = {0x008, 0x009, 0x00A, 0x00F, 0xC20, 0xC21, 0xC22}
 SPIKE_CAUSES = {
     "trap_illegal_instruction": 2,
@@ -34,15 +43,39 @@ class Test:
         self.then = then
         self.elf = None
         self.then_elf = None
+        self.on_spike = True
 
 
-def read_tests(cases):
+def read_seeds(path):
+    """Seed records: name seed= classes= length= count=; a count expands into that many programs on
+    consecutive seeds, named name_0000 upwards."""
+    records = []
+    with open(path) as handle:
+        for line in handle:
+            words = line.split("#")[0].split()
+            if not words:
+                continue
+            fields = dict(word.split("=", 1) for word in words[1:] if "=" in word)
+            classes = fields.get("classes", "").split(",")
+            harness_args = shlex.split(fields.get("harness", "").replace(":", " "))
+            seed, length = int(fields["seed"]), int(fields.get("length", 200))
+            if "count" not in fields:
+                records.append([Test(words[0], None, classes, harness_args, seed, length)])
+                continue
+            records.append([Test(f"{words[0]}_{index:04d}", None, classes, harness_args, seed + index, length)
+                            for index in range(int(fields["count"]))])
+    # one program of each record in turn, so a run cut short has still covered every class
+    interleaved = itertools.zip_longest(*records)
+    return [test for row in interleaved for test in row if test is not None]
+
+
+def read_tests(cases, seeds=None, directed=True):
     tests = []
-    for entry in sorted(os.listdir(cases)):
+    for entry in sorted(os.listdir(cases)) if directed else []:
         if not entry.endswith(".S"):
             continue
         path = os.path.join(cases, entry)
-        classes, harness_args, then, run = [], [], None, True
+        classes, harness_args, then, run, on_spike = [], [], None, True, True
         with open(path) as handle:
             for line in handle:
                 if not line.startswith("#"):
@@ -59,19 +92,14 @@ def read_tests(cases):
                     then = os.path.join(cases, value)
                 elif key == "standalone" and value == "no":
                     run = False
+                elif key == "spike" and value == "no":
+                    on_spike = False
         if run:
             tests.append(Test(entry[:-2], path, classes, harness_args, then=then))
-    seeds = os.path.join(cases, "seeds.txt")
+            tests[-1].on_spike = on_spike
+    seeds = seeds or os.path.join(cases, "seeds.txt")
     if os.path.exists(seeds):
-        with open(seeds) as handle:
-            for line in handle:
-                words = line.split("#")[0].split()
-                if not words:
-                    continue
-                fields = dict(word.split("=", 1) for word in words[1:] if "=" in word)
-                classes = fields.get("classes", "").split(",")
-                harness_args = shlex.split(fields.get("harness", "").replace(":", " "))
-                tests.append(Test(words[0], None, classes, harness_args, int(fields["seed"]), int(fields.get("length", 200))))
+        tests.extend(read_seeds(seeds))
     return tests
 
 
@@ -270,6 +298,17 @@ def fma_utilization(output):
     return f"matvec FMA utilization: {share:.1f}% (FMA_BUSY {busy} of CYCLE {cycles})"
 
 
+def reduction_cycles(output):
+    """FP reduction cycles from issue to retire, as fred_cycles reports them through program markers."""
+    lines = []
+    for match in re.finditer(r"program marker (\d+)", output):
+        value = int(match.group(1))
+        if value >> 48 == MARKER_REDUCTION:
+            span = (value >> 32) & 0xFFFF
+            lines.append(f"{REDUCTION_SPANS.get(span, span)}: {value & 0xFFFFFFFF} cycles")
+    return lines
+
+
 def spike_dtb(args, elf):
     dtb = os.path.join(args.build, "spike.dtb")
     if os.path.exists(dtb):
@@ -330,6 +369,12 @@ def execute(test, args):
         handle.write(output)
     summary = [line for line in output.splitlines() if "FAIL" in line][:3] or output.strip().splitlines()[-1:]
     utilization = fma_utilization(output)
+    reductions = reduction_cycles(output)
+    if reductions:
+        summary = reductions + summary
+    elif test.name == "fred_cycles":
+        passed = False
+        summary.insert(0, "no cycle counts reported")
     if utilization:
         summary.insert(0, utilization)
     elif test.name.startswith("matvec"):
@@ -337,7 +382,7 @@ def execute(test, args):
         summary.insert(0, "no performance counter values reported")
     if not args.spike:
         return passed, "; ".join(summary)
-    if set(test.classes) & NOT_ON_SPIKE or test.then:
+    if set(test.classes) & NOT_ON_SPIKE or test.then or not test.on_spike:
         return passed, "; ".join(summary + ["spike not run for this program"])
     dtb, error = spike_dtb(args, test.elf)
     if error:
@@ -369,6 +414,10 @@ def main():
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--spike")
     parser.add_argument("--only")
+    parser.add_argument("--seeds", help="seed records to generate programs from, instead of the cases folder's seeds.txt")
+    parser.add_argument("--no-directed", action="store_true", help="run only the generated programs")
+    parser.add_argument("--resume", action="store_true",
+                        help="keep the results of programs that passed with the same harness binary in an earlier run")
     parser.add_argument("--known", help="tests listed as known issues: run and reported, not counted as failures")
     args = parser.parse_args()
     known = {}
@@ -383,22 +432,46 @@ def main():
 
     allowed = set(c for c in args.classes.split(",") if c)
     tests = []
-    for test in read_tests(args.cases):
+    for test in read_tests(args.cases, args.seeds, not args.no_directed):
         if args.only and not re.search(args.only, test.name):
             continue
         if allowed and not set(test.classes) <= allowed:
             continue
         tests.append(test)
 
-    passed = failed = known_failed = 0
+    started = time.time()
+    passed = failed = known_failed = resumed = 0
+    results = {}
+    pending = []
+    for test in tests:
+        result = os.path.join(args.build, test.name + ".result")
+        if args.resume and os.path.exists(result) and os.path.getmtime(result) > os.path.getmtime(args.bin):
+            with open(result) as handle:
+                verdict, _, detail = handle.read().strip().partition(" ")
+            if verdict == "PASS":
+                results[test.name] = (True, detail)
+                resumed += 1
+                continue
+        pending.append(test)
+
+    def run_one(test):
+        ok, detail = execute(test, args)
+        with open(os.path.join(args.build, test.name + ".result"), "w") as handle:
+            handle.write(f"{'PASS' if ok else 'FAIL'} {detail}\n")
+        return ok, detail
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(execute, test, args): test for test in tests}
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            try:
-                ok, detail = future.result()
-            except Exception as error:  # a crash of the runner itself is a failure of that test
-                ok, detail = False, f"runner error: {error}"
+        futures = {pool.submit(run_one, test): test for test in pending}
+        done = [(test, None) for test in tests if test.name in results]
+        running = ((futures[f], f) for f in concurrent.futures.as_completed(futures))
+        for test, future in itertools.chain(done, running):
+            if future is None:
+                ok, detail = results[test.name]
+            else:
+                try:
+                    ok, detail = future.result()
+                except Exception as error:  # a crash of the runner itself is a failure of that test
+                    ok, detail = False, f"runner error: {error}"
             if not ok and test.name in known:
                 print(f"KNOWN FAIL {test.name}: {detail} (known issue: {known[test.name]})", flush=True)
                 known_failed += 1
@@ -412,7 +485,9 @@ def main():
     if known_failed:
         print(f"{known_failed} known failures, each listed in the known issues of the README")
     print_worst(tests, args)
-    print(f"{passed} passed, {failed} failed")
+    if resumed:
+        print(f"{resumed} results kept from an earlier run with the same harness binary")
+    print(f"{passed} passed, {failed} failed in {time.time() - started:.0f} s")
     sys.exit(1 if failed or not tests else 0)
 
 

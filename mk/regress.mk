@@ -1,0 +1,20 @@
+# generated programs on the design and on Spike, outside CI
+
+REGRESS_SEEDS ?= dv/tests/cases/regress_seeds.txt
+REGRESS_BUILD := $(TB_BUILD)/regress
+REGRESS_JOBS ?= $(TB_JOBS)
+
+.PHONY: regress regress-clean test-fred
+
+# programs that passed with the same harness binary keep their result, so an interrupted run
+# goes on where it stopped
+regress: $(TB_BIN)
+	@mkdir -p $(REGRESS_BUILD)
+	{ python3 $(TB_DIR)/run_top.py --bin $(TB_BIN) --build $(REGRESS_BUILD) --cases $(TB_CASES) --gen $(TB_GEN) \
+		--ld $(TB_LD) --cc $(RISCV_CC) --jobs $(REGRESS_JOBS) --spike $(SPIKE) \
+		--seeds $(REGRESS_SEEDS) --no-directed --resume; echo $$? > $(REGRESS_BUILD)/status; } | tee $(TB_BUILD)/regress.log
+	@exit $$(cat $(REGRESS_BUILD)/status)
+
+regress-clean:
+	rm -rf $(REGRESS_BUILD)
+
