@@ -1,4 +1,4 @@
-# generated programs on the design and on Spike, outside CI
+# generated programs on the design and on Spike, outside CI: make regress, make test-fred
 
 REGRESS_SEEDS ?= dv/tests/cases/regress_seeds.txt
 REGRESS_BUILD := $(TB_BUILD)/regress
@@ -18,3 +18,7 @@ regress: $(TB_BIN)
 regress-clean:
 	rm -rf $(REGRESS_BUILD)
 
+# FP reduction cycles from issue to retire, printed by fred_cycles
+test-fred: $(TB_BIN)
+	python3 $(TB_DIR)/run_top.py --bin $(TB_BIN) --build $(TB_BUILD)/fred --cases $(TB_CASES) --gen $(TB_GEN) \
+		--ld $(TB_LD) --cc $(RISCV_CC) --jobs 1 --only '^fred_cycles$$' --known dv/tests/known_failures.txt
