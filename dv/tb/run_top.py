@@ -419,6 +419,7 @@ def main():
     parser.add_argument("--resume", action="store_true",
                         help="keep the results of programs that passed with the same harness binary in an earlier run")
     parser.add_argument("--known", help="tests listed as known issues: run and reported, not counted as failures")
+    parser.add_argument("--results", help="file that receives one line per test: PASS, FAIL or KNOWN and its name")
     args = parser.parse_args()
     known = {}
     if args.known and os.path.exists(args.known):
@@ -442,6 +443,7 @@ def main():
     started = time.time()
     passed = failed = known_failed = resumed = 0
     results = {}
+    outcomes = []
     pending = []
     for test in tests:
         result = os.path.join(args.build, test.name + ".result")
@@ -472,6 +474,7 @@ def main():
                     ok, detail = future.result()
                 except Exception as error:  # a crash of the runner itself is a failure of that test
                     ok, detail = False, f"runner error: {error}"
+            outcomes.append(f"{'PASS' if ok else 'KNOWN' if test.name in known else 'FAIL'} {test.name}")
             if not ok and test.name in known:
                 print(f"KNOWN FAIL {test.name}: {detail} (known issue: {known[test.name]})", flush=True)
                 known_failed += 1
@@ -487,7 +490,11 @@ def main():
     print_worst(tests, args)
     if resumed:
         print(f"{resumed} results kept from an earlier run with the same harness binary")
-    print(f"{passed} passed, {failed} failed in {time.time() - started:.0f} s")
+    if args.results:
+        with open(args.results, "w") as handle:
+            handle.write("".join(line + "\n" for line in sorted(outcomes, key=lambda line: line.split()[1])))
+    print(f"run time {time.time() - started:.0f} s")
+    print(f"{passed} passed, {failed} failed")
     sys.exit(1 if failed or not tests else 0)
 
 
