@@ -191,6 +191,7 @@ Result Model::Impl::execute(const Issue& issue) {
       if (written & (1u << r)) observer.on_vreg_write(r, vrf + r * kVlenBytes);
     }
   }
+  abort_at = -1;
   result.vstart = static_cast<uint32_t>(vstart);
   return result;
 }
@@ -236,6 +237,7 @@ void Model::set_pmp(const uint8_t cfg[8], const uint64_t addr[8], uint8_t priv) 
   }
   impl_->config.priv = priv;
 }
+void Model::abort_next(uint32_t element) { impl_->abort_at = element; }
 void Model::set_regions(const std::vector<Region>& regions) { impl_->config.regions = regions; }
 const ModelConfig& Model::config() const { return impl_->config; }
 uint8_t Model::read8(uint64_t addr) const { return impl_->mem_read8(addr); }

@@ -92,6 +92,10 @@ class Model {
   void set_regions(const std::vector<Region>& regions);
   const ModelConfig& config() const;
 
+  // the next memory instruction is aborted by the watchdog at this element (tval 0), when the
+  // element is at or after vstart and below the element count; elements before it are performed
+  void abort_next(uint32_t element);
+
   // memory image (TCM and the L2 behind AXI share one byte store)
   uint8_t read8(uint64_t addr) const;
   void write8(uint64_t addr, uint8_t value);

@@ -60,6 +60,7 @@ struct Model::Impl {
   // memory
   std::unordered_map<uint64_t, std::unique_ptr<uint8_t[]>> pages;
   std::set<uint64_t> ecc_words;
+  int64_t abort_at = -1;
 
   // instruction in flight
   uint8_t snapshot[32 * kVlenBytes] = {};

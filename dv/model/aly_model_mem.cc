@@ -152,13 +152,31 @@ void Model::Impl::exec_load_store(bool store) {
     }
   }
 
+  // consecutive active elements of a strided or indexed store that land in one word form one
+  // merged write
+  auto word_of = [&](uint64_t i) { return address(i, 0) & ~7ull; };
+  auto joins = [&](uint64_t i) {
+    return nf == 1 && i > vstart && is_active(i) && is_active(i - 1) && word_of(i) == word_of(i - 1) &&
+           (address(i, 0) & ~7ull) == ((address(i, 0) + bytes - 1) & ~7ull);
+  };
+  auto cover_run = [&](uint64_t i) {
+    uint64_t first = i, last = i;
+    while (joins(first)) --first;
+    while (last + 1 < evl && joins(last + 1)) ++last;
+    for (uint64_t k = first; k <= last; ++k) cover(k);
+  };
+
   uint8_t misaligned = store ? kCauseStoreMisaligned : kCauseLoadMisaligned;
   uint8_t access = store ? kCauseStoreAccess : kCauseLoadAccess;
   for (uint64_t i = vstart; i < evl; ++i) {
+    if (abort_at >= 0 && i >= static_cast<uint64_t>(abort_at)) {
+      vstart = i;
+      throw Trap{access, 0};
+    }
     if (!is_active(i)) continue;
     if (track_ecc && !merged) {
       coverage.clear();
-      cover(i);
+      cover_run(i);
     }
     for (unsigned f = 0; f < nf; ++f) {
       uint64_t addr = address(i, f);
