@@ -251,8 +251,17 @@ PMP mirror and interrupt
      - 1
      - Level interrupt: IRQ_STATUS and IRQ_ENABLE have a common bit set.
 
-The PMP inputs may change only while the VPU holds no memory instruction. Each
-active element is checked against the regions in order: the lowest-numbered
+The PMP inputs pass through three register stages before the address generator
+checks an element against them. A value that the core first presents in cycle t
+is therefore used by every vector load or store whose issue handshake is in cycle
+t + 3 or later, and the core must not complete the issue handshake of a vector
+load or store in cycles t to t + 2. The inputs must not change from the issue
+handshake of a vector load or store until its result message has been taken or it
+has been killed, so they change only while the VPU holds no memory instruction.
+The rule covers ``i_priv`` as well, so a vector access right after a change of
+privilege mode waits three cycles too.
+
+Each active element is checked against the regions in order: the lowest-numbered
 region that matches any byte of the element decides, and the element passes when
 that region contains the whole element and grants the access. In M mode an
 unlocked region's permissions are not applied. When no region matches, the access
