@@ -3,6 +3,8 @@
 #include "Valy_vpu__Dpi.h"
 #include "tb_decode.h"
 
+#include <set>
+
 namespace tb {
 
 namespace {
@@ -62,6 +64,7 @@ void StoreWatch::reset() {
 }
 
 void StoreWatch::grant(unsigned bank, bool write, unsigned word, uint64_t data, uint8_t strb) {
+  if (on_grant) on_grant(TCM_BASE + (uint64_t(word) << 6) + (uint64_t(bank) << 3));
   if (!write) return;
   writes_seen++;
   BankWrite entry;
@@ -157,34 +160,82 @@ void StoreWatch::check(const Expected& expected) {
   }
   size_t total = remaining;
 
-  // consume the performed writes in the order the banks took them
+  // words each element writes, to tell consecutive elements of one word apart from the rest
+  std::map<unsigned, std::set<uint64_t>> element_words;
+  for (auto& entry : bytes)
+    for (auto& byte : entry.second) element_words[byte.element].insert(entry.first & ~7ull);
+
+  // consume the performed writes in the order the banks took them; one write performs a run of consecutive
+  // elements of one word in element order, so each byte takes the value of the last element of the run
   std::map<unsigned, std::pair<uint64_t, uint64_t>> span;
   while (remaining && !performed_.empty()) {
     BankWrite write = performed_.front();
     performed_.pop_front();
+    std::deque<Byte>* queue[8];
+    unsigned low = ~0u;
+    for (unsigned i = 0; i < 8; i++) {
+      auto it = bytes.find(write.addr + i);
+      queue[i] = it == bytes.end() ? nullptr : &it->second;
+      if (!(write.strb >> i & 1)) continue;
+      if (!queue[i] || queue[i]->empty()) {
+        mismatch(expected, "byte %#llx written (%02x, bank %u, cycle %llu) more often than the model writes it",
+                 (unsigned long long)(write.addr + i), uint8_t(write.data >> (8 * i)), write.bank, (unsigned long long)write.cycle);
+        return;
+      }
+      low = std::min(low, queue[i]->front().element);
+    }
+
+    // equal byte values can hide a merge, so the longest run is taken unless the word is written again soon
+    bool again = false;
+    size_t look = 0;
+    for (auto it = performed_.begin(); it != performed_.end() && look < 256 && !again; ++it, ++look) again = it->addr == write.addr;
+
+    // the runs low..high that this write can perform
+    std::set<unsigned> candidates;
+    for (unsigned i = 0; i < 8; i++)
+      if (queue[i])
+        for (auto& byte : *queue[i])
+          if (byte.element >= low) candidates.insert(byte.element);
+    size_t position[8] = {};   // entries of each byte with element at most high
+    unsigned high = ~0u;
+    for (unsigned candidate : candidates) {
+      bool consecutive = true;
+      for (auto it = element_words.upper_bound(low); it != element_words.end() && it->first <= candidate && consecutive; ++it)
+        consecutive = it->second.count(write.addr) != 0;
+      if (!consecutive) break;
+      bool fits = true;
+      for (unsigned i = 0; i < 8; i++) {
+        if (queue[i])
+          while (position[i] < queue[i]->size() && (*queue[i])[position[i]].element <= candidate) position[i]++;
+        if (!(write.strb >> i & 1))
+          fits = fits && position[i] == 0;
+        else
+          fits = fits && position[i] && (expected.dump || (*queue[i])[position[i] - 1].value == uint8_t(write.data >> (8 * i)));
+      }
+      if (fits) {
+        high = candidate;
+        if (again) break;
+      }
+    }
+    if (high == ~0u) {
+      mismatch(expected, "write to %#llx (strobe %02x, data %016llx, bank %u, cycle %llu) is no run of consecutive elements from "
+               "element %u in element order (order, value or merge wrong)",
+               (unsigned long long)write.addr, write.strb, (unsigned long long)write.data, write.bank, (unsigned long long)write.cycle,
+               low);
+      return;
+    }
     for (unsigned i = 0; i < 8; i++) {
       if (!(write.strb >> i & 1)) continue;
-      uint64_t addr = write.addr + i;
-      uint8_t value = uint8_t(write.data >> (8 * i));
-      auto it = bytes.find(addr);
-      if (it == bytes.end() || it->second.empty()) {
-        mismatch(expected, "byte %#llx written (%02x, bank %u, cycle %llu) more often than the model writes it", (unsigned long long)addr,
-                 value, write.bank, (unsigned long long)write.cycle);
-        return;
+      while (!queue[i]->empty() && queue[i]->front().element <= high) {
+        unsigned element = queue[i]->front().element;
+        queue[i]->pop_front();
+        remaining--;
+        auto found = span.find(element);
+        if (found == span.end())
+          span[element] = {write.cycle, write.cycle};
+        else
+          found->second.second = write.cycle;
       }
-      Byte want = it->second.front();
-      it->second.pop_front();
-      if (!expected.dump && want.value != value) {
-        mismatch(expected, "byte %#llx written %02x at cycle %llu, model %02x (element %u; order or value wrong)",
-                 (unsigned long long)addr, value, (unsigned long long)write.cycle, want.value, want.element);
-        return;
-      }
-      remaining--;
-      auto found = span.find(want.element);
-      if (found == span.end())
-        span[want.element] = {write.cycle, write.cycle};
-      else
-        found->second.second = write.cycle;
     }
   }
   if (remaining) {
@@ -267,7 +318,7 @@ void BoundLog::sample(Valy_vpu* top, bool in_reset) {
   uint32_t insn = taken->insn;
   uint64_t retired = taken->presented;
 
-  // active elements, or segments, from the model state after the instruction
+  // active elements moved: every field of an active segment is an element of its own register group
   uint64_t vl = ref_.vl();
   uint64_t vtype = ref_.vtype();
   bool masked = !field(insn, 25, 25);
@@ -276,9 +327,13 @@ void BoundLog::sample(Valy_vpu* top, bool in_reset) {
   for (uint64_t e = 0; e < vl; e++)
     if (!masked || (mask[e / 8] >> (e % 8) & 1)) active++;
   static const unsigned INDEX_EEW[8] = {8, 0, 0, 0, 0, 16, 32, 64};
-  std::fprintf(file_, "insn %08x store %u ordered %u sew %u lmul %llu eew %u nf %u vl %llu n %llu issue %llu retire %llu latency %llu\n",
+  unsigned fields = field(insn, 31, 29) + 1;
+  std::fprintf(file_,
+               "insn %08x store %u ordered %u sew %u lmul %llu eew %u nf %u vl %llu segments %llu n %llu issue %llu retire %llu "
+               "latency %llu\n",
                insn, (insn & 0x7f) == 0x27, field(insn, 27, 26) == 3, 8u << ((vtype >> 3) & 7), (unsigned long long)(vtype & 7),
-               INDEX_EEW[field(insn, 14, 12)], field(insn, 31, 29) + 1, (unsigned long long)vl, (unsigned long long)active,
+               INDEX_EEW[field(insn, 14, 12)], fields, (unsigned long long)vl, (unsigned long long)active,
+               (unsigned long long)(active * fields),
                (unsigned long long)taken->issued, (unsigned long long)retired, (unsigned long long)(retired - taken->issued));
   measured++;
 }

@@ -1,6 +1,7 @@
 #pragma once
 
 #include <deque>
+#include <functional>
 #include <map>
 
 #include "Valy_vpu.h"
@@ -56,6 +57,7 @@ class StoreWatch {
   void waiting(unsigned bank);
 
   bool enabled = true;
+  std::function<void(uint64_t word_addr)> on_grant;   // every vector-side grant, reads included
   uint64_t stores_checked = 0, bytes_checked = 0, ordered_checked = 0, order_failures = 0, writes_seen = 0, writes_failed = 0;
   uint64_t bank_waits[8][8] = {};   // vector request not taken, by bank and cycle mod 8
 

@@ -54,10 +54,41 @@ aly::ModelConfig Core::model_config() const {
 
 // coprocessor port
 
+bool Core::is_vector_memory(uint32_t insn) const {
+  unsigned opcode = insn & 0x7f, width = field(insn, 14, 12);
+  return (opcode == 0x07 || opcode == 0x27) && (width == 0 || width >= 5);
+}
+
 void Core::drive(Valy_vpu* top, bool in_reset) {
+  // PMP mirror
+  uint64_t cfg = 0;
+  VlWide<14> addr;
+  for (int i = 0; i < 14; i++) addr[i] = 0;
+  unsigned priv = pins_forced_ ? 3 : priv_;
+  if (!pins_forced_)
+    for (int region = 0; region < 8; region++) {
+      cfg |= uint64_t(pmp_cfg_[region]) << (8 * region);
+      for (int bit = 0; bit < 54; bit++)
+        if (pmp_addr_[region] >> bit & 1) {
+          int position = region * 54 + bit;
+          addr[position / 32] |= 1u << (position % 32);
+        }
+    }
+  uint64_t mirror[10] = {cfg, priv};
+  for (int region = 0; region < 8; region++) mirror[2 + region] = pins_forced_ ? 0 : pmp_addr_[region];
+  if (std::memcmp(mirror, mirror_last_, sizeof mirror)) {
+    std::memcpy(mirror_last_, mirror, sizeof mirror);
+    mirror_changed_at_ = cycle;
+  }
+  top->i_pmp_cfg = cfg;
+  for (int i = 0; i < 14; i++) top->i_pmp_addr[i] = addr[i];
+  top->i_priv = priv;
+
   issue_valid_ = commit_valid_ = result_ready_ = false;
   if (!in_reset) {
-    if (offer_ && (offer_shown_ || rng_.chance(settings.issue_valid_probability))) {
+    // a vector memory instruction is offered only once the pins have held their value for the setup time
+    bool mirror_wait = offer_ && !offer_shown_ && is_vector_memory(offer_->insn) && cycle < mirror_changed_at_ + PMP_MIRROR_SETUP;
+    if (offer_ && !mirror_wait && (offer_shown_ || rng_.chance(settings.issue_valid_probability))) {
       issue_valid_ = true;
       offer_shown_ = true;
     }
@@ -86,24 +117,6 @@ void Core::drive(Valy_vpu* top, bool in_reset) {
   top->i_cp_commit_id = commit_valid_ ? inflight_[commit_index_].id : rng_.next() & 31;
   top->i_cp_commit_kill = commit_valid_ ? commit_kill_ : rng_.next() & 1;
   top->i_cp_result_ready = result_ready_;
-
-  // PMP mirror
-  uint64_t cfg = 0;
-  VlWide<14> addr;
-  for (int i = 0; i < 14; i++) addr[i] = 0;
-  unsigned priv = pins_forced_ ? 3 : priv_;
-  if (!pins_forced_)
-    for (int region = 0; region < 8; region++) {
-      cfg |= uint64_t(pmp_cfg_[region]) << (8 * region);
-      for (int bit = 0; bit < 54; bit++)
-        if (pmp_addr_[region] >> bit & 1) {
-          int position = region * 54 + bit;
-          addr[position / 32] |= 1u << (position % 32);
-        }
-    }
-  top->i_pmp_cfg = cfg;
-  for (int i = 0; i < 14; i++) top->i_pmp_addr[i] = addr[i];
-  top->i_priv = priv;
 }
 
 void Core::settle(Valy_vpu* top) {
@@ -164,6 +177,7 @@ void Core::sample(Valy_vpu* top, bool in_reset) {
     Entry entry = *offer_;
     offer_.reset();
     entry.issued_at = cycle;
+    if (mirror_changed_at_ && is_vector_memory(entry.insn) && cycle == mirror_changed_at_ + PMP_MIRROR_SETUP) mirror_issues_at_edge++;
     entry.commit_due = cycle + 1 + rng_.range(0, settings.commit_delay_max);
     inflight_.push_back(entry);
     note("issue id %u insn %08x pc %#llx%s", entry.id, entry.insn, (unsigned long long)entry.pc,
@@ -273,13 +287,18 @@ void Core::check_program_result(Entry& entry, const aly::Result& dut) {
   }
   if (!ref_.started()) ref_.start(model_config(), initial, image_ranges);
 
+  // the mirror is stable while a memory instruction is held, so the setting now is the one it was checked against
   unsigned opcode = entry.insn & 0x7f;
   if (opcode == 0x07 || opcode == 0x27) {
     aly::ModelConfig now = model_config();
     if (std::memcmp(now.pmp_cfg, ref_.config.pmp_cfg, 8) || std::memcmp(now.pmp_addr, ref_.config.pmp_addr, sizeof now.pmp_addr) ||
         now.priv != ref_.config.priv)
-      fail("PMP or privilege changed after the first vector instruction; the model keeps its first setting");
+      ref_.set_pmp(now);
   }
+
+  // a watchdog abort of a TCM access ends at the first element not performed, which only the design knows;
+  // the model performs every element before it, so memory and registers are still checked
+  if (watchdog_tcm && dut.exc && (dut.cause == 5 || dut.cause == 7) && dut.tval == 0) ref_.abort_next(dut.vstart);
 
   aly::Issue issue{entry.insn, entry.rs1, entry.rs2, entry.frm};
   aly::Result expected = ref_.execute(issue);

@@ -62,6 +62,8 @@ class Core {
   uint64_t instructions = 0, vector_issued = 0, results = 0, traps = 0, junk_issued = 0, rekills = 0;
   uint64_t dumps = 0, fault_latency_worst = 0;   // exception result latency from the oldest entry's commit
   uint64_t illegal_reported = 0;                  // since the last reset
+  uint64_t mirror_issues_at_edge = 0;             // vector memory issues in the first cycle the PMP mirror rule allows
+  bool watchdog_tcm = false;                      // access faults with tval 0 are watchdog aborts at the reported element
 
  private:
   enum class Kind { kProgram, kJunk, kHarness };
@@ -106,6 +108,7 @@ class Core {
   bool store(uint64_t addr, unsigned size, uint64_t value, bool& blocked);
   void execute_fp(uint32_t insn, bool& illegal);
   void control_write(uint64_t offset, uint64_t value);
+  uint64_t control_read(uint64_t offset) const;
 
   // port handling
   void on_result(Entry& entry, const aly::Result& result);
@@ -137,6 +140,10 @@ class Core {
   uint64_t pmp_addr_[8] = {};
   uint8_t vector_fflags_ = 0;
   bool pins_forced_ = false;
+  uint64_t mirror_changed_at_ = 0;   // first cycle the PMP pins show the latest change
+  uint64_t mirror_last_[10] = {};
+  uint64_t dma_data_ = 0, dma_read_data_ = 0, dma_cycles_ = 0, dma_done_ = 0;
+  bool is_vector_memory(uint32_t insn) const;
 
   std::deque<Entry> inflight_;
   std::optional<Entry> offer_;

@@ -221,8 +221,48 @@ void Core::control_write(uint64_t offset, uint64_t value) {
     case 0x20:
       l2_.release_hang(value);
       return;
+    case 0x28:
+      dma_data_ = value;
+      return;
+    case 0x30:
+    case 0x38: {
+      // DMA on the subordinate port, started when the vector side is granted the word: address in bits 39:0,
+      // write strobes in bits 47:40 (0 for all), delay after the grant in bits 63:48
+      SubTransfer transfer;
+      transfer.write = offset == 0x30;
+      transfer.addr = value & ((1ull << 40) - 1) & ~7ull;
+      uint8_t strb = uint8_t(value >> 40);
+      transfer.data = {transfer.write ? dma_data_ : 0};
+      transfer.strb = {uint8_t(transfer.write ? (strb ? strb : 0xff) : 0)};
+      transfer.expect = {0};
+      transfer.done = [this](const SubTransfer& t, const std::vector<uint64_t>& data, const std::vector<int>& resp) {
+        dma_cycles_ = cycle - t.queued_at;
+        dma_done_++;
+        bool okay = !resp.empty() && resp[0] == 0;
+        if (t.write && okay)
+          for (unsigned i = 0; i < 8; i++)
+            if (t.strb[0] >> i & 1) ref_.write8(t.addr + i, uint8_t(t.data[0] >> (8 * i)));
+        if (!t.write && !data.empty()) dma_read_data_ = data[0];
+        std::printf("dma %s %#llx: %s %016llx, response %llu cycles after the vector grant that started it\n", t.write ? "write" : "read",
+                    (unsigned long long)t.addr, t.write ? "wrote" : "read", (unsigned long long)(t.write ? t.data[0] : dma_read_data_),
+                    (unsigned long long)dma_cycles_);
+      };
+      sub_.arm(std::move(transfer), unsigned(value >> 48));
+      return;
+    }
     default:
       return;
+  }
+}
+
+uint64_t Core::control_read(uint64_t offset) const {
+  switch (offset) {
+    case 0x40: return dma_read_data_;
+    case 0x48: return dma_cycles_;
+    case 0x50: return dma_done_;
+    case 0x58: return mirror_issues_at_edge;
+    case 0x60: return l2_.beats_written;
+    default: return 0;
   }
 }
 
@@ -259,6 +299,10 @@ bool Core::load(uint64_t addr, unsigned size, uint64_t& value, bool& blocked) {
     return true;
   }
 
+  if (addr >= TB_CTRL_BASE && addr < TB_CTRL_BASE + TB_CTRL_SIZE) {
+    value = control_read(addr - TB_CTRL_BASE);
+    return true;
+  }
   if (!in_tcm(addr)) {
     value = memory_.read(addr, size);
     return true;

@@ -41,6 +41,9 @@ struct ProgramConfig {
   unsigned watchdog = 0;                  // the first access faults of the program are watchdog aborts to be timed
   unsigned min_reads = 0, min_writes = 0; // AXI transactions the program must have in flight at some point
   double ready_probability = -1, valid_probability = -1;
+  bool eager = false;                     // the core offers, commits and takes results at once
+  bool watchdog_tcm = false;              // TCM accesses are aborted at an element only the design knows
+  unsigned mirror_edge = 0;               // vector memory issues expected in the first cycle the PMP rule allows
 };
 
 ProgramConfig parse_config(const ElfImage& image) {
@@ -80,6 +83,12 @@ ProgramConfig parse_config(const ElfImage& image) {
       words >> config.min_reads >> config.min_writes;
     } else if (key == "stalls") {
       words >> config.ready_probability >> config.valid_probability;
+    } else if (key == "eager") {
+      config.eager = true;
+    } else if (key == "watchdog_tcm") {
+      config.watchdog_tcm = true;
+    } else if (key == "mirror_edge") {
+      words >> config.mirror_edge;
     }
   }
   return config;
@@ -337,7 +346,9 @@ int main(int argc, char** argv) {
   sub.saturate = options.saturate;
   StoreWatch store_watch(reference);
   BoundLog bound_log(reference, options.bound);
-  if (bound_log.active()) {
+  store_watch.on_grant = [&sub](uint64_t word_addr) { sub.vector_grant(word_addr); };
+  core.watchdog_tcm = config.watchdog_tcm;
+  if (bound_log.active() || config.eager) {
     // the core takes every transfer at once, so a latency holds only the design's own cycles
     core.settings.issue_valid_probability = 1;
     core.settings.commit_delay_max = 0;
@@ -560,6 +571,14 @@ int main(int argc, char** argv) {
     std::printf("axi in flight: at most %u reads and %u writes\n", l2.max_reads, l2.max_writes);
     if (l2.max_reads < config.min_reads) fail("at most %u AXI reads in flight, expected %u", l2.max_reads, config.min_reads);
     if (l2.max_writes < config.min_writes) fail("at most %u AXI writes in flight, expected %u", l2.max_writes, config.min_writes);
+  }
+  if (sub.armed_left()) fail("%zu subordinate transfers armed by the program never started", sub.armed_left());
+  if (config.mirror_edge) {
+    std::printf("pmp mirror: %llu vector memory issues in the first cycle after the setup time\n",
+                (unsigned long long)core.mirror_issues_at_edge);
+    if (core.mirror_issues_at_edge < config.mirror_edge)
+      fail("%llu vector memory issues at the PMP setup edge, expected at least %u", (unsigned long long)core.mirror_issues_at_edge,
+           config.mirror_edge);
   }
   if (l2.posted_bursts) std::printf("posted writes: %llu bursts performed behind a failed one\n", (unsigned long long)l2.posted_bursts);
   if (apb.irq_checks) std::printf("interrupt level checked at %llu IRQ_STATUS reads\n", (unsigned long long)apb.irq_checks);

@@ -30,6 +30,8 @@ uint8_t Reference::read8(uint64_t addr) const { return pending_.read8(addr); }
 void Reference::write8(uint64_t addr, uint8_t value) { pending_.write8(addr, value); }
 void Reference::inject_ecc_error(uint64_t) {}
 void Reference::clear_ecc_errors() {}
+void Reference::set_pmp(const aly::ModelConfig& mirror) { config = mirror; }
+void Reference::abort_next(uint32_t) {}
 
 #else
 
@@ -90,6 +92,15 @@ void Reference::inject_ecc_error(uint64_t addr) {
 void Reference::clear_ecc_errors() {
   pending_ecc_.clear();
   if (model_) model_->clear_ecc_errors();
+}
+void Reference::set_pmp(const aly::ModelConfig& mirror) {
+  std::memcpy(config.pmp_cfg, mirror.pmp_cfg, sizeof config.pmp_cfg);
+  std::memcpy(config.pmp_addr, mirror.pmp_addr, sizeof config.pmp_addr);
+  config.priv = mirror.priv;
+  if (model_) model_->set_pmp(config.pmp_cfg, config.pmp_addr, config.priv);
+}
+void Reference::abort_next(uint32_t element) {
+  if (model_) model_->abort_next(element);
 }
 
 #endif

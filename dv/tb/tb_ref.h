@@ -43,6 +43,8 @@ class Reference {
   void write8(uint64_t addr, uint8_t value);
   void inject_ecc_error(uint64_t addr);
   void clear_ecc_errors();
+  void set_pmp(const aly::ModelConfig& mirror);
+  void abort_next(uint32_t element);
 
  private:
   bool started_ = false;

@@ -10,7 +10,24 @@ void SubDriver::reset() {
   }
   active_ = false;
   queue_.clear();
+  armed_.clear();
   slverr_responses = 0;
+}
+
+void SubDriver::arm(SubTransfer transfer, unsigned delay) { armed_.push_back({std::move(transfer), delay}); }
+
+void SubDriver::vector_grant(uint64_t word_addr) {
+  for (auto& entry : armed_)
+    if (!entry.due && (entry.transfer.addr & ~7ull) == word_addr) {
+      entry.due = cycle + entry.delay + 1;
+      entry.transfer.queued_at = cycle;
+    }
+}
+
+bool SubDriver::triggered() const {
+  for (auto& entry : armed_)
+    if (entry.due) return true;
+  return false;
 }
 
 void SubDriver::start_traffic() {
@@ -73,6 +90,12 @@ void SubDriver::drive(Valy_vpu* top, bool in_reset) {
     b_ready_ = r_ready_ = false;
     return;
   }
+  for (size_t i = 0; i < armed_.size(); i++)
+    if (armed_[i].due && cycle >= armed_[i].due) {
+      queue_.push_front(std::move(armed_[i].transfer));
+      armed_.erase(armed_.begin() + i);
+      break;
+    }
   if (!active_ && queue_.empty() && traffic && !hung && (saturate || rng_.chance(traffic_probability))) start_traffic();
   if (!active_ && !queue_.empty() && !hung) {
     current_ = std::move(queue_.front());

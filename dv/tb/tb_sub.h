@@ -30,6 +30,7 @@ struct SubTransfer {
   std::vector<uint64_t> data;           // one per beat, in the 64-bit lane
   std::vector<uint8_t> strb;            // one per beat
   std::vector<int> expect;              // expected response per beat (write: first entry), -1 not checked
+  uint64_t queued_at = 0;
   std::function<void(const SubTransfer&, const std::vector<uint64_t>&, const std::vector<int>&)> done;
 };
 
@@ -45,7 +46,11 @@ class SubDriver {
     else
       queue_.push_back(std::move(transfer));
   }
-  bool idle() const { return queue_.empty() && !active_; }
+  bool idle() const { return queue_.empty() && !active_ && !triggered(); }
+  // a transfer started when the vector side is granted an access to its word, after delay cycles
+  void arm(SubTransfer transfer, unsigned delay);
+  void vector_grant(uint64_t word_addr);
+  size_t armed_left() const { return armed_.size(); }
   void reset();
   void drive(Valy_vpu* top, bool in_reset);
   void sample(Valy_vpu* top, bool in_reset);
@@ -66,6 +71,13 @@ class SubDriver {
 
  private:
   void start_traffic();
+  bool triggered() const;
+  struct Armed {
+    SubTransfer transfer;
+    unsigned delay;
+    uint64_t due = 0;
+  };
+  std::vector<Armed> armed_;
 
   Rng& rng_;
   std::deque<SubTransfer> queue_;

@@ -69,6 +69,8 @@ class SparseMemory {
 constexpr uint64_t TCM_BASE = 0x10000000ull;
 constexpr uint64_t TCM_SIZE = 0x20000ull;
 constexpr uint64_t TB_CTRL_BASE = 0x03000000ull;
+// cycles the PMP pins must hold a new value before the issue handshake of a vector memory instruction
+constexpr uint64_t PMP_MIRROR_SETUP = 3;
 constexpr uint64_t TB_CTRL_SIZE = 0x1000ull;
 constexpr uint64_t DUMP_BASE = TCM_BASE + 0x1F800ull;
 constexpr uint64_t DUMP_SIZE = 0x800ull;
