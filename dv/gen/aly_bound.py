@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Indexed-access bound harness: generates gather and scatter programs, runs them with the subordinate
 port in every bank slot, and prints the worst issue-to-retire latency of every class against
-ceil(8n/7) + 20 cycles."""
+ceil(8n/7) + 20 cycles, where n counts every active element moved (s x nf for s active segments)."""
 
 import argparse
 import concurrent.futures
@@ -36,12 +36,14 @@ def narrow_bound(n):
 
 
 def narrow_class(store, sew, nf, pattern):
-    """Scatters that write part of a word in distinct words of one bank, which the design does not
-    claim to bound by ceil(8n/7) + 20."""
-    if not store or sew == 64 or pattern in ("one", "word"):
-        return False
-    whole_words = (nf * sew // 8) % 8 == 0 and pattern in ("bank", "stride")
-    return not whole_words
+    """Single-field scatters narrower than 64 bits whose elements land in distinct words of one bank: each
+    element needs a read and a write slot, so the design's own figure is ceil(16n/7) + 20."""
+    return store and sew < 64 and nf == 1 and pattern in ("bank", "stride")
+
+
+def family(kind, sew, nf, pattern):
+    shape = "segment" if nf > 1 else "narrow, one bank" if narrow_class(kind == "scatter", sew, nf, pattern) else "single field"
+    return f"{kind} sew {sew} {shape}"
 
 
 def legal_lmuls(sew, eew, nf):
@@ -122,8 +124,9 @@ class Program:
             active = sum(self.sparse[:vl])
         else:
             active = 1
+        # every field of an active segment is an element of its own register group
         self.expected.append({"store": self.store, "sew": sew, "eew": eew, "nf": nf, "pattern": pattern, "lmul": lmul,
-                              "vl": vl, "mask": mask, "ordered": ordered, "n": active})
+                              "vl": vl, "mask": mask, "ordered": ordered, "segments": active, "n": active * nf})
 
     def build(self):
         rng = self.rng
@@ -231,6 +234,7 @@ def main():
     parser.add_argument("--only", help="gather or scatter, optionally with :SEW")
     parser.add_argument("--reuse", action="store_true", help="report on the programs and logs already in the build folder")
     parser.add_argument("--known", help="file of listed misses: class labels and WCL register checks, one a line")
+    parser.add_argument("--write-known", help="write the classes that miss the target, with their worst case, to this file")
     args = parser.parse_args()
     os.makedirs(args.build, exist_ok=True)
 
@@ -264,7 +268,8 @@ def main():
                 failed += 1
             for want, got in zip(expected, measured):
                 fields = (int(got["store"]) == want["store"], int(got["sew"]) == want["sew"], int(got["eew"]) == want["eew"],
-                          int(got["nf"]) == want["nf"], int(got["vl"]) == want["vl"], int(got["n"]) == want["n"])
+                          int(got["nf"]) == want["nf"], int(got["vl"]) == want["vl"], int(got["n"]) == want["n"],
+                          int(got.get("segments", -1)) == want["segments"])
                 if not all(fields):
                     print(f"FAIL {name}: measured {got} does not match the program's {want}")
                     failed += 1
@@ -295,7 +300,10 @@ def main():
                     print(f"PASS {name}: {label} {hardware} cycles, worst measured at the port {mine}")
                     passed += 1
 
+    print("n counts every active element moved, s x nf for a segment access of s active segments")
     print("verdict  class                              latency     n  bound  margin  variant")
+    misses = []
+    families = {}
     for key in sorted(classes):
         entry = classes[key]
         kind, sew, eew, nf, pattern = key
@@ -303,34 +311,51 @@ def main():
         variant = f"lmul {entry['lmul']} vl {entry['vl']} mask {entry['mask']} {'ordered' if entry['ordered'] else 'unordered'}"
         label = f"{kind} sew {sew} eew {eew} nf {nf} {pattern}"
         note = ""
+        if narrow:
+            note = f"  design figure ceil(16n/7)+20 = {narrow_bound(entry['n'])}"
         if entry["margin"] >= 0:
             verdict = "PASS"
             passed += 1
-        elif narrow and narrow_bound(entry["n"]) >= entry["latency"]:
+        elif narrow and narrow_bound(entry["n"]) >= entry["latency"] and label in known:
             verdict = "MISS"
-            note = f"  narrow scatter, within ceil(16n/7)+20 by {narrow_bound(entry['n']) - entry['latency']}"
+            known_seen += 1
+        elif label in known and not narrow:
+            verdict = "KNOWN"
+            known_seen += 1
         elif label in known:
             verdict = "KNOWN"
+            note += ", missed"
             known_seen += 1
         else:
             verdict = "FAIL"
             failed += 1
+        if entry["margin"] < 0:
+            figure = f", design figure {narrow_bound(entry['n'])}" if narrow else ""
+            misses.append(f"{label}  # worst {entry['latency']} cycles at n {entry['n']}, target {strict_bound(entry['n'])}{figure}")
+        stats = families.setdefault(family(kind, sew, nf, pattern), {"classes": 0, "met": 0, "worst": None})
+        stats["classes"] += 1
+        stats["met"] += entry["margin"] >= 0
+        if stats["worst"] is None or entry["margin"] < stats["worst"]["margin"]:
+            stats["worst"] = dict(entry, label=label, narrow=narrow)
         print(f"{verdict:8} {label:34} {entry['latency']:7} {entry['n']:5} {strict_bound(entry['n']):6} {entry['margin']:7}  {variant}{note}")
-    # worst latency and margin of each pattern over every index EEW
-    print("summary, latency/margin of the worst index EEW:")
-    print(f"{'':22}" + "".join(f"{pattern:>14}" for pattern in PATTERNS))
-    for kind in ("gather", "scatter"):
-        for sew in SEWS:
-            for nf in range(1, 9):
-                cells = []
-                for pattern in PATTERNS:
-                    entries = [classes[k] for k in classes if k[0] == kind and k[1] == sew and k[3] == nf and k[4] == pattern]
-                    if not entries:
-                        cells.append(f"{'-':>14}")
-                        continue
-                    worst = min(entries, key=lambda entry: entry["margin"])
-                    cells.append(f"{worst['latency']:>8}/{worst['margin']:<5}")
-                print(f"{kind:8} sew {sew:2} nf {nf}   " + "".join(cells))
+
+    print("summary per class family, worst class against ceil(8n/7)+20:")
+    for name in sorted(families):
+        stats = families[name]
+        worst = stats["worst"]
+        figure = f", ceil(16n/7)+20 = {narrow_bound(worst['n'])}" if worst["narrow"] else ""
+        print(f"  {name:34} {stats['met']:4} of {stats['classes']:4} classes met, worst {worst['latency']} cycles at n {worst['n']} "
+              f"against {strict_bound(worst['n'])}{figure} ({worst['label'].split(' eew ')[1]})")
+    if args.write_known:
+        with open(args.write_known, "w") as handle:
+            handle.write("# indexed-access bound classes that miss ceil(8n/7) + 20 (n counts every active element moved), with\n"
+                         "# the worst case measured by make test-bound-full; a listed class is reported as KNOWN and does\n"
+                         "# not fail the run; written by dv/gen/aly_bound.py --write-known\n")
+            for line in sorted(known):
+                if line.startswith("WCL_"):
+                    handle.write(line + "\n")
+            for line in misses:
+                handle.write(line + "\n")
     if known_seen:
         print(f"{known_seen} listed misses seen (known, not counted as failures)")
     print(f"{passed} passed, {failed} failed")
