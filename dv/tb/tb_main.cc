@@ -222,6 +222,7 @@ class Apb {
   uint64_t started_ = 0;
 };
 
+constexpr uint32_t APB_FLOG_INFO = 0x020;
 constexpr uint32_t APB_ERRCNT = 0x040;
 constexpr uint32_t APB_WCL = 0x080;
 constexpr unsigned ERRCNT_CAUSES = 11;
@@ -521,6 +522,9 @@ int main(int argc, char** argv) {
         for (unsigned k = 0; k < ERRCNT_CAUSES; k++)
           apb.read(APB_ERRCNT + 4 * k, [&errcnt, k](uint32_t value) { errcnt[k] = value; });
         for (unsigned k = 0; k < 4; k++) apb.read(APB_WCL + 4 * k, [&worst, k](uint32_t value) { worst[k] = value; });
+
+        // the fault log's cause and source are visible only here, so the coverage run counts them from this read
+        apb.read(APB_FLOG_INFO, [](uint32_t) {});
       }
     }
     if (core.done() && !waiting_for_second && status_queued && apb.idle()) break;
