@@ -2,7 +2,8 @@
 
 REGRESS_SEEDS ?= dv/tests/cases/regress_seeds.txt
 REGRESS_BUILD := $(TB_BUILD)/regress
-REGRESS_JOBS ?= $(TB_JOBS)
+# the machine is shared, so four jobs unless TB_JOBS is given
+REGRESS_JOBS ?= $(if $(filter command line environment,$(origin TB_JOBS)),$(TB_JOBS),4)
 
 .PHONY: regress regress-clean test-fred
 
