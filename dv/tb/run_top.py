@@ -442,8 +442,8 @@ def main():
 
     started = time.time()
     passed = failed = known_failed = resumed = 0
-    results = {}
     outcomes = []
+    results = {}
     pending = []
     for test in tests:
         result = os.path.join(args.build, test.name + ".result")
@@ -488,12 +488,12 @@ def main():
     if known_failed:
         print(f"{known_failed} known failures, each listed in the known issues of the README")
     print_worst(tests, args)
-    if resumed:
-        print(f"{resumed} results kept from an earlier run with the same harness binary")
     if args.results:
         with open(args.results, "w") as handle:
             handle.write("".join(line + "\n" for line in sorted(outcomes, key=lambda line: line.split()[1])))
-    print(f"run time {time.time() - started:.0f} s")
+    if resumed:
+        print(f"{resumed} results kept from an earlier run with the same harness binary")
+    print(f"programs ran for {time.time() - started:.0f} s")
     print(f"{passed} passed, {failed} failed")
     sys.exit(1 if failed or not tests else 0)
 
