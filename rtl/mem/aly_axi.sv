@@ -555,12 +555,17 @@ module aly_axi
   assign unused = ^{i_maxi_bid, i_maxi_rid, i_ctrl.posted_writes, i_ctrl.wdog_budget};
 
   // assertions
+
+  // the proof tools read none of these; dv/formal/axi states each as one expression
+`ifndef FORMAL
   property p_stable_ar;
     @(posedge i_clk) disable iff (!i_rst_n)
       o_maxi_arvalid && !i_maxi_arready |=> o_maxi_arvalid && $stable(
         o_maxi_araddr
     ) && $stable(
         o_maxi_arlen
+    ) && $stable(
+        o_maxi_arsize
     );
   endproperty
   a_stable_ar :
@@ -572,6 +577,8 @@ module aly_axi
         o_maxi_awaddr
     ) && $stable(
         o_maxi_awlen
+    ) && $stable(
+        o_maxi_awsize
     );
   endproperty
   a_stable_aw :
@@ -613,5 +620,78 @@ module aly_axi
   endproperty
   a_unexpected_response :
   assert property (p_unexpected_response);
+
+  // bus-side record of the write bursts, in the order their requests were taken
+  logic [QDEPTH-1:0][7:0] sva_len_r;
+  logic [  QPTR_W:0]      sva_taken_r;
+  logic [  QPTR_W:0]      sva_sent_r;
+  logic [  QPTR_W:0]      sva_wdone_r;
+  logic [  QPTR_W:0]      sva_bdone_r;
+  logic [       7:0]      sva_wbeat_r;
+  logic [  QPTR_W:0]      sva_rd_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_taken_r   <= '0;
+      sva_sent_r    <= '0;
+      sva_wdone_r   <= '0;
+      sva_bdone_r   <= '0;
+      sva_wbeat_r   <= '0;
+      sva_rd_open_r <= '0;
+    end else begin
+      if (wr_push_bus) begin
+        sva_len_r[sva_taken_r[QPTR_W-1:0]] <= i_aw.len;
+        sva_taken_r <= sva_taken_r + 1'b1;
+      end
+      if (aw_fire_bus) sva_sent_r <= sva_sent_r + 1'b1;
+      if (w_fire_bus) begin
+        sva_wbeat_r <= o_maxi_wlast ? '0 : sva_wbeat_r + 8'd1;
+        if (o_maxi_wlast) sva_wdone_r <= sva_wdone_r + 1'b1;
+      end
+      if (i_maxi_bvalid && o_maxi_bready) sva_bdone_r <= sva_bdone_r + 1'b1;
+      sva_rd_open_r <= sva_rd_open_r + (QPTR_W + 1)'(ar_fire_bus) -
+          (QPTR_W + 1)'(i_maxi_rvalid && o_maxi_rready && i_maxi_rlast);
+    end
+  end
+
+  property p_aw_length;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      aw_fire_bus |-> o_maxi_awlen == sva_len_r[sva_sent_r[QPTR_W-1:0]];
+  endproperty
+  a_aw_length :
+  assert property (p_aw_length);
+
+  // a burst carries exactly awlen + 1 beats, padded ones after a timeout or an abort too
+  property p_w_beats;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      w_fire_bus |-> sva_wdone_r != sva_taken_r &&
+      o_maxi_wlast == (sva_wbeat_r == sva_len_r[sva_wdone_r[QPTR_W-1:0]]);
+  endproperty
+  a_w_beats :
+  assert property (p_w_beats);
+
+  property p_bus_reads_open;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      sva_rd_open_r + (QPTR_W + 1)'(o_maxi_arvalid) <= (QPTR_W + 1)'(MAXI_OUTSTANDING);
+  endproperty
+  a_bus_reads_open :
+  assert property (p_bus_reads_open);
+
+  property p_bus_writes_open;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      sva_sent_r - sva_bdone_r + (QPTR_W + 1)'(o_maxi_awvalid) <=
+      (QPTR_W + 1)'(MAXI_OUTSTANDING);
+  endproperty
+  a_bus_writes_open :
+  assert property (p_bus_writes_open);
+
+  property p_idle_complete;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_idle |-> sva_sent_r == sva_taken_r && sva_wdone_r == sva_taken_r &&
+      sva_bdone_r == sva_taken_r && sva_wbeat_r == '0 && sva_rd_open_r == '0;
+  endproperty
+  a_idle_complete :
+  assert property (p_idle_complete);
+`endif
 
 endmodule
