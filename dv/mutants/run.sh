@@ -1,26 +1,33 @@
 #!/usr/bin/env bash
-# apply each mutant to a copy of the tree and run its catching test; these are
-# deliberate test bugs and never touch the product files
+# Apply each row of mutants.tsv to its own copy of the tree and run the row's test there.
+# The rows are deliberate test bugs: the product files are never changed.
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
 repo=$(cd "$here/../.." && pwd)
 work="$repo/build/mutants"
 table="$here/mutants.tsv"
 limit=${MUTANT_TIMEOUT:-900}
-jobs=${MUTANT_JOBS:-4}
+jobs=${MUTANT_JOBS:-$(($(nproc) / 2))}
+[ "$jobs" -ge 1 ] || jobs=1
+build_jobs=${MUTANT_BUILD_JOBS:-2}
+# MUTANT_IDS="4 22" runs only those rows
 
+for tool in make python3 slang verilator eqy; do
+  command -v "$tool" >/dev/null || { echo "mutants: $tool not found"; exit 1; }
+done
 if [ ! -f "$table" ]; then
   echo "mutants: table missing"
   exit 1
 fi
-mkdir -p "$work"
+rm -rf "$work"
+mkdir -p "$work/tree"
+(cd "$repo" && tar --exclude=./build --exclude=./.git -cf - .) | (cd "$work/tree" && tar -xf -)
 
 one() {
   local id=$1 unit=$2 file=$3 drawn=$4 old=$5 new=$6 test=$7
   local copy="$work/m$id"
-  rm -rf "$copy"
   mkdir -p "$copy"
-  (cd "$repo" && tar --exclude=./build -cf - .) | (cd "$copy" && tar -xf -)
+  cp -a "$work/tree/." "$copy/"
   local line
   # the drawn line number holds unless the file has moved; then the text must be unique
   line=$(OLD="$old" DRAWN="$drawn" python3 -c '
@@ -32,7 +39,7 @@ if 0 <= drawn < len(lines) and lines[drawn].strip() == os.environ["OLD"]:
 else:
     hits = [n for n, text in enumerate(lines) if text.strip() == os.environ["OLD"]]
     print(hits[0] + 1 if len(hits) == 1 else (-len(hits)))
-' "$copy/$file")
+' "$copy/$file" 2>/dev/null || echo 0)
   if [ "$line" -le 0 ]; then
     echo "mutant $id ($unit $file): drawn text found $((-line)) times, row needs attention"
     return 3
@@ -46,16 +53,24 @@ indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
 lines[index] = indent + os.environ["MUT_NEW"]
 open(path, "w").write("\n".join(lines))
 ' "$copy/$file"
-  if ! make -C "$copy" -s lint-verilator > "$copy/lint.out" 2>&1; then
+  if ! make -C "$copy" -s lint-slang > "$copy/lint.out" 2>&1; then
     echo "mutant $id ($unit $file:$line): does not build"
     return 3
   fi
-  timeout "$limit" make -C "$copy" -s "$test" > "$copy/test.out" 2>&1
+  timeout "$limit" make -C "$copy" -s JOBS="$build_jobs" TB_JOBS="$build_jobs" "$test" \
+    > "$copy/test.out" 2>&1
   local rc=$?
   if [ $rc -eq 124 ]; then
     echo "mutant $id ($unit $file:$line): wall-clock time-out, not a kill"
     return 2
-  elif [ $rc -ne 0 ]; then
+  fi
+  # a failed compile of the testbench is no kill
+  if [ $rc -ne 0 ] && grep -q -E '^%Error: Exiting due to|\.(cpp|h):[0-9]+:[0-9]+: error:' \
+    "$copy/test.out"; then
+    echo "mutant $id ($unit $file:$line): testbench does not build"
+    return 3
+  fi
+  if [ $rc -ne 0 ]; then
     echo "mutant $id ($unit $file:$line): killed by $test"
     rm -rf "$copy"
     return 0
@@ -70,13 +85,14 @@ open(path, "w").write("\n".join(lines))
     gold=""
     gate=""
     for f in $files; do
-      gold="$gold $repo/$f"
+      gold="$gold $work/tree/$f"
       gate="$gate $copy/$f"
     done
     mkdir -p "$copy/equiv"
     printf '[gold]\nread_slang%s --top %s --ignore-assertions\nprep -top %s\n\n[gate]\nread_slang%s --top %s --ignore-assertions\nprep -top %s\n\n[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n' \
       "$gold" "$top" "$top" "$gate" "$top" "$top" > "$copy/equiv/m$id.eqy"
-    if (cd "$copy/equiv" && timeout "$limit" eqy -f "m$id.eqy" > eqy.out 2>&1) && grep -q "DONE (PASS" "$copy/equiv/eqy.out"; then
+    if (cd "$copy/equiv" && timeout "$limit" eqy -f "m$id.eqy" > eqy.out 2>&1) &&
+      grep -q "DONE (PASS" "$copy/equiv/eqy.out"; then
       echo "mutant $id ($unit $file:$line): survived $test, proved equivalent by eqy"
       rm -rf "$copy"
       return 4
@@ -88,25 +104,48 @@ open(path, "w").write("\n".join(lines))
   return 2
 }
 export -f one
-export work repo limit here
+export work repo limit here build_jobs
 
+# the longest tests start first
+order() {
+  awk -F'\t' '
+    BEGIN {
+      weight["test-fpu"] = 9; weight["test-lsu"] = 8; weight["test-window"] = 7
+      weight["test-dispatch"] = 6; weight["test-perm"] = 5; weight["test-tcm"] = 4
+    }
+    !/^#/ && !/^id\t/ && NF >= 8 && (only == "" || index(" " only " ", " " $1 " ")) {
+      print (weight[$8] + 0) "\t" $0
+    }
+  ' only="${MUTANT_IDS:-}" "$table" | sort -s -t$'\t' -k1,1nr | cut -f2-
+}
+
+start=$(date +%s)
 results="$work/results.txt"
 : > "$results"
-grep -v -e '^#' -e '^id	' "$table" | awk -F'\t' 'NF >= 8' | while IFS=$'\t' read -r id unit kind file line old new test; do
+order | while IFS=$'\t' read -r id unit kind file line old new test; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 7 -P "$jobs" bash -c 'one "$@"; echo "rc $? $1" >> "'"$results"'"' _
 
-killed=$(grep -c "^rc 0 " "$results")
-broken=$(grep -c "^rc 3 " "$results")
-survived=0
-waived=0
-for id in $(awk '$2 == 2 {print $3}' "$results"); do
+rows=$(order | wc -l)
+ids() { awk -v rc="$1" '$2 == rc {print $3}' "$results" | sort -n | paste -sd, -; }
+killed=$(ids 0)
+equivalent=$(ids 4)
+broken=$(ids 3)
+waived=""
+survived=""
+for id in $(awk '$2 == 2 {print $3}' "$results" | sort -n); do
   if [ -f "$here/waivers.tsv" ] && awk -F'\t' -v id="$id" '$1 == id' "$here/waivers.tsv" | grep -q .; then
-    waived=$((waived + 1))
+    waived="$waived${waived:+,}$id"
   else
-    survived=$((survived + 1))
+    survived="$survived${survived:+,}$id"
   fi
 done
-equivalent=$(grep -c "^rc 4 " "$results")
-echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $broken need attention"
-[ "$broken" -eq 0 ] && [ "$survived" -eq 0 ]
+count() { [ -z "$1" ] && echo 0 || echo "$1" | tr ',' '\n' | wc -l; }
+echo "mutants: $rows rows in $(( $(date +%s) - start )) s with $jobs jobs"
+echo "  killed $(count "$killed"): $killed"
+echo "  proved equivalent $(count "$equivalent"): $equivalent"
+echo "  waived $(count "$waived"): $waived"
+echo "  survived $(count "$survived"): $survived"
+echo "  need attention $(count "$broken"): $broken"
+[ "$(wc -l < "$results")" -eq "$rows" ] && [ -z "$broken" ] && [ -z "$survived" ] &&
+  [ "$(count "$waived")" -le 2 ]
