@@ -1,0 +1,188 @@
+module fv_window
+  import aly_pkg::*;
+  import aly_window_pkg::*;
+(
+    input logic                         i_clk,
+    input logic                         i_rst_n,
+    input logic                         i_insn_valid,
+    input insn_t                        i_insn,
+    input logic                         i_result_ready,
+    input logic    [          VLEN-1:0] i_v0,
+    input vrf_wr_t [  VRF_WR_PORTS-1:0] i_wr,
+    input logic                         i_alu_ready,
+    input logic                         i_mul_ready,
+    input logic    [         LAT_W-1:0] i_mul_lat,
+    input logic                         i_fpu_ready,
+    input logic    [         LAT_W-1:0] i_fpu_lat,
+    input logic                         i_perm_ready,
+    input logic                         i_mem_ready,
+    input done_t                        i_perm_done,
+    input done_t                        i_mem_done,
+    input logic                         i_mem_checked_valid,
+    input logic    [         TAG_W-1:0] i_mem_checked_tag,
+    input vrf_wr_t                      i_ldu_wr,
+    input vrf_wr_t                      i_perm_wr,
+    input logic    [       STAMP_W-1:0] i_stamp
+);
+
+  logic                                retire_valid;
+  logic                                retire_set_vl;
+  vtype_t                              retire_vtype;
+  logic     [                VL_W-1:0] retire_vl;
+  logic     [                VL_W-1:0] retire_vstart;
+  logic                                retire_vxsat;
+  logic                                flush;
+  logic                                window_empty;
+  logic                                insn_ready;
+  logic                                result_valid;
+  logic     [             CP_ID_W-1:0] result_id;
+  rd_kind_e                            result_rd_kind;
+  logic     [                     4:0] result_rd;
+  logic     [                    63:0] result_data;
+  logic     [                     4:0] result_fflags;
+  logic                                result_exc;
+  cause_e                              result_cause;
+  logic     [                VL_W-1:0] result_vstart;
+  logic     [                    63:0] result_tval;
+  vrf_rd_t  [        VRF_RD_PORTS-1:0] rd;
+  logic                                alu_valid;
+  eg_op_t                              alu_op;
+  logic                                mul_valid;
+  eg_op_t                              mul_op;
+  logic                                fpu_valid;
+  eg_op_t                              fpu_op;
+  logic                                perm_valid;
+  eg_op_t                              perm_op;
+  logic                                mem_valid;
+  eg_op_t                              mem_op;
+  logic     [              WINDOW-1:0] mem_clear;
+  logic                                oldest_valid;
+  logic     [               TAG_W-1:0] oldest_tag;
+  logic                                ldu_wr_gnt;
+  logic                                perm_wr_gnt;
+  vrf_wr_t                             wr1;
+  logic                                store_pending;
+  logic                                head_fault;
+  logic                                idx_valid;
+  logic                                idx_store;
+  logic     [                    15:0] idx_latency;
+
+  aly_window u_dut (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_insn_valid       (i_insn_valid),
+      .i_insn             (i_insn),
+      .o_insn_ready       (insn_ready),
+      .o_retire_valid     (retire_valid),
+      .o_retire_set_vl    (retire_set_vl),
+      .o_retire_vtype     (retire_vtype),
+      .o_retire_vl        (retire_vl),
+      .o_retire_vstart    (retire_vstart),
+      .o_retire_vxsat     (retire_vxsat),
+      .o_flush            (flush),
+      .o_window_empty     (window_empty),
+      .o_result_valid     (result_valid),
+      .i_result_ready     (i_result_ready),
+      .o_result_id        (result_id),
+      .o_result_rd_kind   (result_rd_kind),
+      .o_result_rd        (result_rd),
+      .o_result_data      (result_data),
+      .o_result_fflags    (result_fflags),
+      .o_result_exc       (result_exc),
+      .o_result_cause     (result_cause),
+      .o_result_vstart    (result_vstart),
+      .o_result_tval      (result_tval),
+      .o_rd               (rd),
+      .i_v0               (i_v0),
+      .i_wr               (i_wr),
+      .o_alu_valid        (alu_valid),
+      .o_alu_op           (alu_op),
+      .i_alu_ready        (i_alu_ready),
+      .o_mul_valid        (mul_valid),
+      .o_mul_op           (mul_op),
+      .i_mul_ready        (i_mul_ready),
+      .i_mul_lat          (i_mul_lat),
+      .o_fpu_valid        (fpu_valid),
+      .o_fpu_op           (fpu_op),
+      .i_fpu_ready        (i_fpu_ready),
+      .i_fpu_lat          (i_fpu_lat),
+      .o_perm_valid       (perm_valid),
+      .o_perm_op          (perm_op),
+      .i_perm_ready       (i_perm_ready),
+      .o_mem_valid        (mem_valid),
+      .o_mem_op           (mem_op),
+      .i_mem_ready        (i_mem_ready),
+      .i_perm_done        (i_perm_done),
+      .i_mem_done         (i_mem_done),
+      .i_mem_checked_valid(i_mem_checked_valid),
+      .i_mem_checked_tag  (i_mem_checked_tag),
+      .o_mem_clear        (mem_clear),
+      .o_oldest_valid     (oldest_valid),
+      .o_oldest_tag       (oldest_tag),
+      .i_ldu_wr           (i_ldu_wr),
+      .o_ldu_wr_gnt       (ldu_wr_gnt),
+      .i_perm_wr          (i_perm_wr),
+      .o_perm_wr_gnt      (perm_wr_gnt),
+      .o_wr1              (wr1),
+      .o_store_pending    (store_pending),
+      .o_head_fault       (head_fault),
+      .i_stamp            (i_stamp),
+      .o_idx_valid        (idx_valid),
+      .o_idx_store        (idx_store),
+      .o_idx_latency      (idx_latency)
+  );
+
+  // reset for the first three cycles and never again, because the window's proof forms look
+  // two cycles back and are not disabled by an earlier reset
+  logic [1:0] start_r = 2'd0;
+
+  always_ff @(posedge i_clk) begin
+    if (start_r != 2'd3) start_r <= start_r + 2'd1;
+  end
+
+  always_comb begin
+    assume (i_rst_n == (start_r == 2'd3));
+  end
+
+  // an entry that has issued and not completed
+  function automatic logic open_tag(logic [TAG_W-1:0] tag);
+    return u_dut.valid_r[tag] && u_dut.issued_r[tag] && !u_dut.complete_r[tag];
+  endfunction
+
+  function automatic logic group_fits(grp_t group);
+    return !group.valid || (7'(group.base) + 7'(group.count) <= 7'(64) && group.count != '0);
+  endfunction
+
+  // units answer only for open entries, and the memory pipe checks only memory entries;
+  // register data and scalars carry no control, so they are left at zero
+  always_comb begin
+    if (i_insn_valid) begin
+      assume (group_fits(i_insn.src1));
+      assume (group_fits(i_insn.src2));
+      assume (group_fits(i_insn.src3));
+      assume (group_fits(i_insn.dst));
+      assume (i_insn.unit inside {U_NONE, U_CSR} || i_insn.illegal || i_insn.nops != '0);
+      assume (i_insn.rs1 == '0 && i_insn.rs2 == '0);
+      // a two-pass permutation collects its whole vs2 group before its first emit op
+      if (is_two_pass(i_insn.unit, i_insn.func)) begin
+        assume (i_insn.src2.valid && i_insn.nops > $bits(i_insn.nops)'(i_insn.src2.count));
+      end
+    end
+    for (int unsigned p = 0; p < VRF_WR_PORTS; p++) begin
+      if (i_wr[p].valid) assume (open_tag(i_wr[p].tag));
+      assume (i_wr[p].data == '0);
+    end
+    if (i_perm_done.valid) assume (open_tag(i_perm_done.tag));
+    // the load unit holds its data until the write barrier has passed the load
+    if (i_ldu_wr.valid) assume (open_tag(i_ldu_wr.tag) && mem_clear[i_ldu_wr.tag]);
+    if (i_perm_wr.valid) assume (open_tag(i_perm_wr.tag));
+    if (i_mem_done.valid) assume (open_tag(i_mem_done.tag));
+    if (i_mem_checked_valid) begin
+      assume (u_dut.valid_r[i_mem_checked_tag] && u_dut.is_mem_r[i_mem_checked_tag]);
+    end
+    assume (i_perm_done.tval == '0 && i_perm_done.scalar == '0);
+    assume (i_mem_done.tval == '0 && i_mem_done.scalar == '0);
+    assume (i_ldu_wr.data == '0 && i_perm_wr.data == '0);
+  end
+
+endmodule
