@@ -48,6 +48,7 @@ include $(wildcard dv/unit/*/unit.mk)
 -include dv/tb/tb.mk
 -include mk/model.mk
 -include mk/formal.mk
+-include mk/regress.mk
 include tools/tools.mk
 include mk/coverage.mk
 
