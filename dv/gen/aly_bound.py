@@ -349,8 +349,8 @@ def main():
     if args.write_known:
         with open(args.write_known, "w") as handle:
             handle.write("# indexed-access bound classes that miss ceil(8n/7) + 20 (n counts every active element moved), with\n"
-                         "# the worst case measured by make test-bound-full; a listed class is reported as KNOWN and does\n"
-                         "# not fail the run; written by dv/gen/aly_bound.py --write-known\n")
+                         "# the worst case measured by the run that wrote this file; a listed class is reported as KNOWN and\n"
+                         "# does not fail the run; written by dv/gen/aly_bound.py --write-known\n")
             for line in sorted(known):
                 if line.startswith("WCL_"):
                     handle.write(line + "\n")
