@@ -3,13 +3,13 @@
 
 BOUND_BUILD := $(TB_BUILD)/bound
 BOUND_SEED ?= 1
-BOUND_ARGS = --bin $(TB_BIN) --ld $(TB_LD) --inc $(TB_CASES) --cc $(RISCV_CC) --seed $(BOUND_SEED) --jobs $(TB_JOBS) \
+BOUND_ARGS = --bin $(TB_TOP_BIN) --ld $(TB_LD) --inc $(TB_CASES) --cc $(RISCV_CC) --seed $(BOUND_SEED) --jobs $(TB_JOBS) \
 	--known dv/tests/bound_known.txt
 
 .PHONY: test-bound test-bound-full
 
-test-bound: $(TB_BIN)
+test-bound: $(TB_TOP_BIN)
 	python3 dv/gen/aly_bound.py $(BOUND_ARGS) --build $(BOUND_BUILD)/quick --quick
 
-test-bound-full: $(TB_BIN)
+test-bound-full: $(TB_TOP_BIN)
 	python3 dv/gen/aly_bound.py $(BOUND_ARGS) --build $(BOUND_BUILD)/full
