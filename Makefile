@@ -15,7 +15,7 @@ $(shell mkdir -p $(BUILD))
 .PHONY: all ci lint lint-verilator lint-slang test test-known elab synth pnr model mutants mutants-draw clean
 
 # steps of make ci, in order; each one's time is printed
-CI_STEPS := lint test elab coverage mutants
+CI_STEPS := lint test elab coverage formal mutants
 
 all: ci
 
