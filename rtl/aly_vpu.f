@@ -50,6 +50,7 @@ rtl/core/aly_wp1_arb.sv
 rtl/core/aly_wresv.sv
 rtl/mem/aly_agu.sv
 rtl/mem/aly_axi.sv
+rtl/mem/aly_store_hold.sv
 rtl/mem/aly_bank_queue.sv
 rtl/mem/aly_csr.sv
 rtl/mem/aly_ldu.sv

@@ -15,6 +15,8 @@ package aly_agu_pkg;
   localparam int unsigned ALQ_DEPTH = 8;
   localparam int unsigned RSP_PORTS = TCM_BANKS + 2;
   localparam int unsigned CNT_W = 7;
+  localparam int unsigned JOIN_W = 3;
+  localparam int unsigned HOLD_WORDS = 4;
 
   // request bookkeeping carried through the bank queues and the AXI queues
   typedef struct packed {
@@ -26,6 +28,7 @@ package aly_agu_pkg;
     logic partial;
     logic word;  // a whole word of a unit-stride group, addr is its first byte
     logic seg;  // a word of one segment store, written alone
+    logic [JOIN_W-1:0] joined;  // later elements merged into this write
     logic [2:0] size;
     logic [VL_W-1:0] elem;
     logic [2:0] field;
@@ -58,6 +61,7 @@ package aly_agu_pkg;
   typedef struct packed {
     logic      valid;
     logic      err;
+    logic      dropped;  // never performed, a fault or an abort cut the store before it
     mem_meta_t meta;
   } store_rsp_t;
 

@@ -2,14 +2,13 @@ module aly_bank_queue
   import aly_pkg::*;
   import aly_agu_pkg::*;
 #(
-    parameter  int unsigned BANKS       = TCM_BANKS,
-    parameter  int unsigned DEPTH       = BQ_DEPTH,
-    parameter  int unsigned PUSH_N      = AGU_SLOTS,
-    parameter  int unsigned CHAIN       = AGU_SLOTS,
-    parameter  int unsigned SLOT_PERIOD = TCM_BANKS,
-    localparam int unsigned IDX_W       = $clog2(DEPTH),
-    localparam int unsigned PTR_W       = IDX_W + 1,
-    localparam int unsigned SEQ_W       = $clog2(BANKS * DEPTH) + 1
+    parameter  int unsigned BANKS  = TCM_BANKS,
+    parameter  int unsigned DEPTH  = BQ_DEPTH,
+    parameter  int unsigned PUSH_N = AGU_SLOTS,
+    parameter  int unsigned HOLD   = HOLD_WORDS,
+    localparam int unsigned IDX_W  = $clog2(DEPTH),
+    localparam int unsigned PTR_W  = IDX_W + 1,
+    localparam int unsigned SEQ_W  = $clog2(BANKS * (DEPTH + HOLD)) + 2
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
@@ -22,7 +21,7 @@ module aly_bank_queue
     output logic       [   BANKS-1:0][PTR_W-1:0] o_free,
     output tcm_req_t   [   BANKS-1:0]            o_tcm_req,
     input  logic       [   BANKS-1:0]            i_tcm_ready,
-    // the entry tells a write from a read, and corrections are counted above
+    // corrections are counted above
     /* verilator lint_off UNUSEDSIGNAL */
     input  tcm_rsp_t   [   BANKS-1:0]            i_tcm_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -30,106 +29,137 @@ module aly_bank_queue
     output store_rsp_t [   BANKS-1:0]            o_store_rsp
 );
 
-  // registered bank heads
-  logic [ BANKS-1:0]                  head_valid_r;
-  logic [ BANKS-1:0]                  head_skip_r;
-  logic [ BANKS-1:0]                  head_ord_r;
-  logic [ BANKS-1:0][      SEQ_W-1:0] head_seq_r;
-  logic [ BANKS-1:0][      CHAIN-1:0] head_off_r;
-  logic [ BANKS-1:0]                  head_we_r;
-  logic [ BANKS-1:0][TCM_WORD_AW-1:0] head_addr_r;
-  logic [ BANKS-1:0][           63:0] head_wdata_r;
-  logic [ BANKS-1:0][            7:0] head_wstrb_r;
-  logic [ BANKS-1:0][      PTR_W-1:0] issue_ptr_r;
+  localparam logic [SEQ_W-1:0] HALF = SEQ_W'(1) << (SEQ_W - 1);
 
-  // ordered stores, one sequence over every bank
-  logic [ SEQ_W-1:0]                  next_seq_r;
-  logic [ SEQ_W-1:0]                  next_seq_nxt;
-  logic [ SEQ_W-1:0]                  push_seq_r;
-  logic [ SEQ_W-1:0]                  ord_push_count;
-  logic [PUSH_N-1:0][      SEQ_W-1:0] push_seq;
-  logic [ BANKS-1:0]                  order_ok;
-  logic [ BANKS-1:0]                  gnt;
-  logic [ SEQ_W-1:0]                  ord_gnt_count;
-  logic                               commit;
+  function automatic logic earlier(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
+    logic [SEQ_W-1:0] distance;
+    distance = b - a;
+    return distance != '0 && distance < HALF;
+  endfunction
+
+  logic commit;
 
   assign commit = i_push_go && !i_flush;
 
+  // every store word entering a queue takes the next number of one sequence over all banks;
+  // only one store is ever in the queues, because a store writes only after every older
+  // memory instruction is checked
+  logic [ SEQ_W-1:0]             push_seq_r;
+  logic [ SEQ_W-1:0]             push_seq_nxt;
+  logic [PUSH_N-1:0][ SEQ_W-1:0] push_seq;
+  logic                          store_push;
+
   always_comb begin
-    ord_push_count = '0;
+    logic [SEQ_W-1:0] count;
+    count      = '0;
+    store_push = 1'b0;
     for (int unsigned k = 0; k < PUSH_N; k++) begin
-      push_seq[k] = push_seq_r + ord_push_count;
-      if (i_push[k].valid && i_push_ordered[k]) ord_push_count = ord_push_count + SEQ_W'(1'b1);
-    end
-  end
-
-  // an ordered head goes when every earlier element is granted before it or beside it, and the
-  // offsets are registered, so only the ready of the earlier banks is late here
-  always_comb begin
-    logic reach;
-    logic ready_at;
-    reach    = 1'b1;
-    order_ok = ~head_ord_r;
-    for (int unsigned d = 0; d < CHAIN; d++) begin
-      ready_at = 1'b0;
-      for (int unsigned b = 0; b < BANKS; b++) begin
-        if (head_off_r[b][d] && reach) order_ok[b] = 1'b1;
-        if (head_off_r[b][d] && i_tcm_ready[b]) ready_at = 1'b1;
+      push_seq[k] = push_seq_r + count;
+      if (i_push[k].valid && i_push[k].req.we) begin
+        count      = count + SEQ_W'(1'b1);
+        store_push = commit;
       end
-      reach = reach && ready_at;
     end
+    push_seq_nxt = push_seq_r + (commit ? count : '0);
   end
 
+  // commit point: every store word numbered below resolved_r has its outcome, a write that will
+  // be performed or a clean read; cut_r ends the store, no word from it on is written
+  logic [SEQ_W-1:0]             resolved_r;
+  logic [SEQ_W-1:0]             resolved_nxt;
+  logic [SEQ_W-1:0]             next_write_r;
+  logic                         cut_valid_r;
+  logic                         cut_abort_r;
+  logic [SEQ_W-1:0]             cut_seq_r;
+  logic                         abort_hold_r;
+  logic                         store_stall;
+  logic [BANKS-1:0]             unres_valid;
+  logic [BANKS-1:0][SEQ_W-1:0]  unres_seq;
+  logic [BANKS-1:0]             unres_valid_r;
+  logic [BANKS-1:0][SEQ_W-1:0]  unres_seq_r;
+  logic [SEQ_W-1:0]             push_snap_r;
+  logic [BANKS-1:0]             ded;
+  logic [BANKS-1:0][SEQ_W-1:0]  ded_end;
+  logic [BANKS-1:0][SEQ_W-1:0]  pop_span;
+  logic [BANKS-1:0]             hold_empty;
+  logic                         store_idle;
+
+  // an abort freezes the store for two cycles, the cut is taken from the frozen state
+  assign store_stall = i_drop || abort_hold_r;
+
+  // first unresolved word, from per-bank results registered a cycle earlier
   always_comb begin
-    ord_gnt_count = '0;
+    logic [SEQ_W-1:0] nearest;
+    nearest = push_snap_r - resolved_r;
     for (int unsigned b = 0; b < BANKS; b++) begin
-      o_tcm_req[b].valid = head_valid_r[b] && !head_skip_r[b] && order_ok[b];
-      o_tcm_req[b].we    = head_we_r[b];
-      o_tcm_req[b].addr  = head_addr_r[b];
-      o_tcm_req[b].wdata = head_wdata_r[b];
-      o_tcm_req[b].wstrb = head_wstrb_r[b];
-      o_tcm_req[b].id    = 8'(issue_ptr_r[b][IDX_W-1:0]);
-      gnt[b]             = o_tcm_req[b].valid && i_tcm_ready[b];
-      if (gnt[b] && head_ord_r[b]) ord_gnt_count = ord_gnt_count + SEQ_W'(1'b1);
-    end
-  end
-
-  assign next_seq_nxt = next_seq_r + ord_gnt_count;
-
-  // the granted run as one-hot length, so the next offsets take no adder after the grants
-  logic [CHAIN:0] run_length;
-
-  always_comb begin
-    logic [CHAIN-1:0] granted_at;
-    granted_at = '0;
-    for (int unsigned d = 0; d < CHAIN; d++) begin
-      for (int unsigned b = 0; b < BANKS; b++) begin
-        if (head_off_r[b][d] && gnt[b]) granted_at[d] = 1'b1;
+      if (unres_valid_r[b] && unres_seq_r[b] - resolved_r < nearest) begin
+        nearest = unres_seq_r[b] - resolved_r;
       end
     end
-    run_length[0] = !granted_at[0];
-    for (int unsigned n = 1; n <= CHAIN; n++) begin
-      run_length[n] = granted_at[n-1] && (n == CHAIN || !granted_at[n%CHAIN]);
-    end
+    if (cut_valid_r && cut_seq_r - resolved_r < nearest) nearest = cut_seq_r - resolved_r;
+    resolved_nxt = resolved_r + nearest;
   end
 
-  function automatic logic [2*CHAIN-1:0] nearness(logic [SEQ_W-1:0] distance);
-    logic [2*CHAIN-1:0] near;
-    for (int unsigned j = 0; j < 2 * CHAIN; j++) near[j] = distance == SEQ_W'(j);
-    return near;
-  endfunction
+  always_comb begin
+    store_idle = !store_push && unres_valid == '0 && &hold_empty;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      next_seq_r <= '0;
-      push_seq_r <= '0;
+      push_seq_r    <= '0;
+      resolved_r    <= '0;
+      next_write_r  <= '0;
+      push_snap_r   <= '0;
+      unres_valid_r <= '0;
+      cut_valid_r   <= 1'b0;
+      cut_abort_r   <= 1'b0;
+      cut_seq_r     <= '0;
+      abort_hold_r  <= 1'b0;
+    end else if (i_flush) begin
+      resolved_r    <= push_seq_r;
+      next_write_r  <= push_seq_r;
+      push_snap_r   <= push_seq_r;
+      unres_valid_r <= '0;
+      cut_valid_r   <= 1'b0;
+      cut_abort_r   <= 1'b0;
+      abort_hold_r  <= 1'b0;
     end else begin
-      next_seq_r <= next_seq_nxt;
-      if (i_flush) begin
-        push_seq_r <= next_seq_nxt;
-      end else if (commit) begin
-        push_seq_r <= push_seq_r + ord_push_count;
+      logic             cut_valid;
+      logic [SEQ_W-1:0] cut_seq;
+      logic [SEQ_W-1:0] written;
+      push_seq_r    <= push_seq_nxt;
+      resolved_r    <= resolved_nxt;
+      push_snap_r   <= push_seq_r;
+      unres_valid_r <= unres_valid;
+      unres_seq_r   <= unres_seq;
+      abort_hold_r  <= i_drop;
+      written       = next_write_r;
+      for (int unsigned b = 0; b < BANKS; b++) written = written + pop_span[b];
+      next_write_r <= written;
+      // a double-bit error ends the store after the failing word, an abort at the first word
+      // without an outcome
+      cut_valid = cut_valid_r;
+      cut_seq   = cut_seq_r;
+      if (abort_hold_r && (!cut_valid || earlier(resolved_nxt, cut_seq))) begin
+        cut_valid = 1'b1;
+        cut_seq   = resolved_nxt;
+        cut_abort_r <= 1'b1;
       end
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (ded[b] && (!cut_valid || earlier(ded_end[b], cut_seq))) begin
+          cut_valid = 1'b1;
+          cut_seq   = ded_end[b];
+          cut_abort_r <= 1'b0;
+        end
+      end
+      // an aborted store that loses no word completes without a fault, so its cut ends
+      // when nothing of it is left
+      if (cut_abort_r && store_idle && !abort_hold_r) begin
+        cut_valid = 1'b0;
+        cut_abort_r <= 1'b0;
+      end
+      cut_valid_r <= cut_valid;
+      cut_seq_r   <= cut_seq;
     end
   end
 
@@ -142,19 +172,16 @@ module aly_bank_queue
     logic      [      DEPTH-1:0]            done_r;
     logic      [      DEPTH-1:0]            dead_r;
     logic      [      PTR_W-1:0]            free_ptr_r;
+    logic      [      PTR_W-1:0]            issue_ptr_r;
     logic      [      PTR_W-1:0]            write_ptr_r;
     logic      [      PTR_W-1:0]            free_r;
+    logic                                   head_valid_r;
+    logic                                   head_skip_r;
 
     logic      [     PUSH_N-1:0]            cand;
     logic      [     PUSH_N-1:0][PTR_W-1:0] rank;
     logic      [      PTR_W-1:0]            push_count;
     logic                                   first_any;
-    logic                                   first_we;
-    logic      [TCM_WORD_AW-1:0]            first_word;
-    logic      [           63:0]            first_wdata;
-    logic      [            7:0]            first_wstrb;
-    logic                                   first_ord;
-    logic      [      SEQ_W-1:0]            first_seq;
     logic      [      DEPTH-1:0]            mark;
     logic      [      PTR_W-1:0]            waiting;
     logic                                   skip;
@@ -163,69 +190,164 @@ module aly_bank_queue
     logic      [      IDX_W-1:0]            next_idx;
     logic      [      IDX_W-1:0]            free_idx;
     logic      [      IDX_W-1:0]            rsp_idx;
-    logic      [      IDX_W-1:0]            rsp_age;
+    logic                                   rsp_queue;
     logic                                   emit;
     logic                                   retire;
     logic      [      PTR_W-1:0]            issue_ptr_nxt;
     logic      [      PTR_W-1:0]            write_ptr_nxt;
     logic      [      PTR_W-1:0]            free_ptr_nxt;
 
-    assign o_free[b] = free_r;
-    assign issue_idx = issue_ptr_r[b][IDX_W-1:0];
-    assign next_idx = issue_idx + IDX_W'(1'b1);
-    assign free_idx = free_ptr_r[IDX_W-1:0];
-    assign rsp_idx = i_tcm_rsp[b].id[IDX_W-1:0];
-    assign rsp_age = rsp_idx - free_idx;
-    assign waiting = write_ptr_r - issue_ptr_r[b];
-    assign skip = head_valid_r[b] && head_skip_r[b];
-    assign advance = gnt[b] || skip;
+    // head of the queue and what it may do this cycle
+    bank_req_t                              head;
+    logic                                   head_store;
+    logic                                   head_load;
+    logic                                   hold_full;
+    logic                                   hold_conflict;
+    logic                                   hold_merge_ok;
+    logic      [$clog2(HOLD)-1:0]           hold_idx;
+    logic                                   merge;
+    logic                                   alloc_full;
+    logic                                   want_read;
+    logic                                   load_read;
+    logic                                   queue_gnt;
+    logic                                   alloc;
+    logic                                   commit_valid;
+    tcm_req_t                               commit_req;
+    logic                                   commit_gnt;
+    store_rsp_t                             hold_rsp;
+    logic                                   hold_unres_valid;
+    logic      [      SEQ_W-1:0]            hold_unres_seq;
 
-    // a dropped read leaves through the response port once it is the oldest entry, in a cycle
-    // the bank leaves free
-    assign emit       = free_ptr_r != issue_ptr_r[b] && drop_r[free_idx] && !done_r[free_idx] &&
-        !i_tcm_rsp[b].valid && !i_flush;
-    assign retire = free_ptr_r != issue_ptr_r[b] && done_r[free_idx];
+    assign o_free[b]  = free_r;
+    assign issue_idx  = issue_ptr_r[IDX_W-1:0];
+    assign next_idx   = issue_idx + IDX_W'(1'b1);
+    assign free_idx   = free_ptr_r[IDX_W-1:0];
+    assign rsp_idx    = i_tcm_rsp[b].id[IDX_W-1:0];
+    assign rsp_queue  = i_tcm_rsp[b].valid && !i_tcm_rsp[b].id[7];
+    assign waiting    = write_ptr_r - issue_ptr_r;
+    assign head       = req_r[issue_idx];
+    assign skip       = head_valid_r && head_skip_r;
+    assign head_store = head_valid_r && !head_skip_r && head.we;
+    assign head_load  = head_valid_r && !head_skip_r && !head.we;
+
+    // a store word is taken into the hold (read first when partial), merged into the word
+    // before it, or waits; a load waits while its word is held
+    assign merge      = head_store && hold_merge_ok && !store_stall;
+    assign alloc_full = head_store && !merge && &head.wstrb && !hold_full && !hold_conflict &&
+        !store_stall;
+    assign want_read  = head_store && !merge && !(&head.wstrb) && !hold_full && !hold_conflict &&
+        !store_stall;
+    assign load_read  = head_load && !hold_conflict;
+
+    // a store word's read goes before a write of the hold, so the write fills a cycle in which
+    // the head only merges; the hold has room for few reads, so writes are never starved
+    logic commit_first;
+
+    assign commit_first = commit_valid && !want_read;
+
+    always_comb begin
+      o_tcm_req[b] = '0;
+      if (commit_first) begin
+        o_tcm_req[b] = commit_req;
+      end else if (want_read || load_read) begin
+        o_tcm_req[b].valid = 1'b1;
+        o_tcm_req[b].addr  = head.word;
+        o_tcm_req[b].id    = want_read ? {2'b10, 6'(hold_idx)} : {2'b00, 6'(issue_idx)};
+      end
+    end
+
+    assign queue_gnt  = !commit_first && (want_read || load_read) && i_tcm_ready[b];
+    assign commit_gnt = commit_first && i_tcm_ready[b];
+    assign alloc      = merge || alloc_full || (want_read && queue_gnt);
+    assign advance    = skip || merge || alloc_full || queue_gnt;
+
+    aly_store_hold #(
+        .DEPTH(HOLD),
+        .SEQ_W(SEQ_W)
+    ) u_hold (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_flush         (i_flush),
+        .i_head_word     (head.word),
+        .i_head_seq      (seq_r[issue_idx]),
+        .i_head_joined   (head.meta.joined),
+        .o_full          (hold_full),
+        .o_conflict      (hold_conflict),
+        .o_merge_ok      (hold_merge_ok),
+        .o_tail_idx      (hold_idx),
+        .i_alloc         (alloc),
+        .i_alloc_merge   (merge),
+        .i_alloc_ord     (ord_r[issue_idx]),
+        .i_alloc_seq     (seq_r[issue_idx]),
+        .i_alloc_req     (head),
+        .i_stall         (store_stall),
+        .i_cut_valid     (cut_valid_r),
+        .i_cut_seq       (cut_seq_r),
+        .i_resolved      (resolved_r),
+        .i_next_write    (next_write_r),
+        .o_commit_valid  (commit_valid),
+        .o_commit_req    (commit_req),
+        .i_commit_gnt    (commit_gnt),
+        .o_pop_span      (pop_span[b]),
+        .o_unresolved    (hold_unres_valid),
+        .o_unresolved_seq(hold_unres_seq),
+        .o_fault         (ded[b]),
+        .o_fault_end     (ded_end[b]),
+        .i_rsp           (i_tcm_rsp[b]),
+        .o_store_rsp     (hold_rsp),
+        .o_empty         (hold_empty[b])
+    );
+
+    // oldest word of the store without its outcome: a word in the hold waiting for its read,
+    // else the first store word still queued
+    always_comb begin
+      logic found;
+      found        = hold_unres_valid;
+      unres_seq[b] = hold_unres_seq;
+      for (int unsigned a = 0; a < DEPTH; a++) begin
+        logic [IDX_W-1:0] e;
+        e = issue_idx + IDX_W'(a);
+        if (!found && PTR_W'(a) < waiting && req_r[e].we && !skip_r[e]) begin
+          found        = 1'b1;
+          unres_seq[b] = seq_r[e];
+        end
+      end
+      unres_valid[b] = found;
+    end
+
+    // dropped words leave through the response port once they are the oldest entry, in a
+    // cycle the bank and the hold leave free
+    assign emit = free_ptr_r != issue_ptr_r && drop_r[free_idx] && !done_r[free_idx] &&
+        !i_tcm_rsp[b].valid && !hold_rsp.valid && !i_flush;
+    assign retire = free_ptr_r != issue_ptr_r && done_r[free_idx];
 
     // pushes, ranked in slot order
     always_comb begin
       push_count = '0;
+      first_any  = 1'b0;
       for (int unsigned k = 0; k < PUSH_N; k++) begin
         cand[k]    = i_push[k].valid && i_push[k].bank == TCM_BANK_W'(b);
         rank[k]    = push_count;
         push_count = push_count + PTR_W'(cand[k]);
-      end
-      first_any = 1'b0;
-      first_we    = i_push[0].req.we;
-      first_word  = i_push[0].req.word;
-      first_wdata = i_push[0].req.wdata;
-      first_wstrb = i_push[0].req.wstrb;
-      first_ord = i_push_ordered[0];
-      first_seq = push_seq[0];
-      for (int k = PUSH_N - 1; k >= 0; k--) begin
-        if (cand[k]) begin
-          first_any = 1'b1;
-          first_we    = i_push[k].req.we;
-          first_word  = i_push[k].req.word;
-          first_wdata = i_push[k].req.wdata;
-          first_wstrb = i_push[k].req.wstrb;
-          first_ord = i_push_ordered[k];
-          first_seq = push_seq[k];
-        end
+        first_any  = first_any || cand[k];
       end
     end
 
-    // an abort drops the waiting reads of its instruction, never the head being granted
+    // an abort drops the waiting entries of its instruction, a cut every later store word
     always_comb begin
       for (int unsigned e = 0; e < DEPTH; e++) begin
         logic [IDX_W-1:0] age;
-        age = IDX_W'(e) - issue_idx;
-        mark[e] = i_drop && !i_flush && PTR_W'(age) < waiting && !(gnt[b] && age == '0) &&
-            !req_r[e].we && req_r[e].meta.iq == i_drop_iq;
+        logic             taken;
+        age     = IDX_W'(e) - issue_idx;
+        taken   = age == '0 && (queue_gnt || merge || alloc_full);
+        mark[e] = !i_flush && PTR_W'(age) < waiting && !taken &&
+            ((i_drop && req_r[e].meta.iq == i_drop_iq) ||
+             (cut_valid_r && req_r[e].we && !earlier(seq_r[e], cut_seq_r)));
       end
     end
 
-    // entries and their data are written into free slots whether or not the push is taken,
-    // so the late push decision only moves the write pointer
+    // entries are written into free slots whether or not the push is taken, so the late push
+    // decision only moves the write pointer
     always_ff @(posedge i_clk) begin
       for (int unsigned k = 0; k < PUSH_N; k++) begin
         logic [IDX_W-1:0] slot;
@@ -239,10 +361,10 @@ module aly_bank_queue
     end
 
     always_comb begin
-      issue_ptr_nxt = issue_ptr_r[b] + PTR_W'(advance);
+      issue_ptr_nxt = issue_ptr_r + PTR_W'(advance);
       write_ptr_nxt = write_ptr_r + (commit ? push_count : '0);
       if (i_flush) begin
-        issue_ptr_nxt = issue_ptr_r[b] + PTR_W'(gnt[b]);
+        issue_ptr_nxt = issue_ptr_r + PTR_W'(queue_gnt);
         write_ptr_nxt = issue_ptr_nxt;
       end
       free_ptr_nxt = free_ptr_r + PTR_W'(retire);
@@ -250,19 +372,19 @@ module aly_bank_queue
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        free_ptr_r     <= '0;
-        issue_ptr_r[b] <= '0;
-        write_ptr_r    <= '0;
-        free_r         <= PTR_W'(DEPTH);
-        skip_r         <= '0;
-        drop_r         <= '0;
-        done_r         <= '0;
-        dead_r         <= '0;
+        free_ptr_r  <= '0;
+        issue_ptr_r <= '0;
+        write_ptr_r <= '0;
+        free_r      <= PTR_W'(DEPTH);
+        skip_r      <= '0;
+        drop_r      <= '0;
+        done_r      <= '0;
+        dead_r      <= '0;
       end else begin
-        free_ptr_r     <= free_ptr_nxt;
-        issue_ptr_r[b] <= issue_ptr_nxt;
-        write_ptr_r    <= write_ptr_nxt;
-        free_r         <= PTR_W'(DEPTH) - (write_ptr_nxt - free_ptr_nxt);
+        free_ptr_r  <= free_ptr_nxt;
+        issue_ptr_r <= issue_ptr_nxt;
+        write_ptr_r <= write_ptr_nxt;
+        free_r      <= PTR_W'(DEPTH) - (write_ptr_nxt - free_ptr_nxt);
         if (!i_flush) begin
           for (int unsigned k = 0; k < PUSH_N; k++) begin
             logic [IDX_W-1:0] slot;
@@ -279,14 +401,16 @@ module aly_bank_queue
           if (mark[e]) skip_r[e] <= 1'b1;
         end
         if (skip && !i_flush) drop_r[issue_idx] <= 1'b1;
+        // a store word is done once the hold has it
+        if (alloc && !i_flush) done_r[issue_idx] <= 1'b1;
         if (emit) done_r[free_idx] <= 1'b1;
-        if (i_tcm_rsp[b].valid) done_r[rsp_idx] <= 1'b1;
+        if (rsp_queue) done_r[rsp_idx] <= 1'b1;
         if (retire) begin
           done_r[free_idx] <= 1'b0;
           drop_r[free_idx] <= 1'b0;
         end
         if (i_flush) begin
-          // granted requests finish with their responses dropped, dropped reads need no report
+          // granted reads finish with their responses dropped, dropped entries need no report
           dead_r <= '1;
           for (int unsigned e = 0; e < DEPTH; e++) begin
             if (drop_r[e] && !done_r[e]) done_r[e] <= 1'b1;
@@ -296,218 +420,55 @@ module aly_bank_queue
     end
 
     // next head
-    logic                   head_valid_nxt;
-    logic                   head_skip_nxt;
-    logic                   head_ord_nxt;
-    logic [      SEQ_W-1:0] head_seq_nxt;
-    logic                   head_we_nxt;
-    logic [TCM_WORD_AW-1:0] head_addr_nxt;
-    logic [           63:0] head_wdata_nxt;
-    logic [            7:0] head_wstrb_nxt;
-    logic                   head_keep;
-    logic [    2*CHAIN-1:0] head_near_nxt;
-
-    always_comb begin
-      head_keep      = head_valid_r[b] && !advance;
-      head_valid_nxt = head_keep;
-      head_skip_nxt  = head_skip_r[b] || mark[issue_idx];
-      head_ord_nxt   = head_ord_r[b];
-      head_seq_nxt   = head_seq_r[b];
-      head_near_nxt  = nearness(head_seq_r[b] - next_seq_r);
-      head_we_nxt    = first_we;
-      head_addr_nxt  = first_word;
-      head_wdata_nxt = first_wdata;
-      head_wstrb_nxt = first_wstrb;
-      if (advance && waiting > PTR_W'(1)) begin
-        head_valid_nxt = 1'b1;
-        head_skip_nxt  = skip_r[next_idx] || mark[next_idx];
-        head_ord_nxt   = ord_r[next_idx];
-        head_seq_nxt   = seq_r[next_idx];
-        head_near_nxt  = nearness(seq_r[next_idx] - next_seq_r);
-        head_we_nxt    = req_r[next_idx].we;
-        head_addr_nxt  = req_r[next_idx].word;
-        head_wdata_nxt = req_r[next_idx].wdata;
-        head_wstrb_nxt = req_r[next_idx].wstrb;
-      end else if (!head_keep) begin
-        head_valid_nxt = commit && first_any;
-        head_skip_nxt  = 1'b0;
-        head_ord_nxt   = first_ord;
-        head_seq_nxt   = first_seq;
-        head_near_nxt  = nearness(first_seq - next_seq_r);
-      end
-      if (i_flush) head_valid_nxt = 1'b0;
-    end
-
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        head_valid_r[b] <= 1'b0;
-        head_skip_r[b]  <= 1'b0;
-        head_ord_r[b]   <= 1'b0;
-        head_seq_r[b]   <= '0;
-        head_off_r[b]   <= '0;
+      if (!i_rst_n || i_flush) begin
+        head_valid_r <= 1'b0;
+        head_skip_r  <= 1'b0;
+      end else if (advance && waiting > PTR_W'(1)) begin
+        head_valid_r <= 1'b1;
+        head_skip_r  <= skip_r[next_idx] || mark[next_idx];
+      end else if (head_valid_r && !advance) begin
+        head_skip_r <= head_skip_r || mark[issue_idx];
       end else begin
-        head_valid_r[b] <= head_valid_nxt;
-        head_skip_r[b]  <= head_skip_nxt;
-        head_ord_r[b]   <= head_ord_nxt && head_valid_nxt;
-        head_seq_r[b]   <= head_seq_nxt;
-        for (int unsigned d = 0; d < CHAIN; d++) begin
-          logic near;
-          near = 1'b0;
-          for (int unsigned n = 0; n <= CHAIN; n++) begin
-            if (run_length[n] && head_near_nxt[d+n]) near = 1'b1;
-          end
-          head_off_r[b][d] <= head_valid_nxt && !head_skip_nxt && head_ord_nxt && near;
-        end
+        head_valid_r <= commit && first_any;
+        head_skip_r  <= 1'b0;
       end
     end
 
-    always_ff @(posedge i_clk) begin
-      if (!head_keep) begin
-        head_we_r[b]    <= head_we_nxt;
-        head_addr_r[b]  <= head_addr_nxt;
-        head_wdata_r[b] <= head_wdata_nxt;
-        head_wstrb_r[b] <= head_wstrb_nxt;
-      end
-    end
-
-    // responses carry the entry index
+    // responses carry the entry index, or the hold index with bit 7 set
     always_comb begin
       logic live;
-      live                 = i_tcm_rsp[b].valid && !dead_r[rsp_idx];
-      o_load_rsp[b]        = '0;
-      o_store_rsp[b]       = '0;
-      o_load_rsp[b].valid  = live && !req_r[rsp_idx].we;
-      o_load_rsp[b].err    = i_tcm_rsp[b].err;
-      o_load_rsp[b].data   = i_tcm_rsp[b].rdata;
-      o_load_rsp[b].meta   = req_r[rsp_idx].meta;
-      o_store_rsp[b].valid = live && req_r[rsp_idx].we;
-      o_store_rsp[b].err   = i_tcm_rsp[b].err;
-      o_store_rsp[b].meta  = req_r[rsp_idx].meta;
-      if (emit) begin
+      live                = rsp_queue && !dead_r[rsp_idx];
+      o_load_rsp[b]       = '0;
+      o_load_rsp[b].valid = live;
+      o_load_rsp[b].err   = i_tcm_rsp[b].err;
+      o_load_rsp[b].data  = i_tcm_rsp[b].rdata;
+      o_load_rsp[b].meta  = req_r[rsp_idx].meta;
+      o_store_rsp[b]      = hold_rsp;
+      if (emit && !req_r[free_idx].we) begin
         o_load_rsp[b].valid   = 1'b1;
         o_load_rsp[b].err     = 1'b1;
         o_load_rsp[b].dropped = 1'b1;
         o_load_rsp[b].meta    = req_r[free_idx].meta;
       end
-    end
-
-    // grant bound: an entry may wait behind the entries ahead of it in its bank, each taking
-    // one cycle of the bank or two for a partial write, and behind one write-back still due,
-    // and it loses at most one cycle in every SLOT_PERIOD to the subordinate port. The bound
-    // is checked while the bank has kept that rule since reset, which a testbench with random
-    // stalls does not.
-    logic [DEPTH-1:0]            free_to_go;
-    logic [DEPTH-1:0][PTR_W+1:0] work;
-    logic [DEPTH-1:0]            armed_r;
-    logic [DEPTH-1:0][PTR_W+1:0] left_r;
-    logic [DEPTH-1:0][      7:0] phase_r;
-    logic                        wb_due;
-    logic [      1:0]            partial_gnt_r;
-    logic                        stalled_r;
-    logic                        slot_stall;
-    logic                        late_stall;
-    logic                        rule_kept;
-    logic [      7:0]            since_stall_r;
-    logic                        rule_kept_r;
-
-    assign wb_due = |partial_gnt_r;
-    // a write-back pushed out by the slot stalls the cycle after the slot, and counts as that slot
-    assign slot_stall = !i_tcm_ready[b] && !partial_gnt_r[0];
-    assign late_stall = partial_gnt_r[1] && stalled_r;
-    assign rule_kept  = rule_kept_r &&
-        !(slot_stall && since_stall_r < 8'(SLOT_PERIOD) + 8'(late_stall));
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        partial_gnt_r <= '0;
-        stalled_r     <= 1'b0;
-        since_stall_r <= 8'(SLOT_PERIOD);
-        rule_kept_r   <= 1'b1;
-      end else begin
-        partial_gnt_r <= {partial_gnt_r[0], gnt[b] && head_we_r[b] && !(&head_wstrb_r[b])};
-        stalled_r     <= !i_tcm_ready[b];
-        rule_kept_r   <= rule_kept;
-        if (slot_stall) begin
-          since_stall_r <= late_stall ? 8'd2 : 8'd1;
-        end else if (since_stall_r != '1) begin
-          since_stall_r <= since_stall_r + 1'b1;
-        end
+      if (emit && req_r[free_idx].we) begin
+        o_store_rsp[b].valid   = 1'b1;
+        o_store_rsp[b].err     = 1'b1;
+        o_store_rsp[b].dropped = 1'b1;
+        o_store_rsp[b].meta    = req_r[free_idx].meta;
       end
     end
 
-    always_comb begin
-      logic [PTR_W+1:0] sum;
-      logic [SEQ_W-1:0] last_seq;
-      logic [PTR_W-1:0] ord_count;
-      sum        = (PTR_W + 2)'(wb_due) + 1'b1;
-      last_seq   = '0;
-      ord_count  = '0;
-      free_to_go = '0;
-      work       = '0;
-      for (int unsigned a = 0; a < DEPTH; a++) begin
-        logic [IDX_W-1:0] e;
-        e = issue_idx + IDX_W'(a);
-        if (ord_r[e]) begin
-          last_seq  = seq_r[e];
-          ord_count = ord_count + 1'b1;
-        end
-        free_to_go[e] = PTR_W'(a) < waiting && !skip_r[e] &&
-            (ord_count == '0 || last_seq - next_seq_r + 1'b1 == SEQ_W'(ord_count));
-        work[e] = sum;
-        sum = sum + ((!skip_r[e] && req_r[e].we && !(&req_r[e].wstrb)) ? (PTR_W + 2)'(2) :
-            (PTR_W + 2)'(1));
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || i_flush) begin
-        armed_r <= '0;
-      end else begin
-        for (int unsigned e = 0; e < DEPTH; e++) begin
-          armed_r[e] <= free_to_go[e] && !(gnt[b] && issue_idx == IDX_W'(e));
-        end
-      end
-    end
-
-    logic [DEPTH-1:0][PTR_W+1:0] left;
-    logic [DEPTH-1:0][      7:0] phase;
-    logic [DEPTH-1:0]            late;
-
-    always_comb begin
-      for (int unsigned e = 0; e < DEPTH; e++) begin
-        left[e]  = armed_r[e] ? left_r[e] : work[e];
-        phase[e] = armed_r[e] ? phase_r[e] : '0;
-        if (phase[e] != '0) left[e] = left[e] - 1'b1;
-        late[e] = rule_kept && free_to_go[e] && !(gnt[b] && issue_idx == IDX_W'(e)) &&
-            left[e] == '0;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      for (int unsigned e = 0; e < DEPTH; e++) begin
-        left_r[e]  <= left[e];
-        phase_r[e] <= phase[e] == 8'(SLOT_PERIOD - 1) ? '0 : phase[e] + 1'b1;
-      end
-    end
-
-    grant_bound_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) late == '0);
-    monitor_reset_a :
-    assert property (@(posedge i_clk) i_rst_n && !$past(i_rst_n) |->
-      !stalled_r && partial_gnt_r == '0 && rule_kept_r);
     free_count_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       free_r == PTR_W'(DEPTH) - (write_ptr_r - free_ptr_r));
     pointer_order_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue_ptr_r[b] - free_ptr_r <= write_ptr_r - free_ptr_r &&
+      issue_ptr_r - free_ptr_r <= write_ptr_r - free_ptr_r &&
       write_ptr_r - free_ptr_r <= PTR_W'(DEPTH));
     head_matches_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_valid_r[b] == (waiting != '0) &&
-      (!head_valid_r[b] || (head_skip_r[b] == skip_r[issue_idx] &&
-       head_ord_r[b] == ord_r[issue_idx] && head_we_r[b] == req_r[issue_idx].we &&
-       head_addr_r[b] == req_r[issue_idx].word)));
+      head_valid_r == (waiting != '0) && (!head_valid_r || head_skip_r == skip_r[issue_idx]));
 
     // the proof tools take one expression per property, so implications are written out there
 `ifndef FORMAL
@@ -516,60 +477,43 @@ module aly_bank_queue
       commit |-> push_count <= free_r);
     rsp_outstanding_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tcm_rsp[b].valid |-> PTR_W'(rsp_age) < issue_ptr_r[b] - free_ptr_r &&
-      !done_r[rsp_idx] && !drop_r[rsp_idx]);
+      rsp_queue |-> PTR_W'(IDX_W'(rsp_idx - free_idx)) < issue_ptr_r - free_ptr_r &&
+      !done_r[rsp_idx] && !drop_r[rsp_idx] && !req_r[rsp_idx].we);
     skip_not_granted_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) skip |-> !o_tcm_req[b].valid);
-    // an ordered head may withdraw while an earlier element waits, nothing else does
-    stable_request_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) skip |-> !queue_gnt && !alloc);
+    // a waiting load asks for its bank unless a write of the hold goes first or its word is held
+    load_asks_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      o_tcm_req[b].valid && !i_tcm_ready[b] && !head_ord_r[b] && !i_drop |=> o_tcm_req[b].valid &&
-      $stable(
-        o_tcm_req[b].addr
-    ) && $stable(
-        o_tcm_req[b].we
-    ));
+      head_load |-> o_tcm_req[b].valid || hold_conflict);
+    commit_not_starved_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      commit_valid && want_read |-> !hold_full);
+    // the word held for an earlier element is written before a later request reads it
+    held_word_waits_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      queue_gnt |-> !hold_conflict);
+    hold_room_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      alloc && !merge |-> !hold_full);
 `else
     rsp_outstanding_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_tcm_rsp[b].valid || (PTR_W'(rsp_age) < issue_ptr_r[b] - free_ptr_r &&
+      !rsp_queue || (PTR_W'(IDX_W'(rsp_idx - free_idx)) < issue_ptr_r - free_ptr_r &&
       !done_r[rsp_idx] && !drop_r[rsp_idx]));
     skip_not_granted_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !skip || !o_tcm_req[b].valid);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !skip || (!queue_gnt && !alloc));
 `endif
   end
 
-  // granted ordered elements are exactly the next ones in sequence
-  for (genvar b = 0; b < BANKS; b++) begin : g_order
-`ifndef FORMAL
-    ordered_grant_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      gnt[b] && head_ord_r[b] |-> head_seq_r[b] - next_seq_r < ord_gnt_count);
-    ordered_head_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_valid_r[b] && head_ord_r[b] |-> head_seq_r[b] - next_seq_r < push_seq_r - next_seq_r);
-`else
-    ordered_grant_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(gnt[b] && head_ord_r[b]) || head_seq_r[b] - next_seq_r < ord_gnt_count);
-    ordered_head_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(head_valid_r[b] && head_ord_r[b]) ||
-      head_seq_r[b] - next_seq_r < push_seq_r - next_seq_r);
-`endif
-  end
-
-  for (genvar b = 0; b < BANKS; b++) begin : g_offset
-    for (genvar d = 0; d < CHAIN; d++) begin : g_chain
-      offset_a :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        head_off_r[b][d] == (head_valid_r[b] && !head_skip_r[b] && head_ord_r[b] &&
-          head_seq_r[b] - next_seq_r == SEQ_W'(d)));
-    end
-  end
-
-  ordered_count_a :
+  // store words of one sequence stay within half of it, so every comparison is exact
+  seq_window_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    push_seq_r - next_seq_r <= SEQ_W'(BANKS * DEPTH));
+    push_seq_r - resolved_r < HALF && push_seq_r - next_write_r < HALF);
+  resolved_monotonic_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    resolved_nxt - resolved_r <= push_seq_r - resolved_r);
+  cut_holds_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    cut_valid_r |-> !earlier(cut_seq_r, resolved_r));
 
 endmodule

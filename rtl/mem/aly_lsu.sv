@@ -191,6 +191,7 @@ module aly_lsu
       slot_meta[k].partial    = beat.slot[k].wstrb != 8'hff;
       slot_meta[k].word       = beat.unit || beat.seg_word;
       slot_meta[k].seg        = beat.seg_word;
+      slot_meta[k].joined     = '0;
       slot_meta[k].size       = {1'b0, beat.eew};
       slot_meta[k].elem       = beat.slot[k].elem;
       slot_meta[k].field      = beat.slot[k].field;

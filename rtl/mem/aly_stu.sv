@@ -69,6 +69,13 @@ module aly_stu
 
   sdq_t [SDQ_DEPTH-1:0] sdq_r;
 
+  function automatic logic [63:0] merge_word(input logic [63:0] base, input logic [63:0] update,
+                                             input logic [7:0] strb);
+    logic [63:0] result;
+    for (int unsigned i = 0; i < 8; i++) result[8*i+:8] = strb[i] ? update[8*i+:8] : base[8*i+:8];
+    return result;
+  endfunction
+
   // an entry at or after its instruction's first fault is never written
   function automatic logic at_fault(logic [IQ_IDX_W-1:0] iq, logic [VL_W-1:0] elem,
                                     logic [2:0] field);
@@ -256,6 +263,46 @@ module aly_stu
     end
   end
 
+  // consecutive TCM elements of one store in the same word become one write, the later
+  // element's bytes winning; joins are decided from the queue alone, never from the release
+  logic [AGU_SLOTS-1:0] joins;
+
+  always_comb begin
+    joins = '0;
+    for (int unsigned k = 1; k < AGU_SLOTS; k++) begin
+      sdq_t entry;
+      sdq_t prev;
+      entry   = sdq_r[head_r+SPTR_W'(k)];
+      prev    = sdq_r[head_r+SPTR_W'(k-1)];
+      joins[k] = SCNT_W'(k) < count_r && !entry.axi && !prev.axi && !run_drop[k] &&
+          entry.req.meta.iq == prev.req.meta.iq && entry.tag == prev.tag &&
+          entry.bank == prev.bank && entry.req.word == prev.req.word;
+    end
+  end
+
+  // TCM element writes released and not yet answered
+  localparam int unsigned OPEN_W = SCNT_W + 3;
+  logic [OPEN_W-1:0] tcm_open_r;
+  logic [OPEN_W-1:0] tcm_released;
+  logic [OPEN_W-1:0] tcm_answered;
+
+  always_comb begin
+    tcm_answered = '0;
+    for (int unsigned b = 0; b < TCM_BANKS; b++) begin
+      if (i_store_rsp[b].valid) begin
+        tcm_answered = tcm_answered + OPEN_W'(i_store_rsp[b].meta.joined) + OPEN_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      tcm_open_r <= '0;
+    end else begin
+      tcm_open_r <= tcm_open_r + tcm_released - tcm_answered;
+    end
+  end
+
   // release from the head in order
   logic [IQ_DEPTH-1:0] risky_set;
   logic                axi_room;
@@ -271,21 +318,41 @@ module aly_stu
   always_comb begin
     logic                             stop;
     logic [TCM_BANKS-1:0][BQ_IDX_W:0] taken;
+    logic [$clog2(AGU_SLOTS)-1:0]     group;
+    logic                             pushed;
     pop_count    = '0;
     release_push = '0;
     axi_release  = 1'b0;
     risky_set    = '0;
     o_finished   = '0;
+    tcm_released = '0;
     stop         = 1'b0;
     taken        = '0;
+    group        = '0;
+    pushed       = 1'b0;
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
       sdq_t entry;
       logic drop;
-      entry = sdq_r[head_r+SPTR_W'(k)];
-      drop = at_fault(entry.req.meta.iq, entry.req.meta.elem, entry.req.meta.field) ||
+      logic follows;
+      entry   = sdq_r[head_r+SPTR_W'(k)];
+      drop    = at_fault(entry.req.meta.iq, entry.req.meta.elem, entry.req.meta.field) ||
           (i_aborting && entry.req.meta.iq == i_abort_iq);
+      follows = joins[k] && pushed;
+      pushed  = 1'b0;
       if (SCNT_W'(k) >= count_r || stop) begin
         stop = 1'b1;
+      end else if (follows) begin
+        // merged into the write of the element before it
+        release_push[group].req.wdata = merge_word(
+          release_push[group].req.wdata, entry.req.wdata, entry.req.wstrb
+        );
+        release_push[group].req.wstrb = release_push[group].req.wstrb | entry.req.wstrb;
+        release_push[group].req.meta.partial = (release_push[group].req.wstrb |
+            entry.req.wstrb) != 8'hff;
+        release_push[group].req.meta.joined = release_push[group].req.meta.joined + JOIN_W'(1);
+        pop_count    = pop_count + SCNT_W'(1'b1);
+        tcm_released = tcm_released + OPEN_W'(1);
+        pushed       = 1'b1;
       end else if (drop) begin
         pop_count                     = pop_count + SCNT_W'(1'b1);
         o_finished[entry.req.meta.iq] = o_finished[entry.req.meta.iq] + CNT_W'(1'b1);
@@ -293,7 +360,8 @@ module aly_stu
         stop = 1'b1;
       end else if (entry.axi) begin
         stop = 1'b1;
-        if (k == 0 && axi_room && !i_flush) begin
+        // an AXI write is performed only once every TCM word before it is written
+        if (k == 0 && axi_room && tcm_open_r == '0 && !i_flush) begin
           axi_release = 1'b1;
           pop_count   = SCNT_W'(run);
           if (!i_posted) risky_set[entry.req.meta.iq] = 1'b1;
@@ -307,17 +375,17 @@ module aly_stu
         release_push[k].bank  = entry.bank;
         release_push[k].req   = entry.req;
         pop_count             = pop_count + SCNT_W'(1'b1);
-        if (entry.req.meta.partial) begin
-          risky_set[entry.req.meta.iq] = 1'b1;
-          stop                         = 1'b1;
-        end
+        tcm_released          = tcm_released + OPEN_W'(1);
+        group                 = ($clog2(AGU_SLOTS))'(k);
+        pushed                = 1'b1;
       end
     end
 
-    // performed writes
+    // performed writes, and words dropped after the store's first fault
     for (int unsigned b = 0; b < TCM_BANKS; b++) begin
       if (i_store_rsp[b].valid) begin
-        o_finished[i_store_rsp[b].meta.iq] = o_finished[i_store_rsp[b].meta.iq] + CNT_W'(1'b1);
+        o_finished[i_store_rsp[b].meta.iq] = o_finished[i_store_rsp[b].meta.iq] +
+            CNT_W'(i_store_rsp[b].meta.joined) + CNT_W'(1'b1);
       end
     end
     if (bresp_r.valid) begin
@@ -397,7 +465,7 @@ module aly_stu
       o_fault_iq[b]         = i_store_rsp[b].meta.iq;
       o_fault_info[b].valid = o_fault[b];
       o_fault_info[b].cause = CAUSE_STORE_ACCESS;
-      o_fault_info[b].src   = FSRC_ECC;
+      o_fault_info[b].src   = i_store_rsp[b].dropped ? FSRC_WATCHDOG : FSRC_ECC;
       o_fault_info[b].elem  = i_store_rsp[b].meta.elem;
       o_fault_info[b].field = i_store_rsp[b].meta.field;
       o_fault_info[b].tval  = 64'(i_store_rsp[b].meta.addr);
@@ -486,18 +554,13 @@ module aly_stu
     end
   end
 
-  // partial TCM words and precise AXI writes hold back the rest of their store
+  // precise AXI writes hold back the rest of their store
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       risky_r <= '0;
     end else begin
       logic [IQ_DEPTH-1:0] next;
       next = risky_r | risky_set;
-      for (int unsigned b = 0; b < TCM_BANKS; b++) begin
-        if (i_store_rsp[b].valid && i_store_rsp[b].meta.partial) begin
-          next[i_store_rsp[b].meta.iq] = 1'b0;
-        end
-      end
       if (bresp_r.valid) next[bresp_r.txn.iq] = 1'b0;
       if (cancel_r.valid) next[cancel_r.txn.iq] = 1'b0;
       risky_r <= next;
@@ -547,6 +610,17 @@ module aly_stu
   burst_page_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     axi_release && axi_aw.len != '0 |-> ({1'b0, axi_aw.addr[11:4]} + 9'(axi_aw.len)) < 9'd256);
+  // merged elements are consecutive TCM elements of one store in one word
+  merge_same_word_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    release_push[0].valid && release_push[0].req.meta.joined != '0 |->
+    joins[1] && sdq_r[head_r+SPTR_W'(1)].req.word == release_push[0].req.word);
+  axi_after_tcm_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    axi_release |-> tcm_open_r == '0);
+  open_bounded_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    tcm_answered <= tcm_open_r);
   aw_held_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_aw_valid && !i_aw_ready && !i_abort |=> o_aw_valid && $stable(

@@ -129,12 +129,29 @@ module aly_tcm_bank
   logic     [     DATA_W-1:0]                  rsp_rdata_nxt;
   logic                                        rsp_err_nxt;
 
+  // subordinate writes to the macro, reported with the response latency
+  logic                   sub_write;
+  logic [            1:0] sub_wr_valid_r;
+  logic [TCM_WORD_AW-1:0] sub_wr_addr_r   [2];
+  logic [     DATA_W-1:0] sub_wr_data_r   [2];
+  logic                   held_wait;
+
+  // a held word's write carries a base read before the subordinate's latest write to it, so it
+  // waits until that write has reached the vector side's copy
+  always_comb begin
+    held_wait = i_req.held && i_req.we && hold_state_r[SUB] inside {HOLD_FILL, HOLD_DIRTY} &&
+        hold_addr_r[SUB] == i_req.addr;
+    for (int unsigned d = 0; d < 2; d++) begin
+      if (i_req.held && sub_wr_valid_r[d] && sub_wr_addr_r[d] == i_req.addr) held_wait = 1'b1;
+    end
+  end
+
   // slot and ready
   assign sub_dirty  = hold_state_r[SUB] == HOLD_DIRTY;
   assign sub_gnt    = i_rst_n && i_slot && i_sub_req.valid && !sub_dirty;
   assign slot_busy  = i_slot && (i_sub_req.valid || sub_dirty);
   assign vec_busy   = hold_state_r[VEC] == HOLD_FILL || hold_state_r[VEC] == HOLD_DIRTY;
-  assign o_ready    = i_rst_n && !slot_busy && !vec_busy;
+  assign o_ready    = i_rst_n && !slot_busy && !vec_busy && !held_wait;
   assign vec_acc    = i_req.valid && o_ready;
   assign acc        = sub_gnt || vec_acc;
   assign req        = sub_gnt ? i_sub_req : i_req;
@@ -190,6 +207,23 @@ module aly_tcm_bank
   assign ram_we = wb_any || req_write_direct;
   assign ram_addr = wb_any ? hold_addr_r[wb_index] : req.addr;
   assign write_word = wb_any ? hold_wb_data[wb_index] : sub_gnt ? sub_word : vec_word;
+
+  assign sub_write = ram_we && (wb_gnt[SUB] || (sub_gnt && req_write_direct));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sub_wr_valid_r <= '0;
+    end else begin
+      sub_wr_valid_r <= {sub_wr_valid_r[0], sub_write};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sub_wr_addr_r[0] <= ram_addr;
+    sub_wr_data_r[0] <= write_word;
+    sub_wr_addr_r[1] <= sub_wr_addr_r[0];
+    sub_wr_data_r[1] <= sub_wr_data_r[0];
+  end
 
   aly_secded_enc u_enc (
       .i_data (write_word),
@@ -360,12 +394,18 @@ module aly_tcm_bank
     o_rsp.rdata         = rsp_rdata_r;
     o_rsp.corrected     = rsp_corrected_r;
     o_rsp.err           = rsp_err_r;
+    o_rsp.sub_we        = i_rst_n && sub_wr_valid_r[1];
+    o_rsp.sub_addr      = sub_wr_addr_r[1];
+    o_rsp.sub_wdata     = sub_wr_data_r[1];
     o_sub_rsp.valid     = i_rst_n && rsp_valid_r && rsp_side_r;
     o_sub_rsp.we        = rsp_we_r;
     o_sub_rsp.id        = rsp_id_r;
     o_sub_rsp.rdata     = rsp_rdata_r;
     o_sub_rsp.corrected = rsp_corrected_r;
     o_sub_rsp.err       = rsp_err_r;
+    o_sub_rsp.sub_we    = 1'b0;
+    o_sub_rsp.sub_addr  = '0;
+    o_sub_rsp.sub_wdata = '0;
   end
 
   assign o_ecc_corrected   = ecc_corrected_r;
@@ -423,6 +463,13 @@ module aly_tcm_bank
   a_sub_dirty_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       hold_state_r[SUB] == HOLD_DIRTY && i_slot |=> hold_state_r[SUB] != HOLD_DIRTY);
+
+  // a held word is written whole, and never while the subordinate's copy is newer
+  a_held_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vec_acc && i_req.held |-> &i_req.wstrb);
+  a_held_after_sub :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      vec_acc && i_req.held |-> !(sub_wr_valid_r[0] && sub_wr_addr_r[0] == i_req.addr));
 
   // fixed response latency
   a_lat_read :

@@ -370,6 +370,7 @@ package aly_pkg;
     logic [63:0]            wdata;
     logic [7:0]             wstrb;
     logic [7:0]             id;      // returned with the response
+    logic                   held;    // write of a held word, its base may be overtaken
   } tcm_req_t;
 
   typedef struct packed {
@@ -379,6 +380,10 @@ package aly_pkg;
     logic [63:0] rdata;
     logic        corrected;
     logic        err;                // uncorrectable: the access faults and a write is not performed
+    // subordinate write to the macro two cycles earlier, for the bases of held words
+    logic                   sub_we;
+    logic [TCM_WORD_AW-1:0] sub_addr;
+    logic [63:0]            sub_wdata;
   } tcm_rsp_t;
 
   // issue-to-write latencies of the fixed pipes: the op issues in cycle t and its

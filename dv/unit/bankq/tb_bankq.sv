@@ -5,18 +5,15 @@ module tb_bankq;
   localparam int unsigned BANKS = TCM_BANKS;
   localparam int unsigned PUSH_N = AGU_SLOTS;
   localparam int unsigned PTR_W = BQ_IDX_W + 1;
-  localparam int unsigned SLOT_PERIOD = TCM_BANKS;
-  localparam int unsigned REQUESTS = 3000;
+  localparam int unsigned WORDS = 64;
+  localparam int unsigned STORES = 400;
 
-  // stimulus patterns
-  localparam int unsigned PAT_ONE_BANK = 0;
-  localparam int unsigned PAT_ONE_WORD = 1;
-  localparam int unsigned PAT_STRIDE = 2;
-  localparam int unsigned PAT_RANDOM = 3;
-  localparam int unsigned PAT_ORDERED = 4;
-  localparam int unsigned PAT_ORDERED_ONE_WORD = 5;
-  localparam int unsigned PAT_MIXED = 6;
-  localparam int unsigned PATTERNS = 7;
+  // element patterns of one store
+  localparam int unsigned PAT_RANDOM = 0;
+  localparam int unsigned PAT_ONE_BANK = 1;
+  localparam int unsigned PAT_FEW_WORDS = 2;
+  localparam int unsigned PAT_PAIRS = 3;
+  localparam int unsigned PATTERNS = 4;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -25,7 +22,6 @@ module tb_bankq;
 
   logic                                 flush;
   logic                                 drop;
-  logic       [IQ_IDX_W-1:0]            drop_iq;
   bank_push_t [  PUSH_N-1:0]            push;
   logic       [  PUSH_N-1:0]            push_ordered;
   logic                                 push_go;
@@ -41,7 +37,7 @@ module tb_bankq;
       .i_rst_n       (rst_n),
       .i_flush       (flush),
       .i_drop        (drop),
-      .i_drop_iq     (drop_iq),
+      .i_drop_iq     ('0),
       .i_push        (push),
       .i_push_ordered(push_ordered),
       .i_push_go     (push_go),
@@ -53,62 +49,48 @@ module tb_bankq;
       .o_store_rsp   (store_rsp)
   );
 
-  // bank model: the subordinate slot, and the write-back of a partial write
-  logic        [TCM_BANK_W-1:0] slot_r;
-  logic        [     BANKS-1:0] sub_take;
-  logic        [     BANKS-1:0] fill_r;
-  logic        [     BANKS-1:0] dirty_r;
-  tcm_rsp_t    [     BANKS-1:0] rsp_pipe_r;
-  int unsigned                  sub_mode;
-  logic        [     BANKS-1:0] sub_coin;
-
-  always_comb begin
-    for (int unsigned b = 0; b < BANKS; b++) begin
-      sub_take[b]  = slot_r == TCM_BANK_W'(b) && (sub_mode == 1 || (sub_mode == 2 && sub_coin[b]));
-      tcm_ready[b] = rst_n && !(sub_take[b] || fill_r[b] || dirty_r[b]);
-    end
-  end
-
-  // reference state of every request
+  // one element of the store under test
   typedef struct {
     int unsigned bank;
-    bit          we;
-    bit          partial;
-    bit          ordered;
-    int unsigned seq;
-    int unsigned iq;
-    bit          dropped;
-    bit          granted;
-    bit          answered;
-    bit          reported;
-    bit          flushed;
-    bit          dead;
-    bit          checked;
-    bit          pushed;
-    longint      pushed_at;
-    longint      deadline;
-  } ref_t;
+    int unsigned word;
+    logic [63:0] data;
+    logic [7:0]  strb;
+  } elem_t;
 
-  ref_t        reqs            [int unsigned];
-  int unsigned bank_fifo       [BANKS]        [$];
-  int unsigned next_id;
-  int unsigned ord_push_seq;
-  int unsigned ord_next_seq;
-  longint      cycle;
+  // a write of a held word, checked when its response names its elements
+  typedef struct {
+    int unsigned word;
+    logic [63:0] written;
+    logic [63:0] prior;
+  } commit_t;
+
+  // bank model: memory, double-bit errors, the subordinate slot and its writes
+  logic        [63:0] mem         [BANKS][WORDS];
+  bit                 ded         [BANKS][WORDS];
+  bit                 sub_dma_wr  [BANKS];
+  int unsigned        sub_word    [BANKS];
+  logic        [ 7:0] sub_strb    [BANKS];
+  tcm_rsp_t    [BANKS-1:0] pipe_r;
+  tcm_rsp_t    [BANKS-1:0] snoop_r;
+  logic        [TCM_BANK_W-1:0] slot_r;
+  int unsigned        sub_pct;
+
+  elem_t       elems       [$];
+  commit_t     commits     [BANKS][$];
+  int          done_count  [int unsigned];
+  bit          ordered;
+  int unsigned answered;
+  int unsigned first_bad;
+  int          last_ordered;
   int unsigned errors;
-  int unsigned pattern;
-  int unsigned flush_pct;
-  int unsigned drop_pct;
-  int unsigned go_pct;
-  int unsigned partial_pct;
-  bit          pushing;
-  int unsigned granted_count;
-  int unsigned dropped_count;
-  int unsigned flushed_count;
-  int unsigned ordered_granted;
-  longint      worst_wait;
-  longint      worst_bound;
-  int unsigned stride_bank;
+  longint      cycle;
+  int unsigned stores_done;
+  int unsigned faults_seen;
+  int unsigned drops_seen;
+  int unsigned merges_seen;
+  int unsigned sub_writes;
+  int unsigned loads_done;
+  int unsigned max_sub_wait;
 
   function automatic void fail(string msg);
     errors++;
@@ -116,358 +98,325 @@ module tb_bankq;
     if (errors > 10) $fatal(1, "tb_bankq: too many errors");
   endfunction
 
-  function automatic int unsigned ceil_div(int unsigned a, int unsigned b);
-    return (a + b - 1) / b;
+  function automatic logic [63:0] merge(logic [63:0] base, logic [63:0] update, logic [7:0] strb);
+    for (int unsigned i = 0; i < 8; i++) if (strb[i]) base[8*i+:8] = update[8*i+:8];
+    return base;
   endfunction
 
-  // a bank and an ordered flag for the next request of the pattern
-  function automatic void pick(input int unsigned n, output int unsigned bank, output bit we,
-                               output bit ordered, output logic [TCM_WORD_AW-1:0] word);
-    bank    = $urandom_range(BANKS - 1);
-    we      = $urandom_range(1);
-    ordered = 1'b0;
-    word    = TCM_WORD_AW'($urandom_range(7));
-    case (pattern)
-      PAT_ONE_BANK: bank = 3;
-      PAT_ONE_WORD: begin
-        bank = 5;
-        word = '0;
-      end
-      PAT_STRIDE: begin
-        bank = (stride_bank + 2 * n) % BANKS;
-        if (stride_bank % 2 == 1) bank = 6;
-      end
-      PAT_ORDERED: begin
-        we      = 1'b1;
-        ordered = $urandom_range(7) != 0;
-      end
-      PAT_ORDERED_ONE_WORD: begin
-        we      = 1'b1;
-        ordered = 1'b1;
-        bank    = 2;
-        word    = 11'd9;
-      end
-      PAT_MIXED:    ordered = we && $urandom_range(1);
-      default:      ;
-    endcase
-  endfunction
-
-  task automatic drive();
-    int unsigned              taken        [BANKS];
-    bank_push_t  [PUSH_N-1:0] next_push;
-    logic        [PUSH_N-1:0] next_ordered;
-    int unsigned              count;
-    next_push    = '0;
-    next_ordered = '0;
-    for (int unsigned b = 0; b < BANKS; b++) taken[b] = 0;
-    count = pushing ? $urandom_range(PUSH_N) : 0;
-    for (int unsigned k = 0; k < count; k++) begin
-      int unsigned                   bank;
-      bit                            we;
-      bit                            ordered;
-      logic        [TCM_WORD_AW-1:0] word;
-      ref_t                          r;
-      pick(k, bank, we, ordered, word);
-      if (taken[bank] >= free[bank]) break;
-      taken[bank]++;
-      r                             = '{default: 0};
-      r.bank                        = bank;
-      r.we                          = we;
-      r.partial                     = we && $urandom_range(99) < partial_pct;
-      r.ordered                     = ordered;
-      r.iq                          = $urandom_range(drop_pct != 0 ? 1 : IQ_DEPTH - 1);
-      next_push[k].valid            = 1'b1;
-      next_push[k].bank             = TCM_BANK_W'(bank);
-      next_push[k].req.we           = we;
-      next_push[k].req.word         = word;
-      next_push[k].req.wdata        = {32'hB0_0000, next_id};
-      next_push[k].req.wstrb        = r.partial ? 8'h0f << $urandom_range(4) : 8'hff;
-      next_push[k].req.meta.iq      = IQ_IDX_W'(r.iq);
-      next_push[k].req.meta.addr    = PA_WIDTH'(next_id);
-      next_push[k].req.meta.partial = r.partial;
-      next_ordered[k]               = ordered;
-      reqs[next_id]                 = r;
-      next_id++;
+  // bank ready: the subordinate's slot, and a held word's write right after a subordinate write
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      logic held_wait;
+      held_wait = 1'b0;
+      if (tcm_req[b].held && snoop_r[b].sub_we && snoop_r[b].sub_addr == tcm_req[b].addr)
+        held_wait = 1'b1;
+      if (tcm_req[b].held && tcm_rsp[b].sub_we && tcm_rsp[b].sub_addr == tcm_req[b].addr)
+        held_wait = 1'b1;
+      tcm_ready[b] = rst_n && !(slot_r == TCM_BANK_W'(b) && sub_dma_wr[b]) && !held_wait;
     end
-    push         <= next_push;
-    push_ordered <= next_ordered;
-    push_go      <= $urandom_range(99) < go_pct;
-    flush        <= $urandom_range(999) < flush_pct;
-    drop         <= $urandom_range(999) < drop_pct;
-    drop_iq      <= IQ_IDX_W'($urandom_range(1));
-  endtask
-
-  // work ahead of a new request in its bank, when nothing ahead of it waits on order
-  function automatic int unsigned work_ahead(int unsigned bank, output bit blocked);
-    int unsigned work;
-    work    = 0;
-    blocked = 1'b0;
-    foreach (bank_fifo[bank][i]) begin
-      ref_t r;
-      r = reqs[bank_fifo[bank][i]];
-      if (r.ordered) blocked = 1'b1;
-      work += (r.we && r.partial && !r.dropped) ? 2 : 1;
-    end
-    return work;
-  endfunction
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      slot_r     <= '0;
-      fill_r     <= '0;
-      dirty_r    <= '0;
-      rsp_pipe_r <= '0;
-      tcm_rsp    <= '0;
-      sub_coin   <= '0;
+      slot_r  <= '0;
+      pipe_r  <= '0;
+      tcm_rsp <= '0;
+      snoop_r <= '0;
     end else begin
-      int unsigned ord_seqs[$];
-      ord_seqs.delete();
+      tcm_rsp_t [BANKS-1:0] next;
+      tcm_rsp_t [BANKS-1:0] snoop;
       cycle++;
       slot_r <= slot_r + 1'b1;
-
-      // grants
+      next  = '0;
+      snoop = '0;
       for (int unsigned b = 0; b < BANKS; b++) begin
-        tcm_rsp_t next;
-        next = '0;
         if (tcm_req[b].valid && tcm_ready[b]) begin
-          int unsigned id;
-          id = tcm_req[b].wdata[31:0];
-          while (bank_fifo[b].size() != 0 && reqs[bank_fifo[b][0]].dropped) begin
-            void'(bank_fifo[b].pop_front());
-          end
-          if (!reqs.exists(id)) begin
-            fail($sformatf("bank %0d granted unknown request %0d", b, id));
-          end else if (bank_fifo[b].size() == 0 || bank_fifo[b][0] != id) begin
-            fail($sformatf("bank %0d granted request %0d out of queue order", b, id));
+          int unsigned w;
+          w = tcm_req[b].addr;
+          next[b].valid = 1'b1;
+          next[b].we    = tcm_req[b].we;
+          next[b].id    = tcm_req[b].id;
+          if (tcm_req[b].we) begin
+            if (tcm_req[b].wstrb != 8'hff) fail($sformatf("bank %0d partial write", b));
+            if (tcm_req[b].id[7:6] == 2'b11) begin
+              commits[b].push_back('{word: w, written: tcm_req[b].wdata, prior: mem[b][w]});
+            end
+            mem[b][w] = tcm_req[b].wdata;
+            ded[b][w] = 1'b0;
           end else begin
-            void'(bank_fifo[b].pop_front());
-            if (reqs[id].granted) fail($sformatf("request %0d granted twice", id));
-            if (reqs[id].dropped || reqs[id].flushed) begin
-              fail($sformatf("request %0d granted after it was dropped", id));
-            end
-            if (reqs[id].bank != b) fail($sformatf("request %0d granted on bank %0d", id, b));
-            reqs[id].granted = 1'b1;
-            granted_count++;
-            if (reqs[id].checked) begin
-              if (cycle > reqs[id].deadline) begin
-                fail($sformatf("request %0d granted at %0d, bound %0d", id, cycle, reqs[id].deadline
-                     ));
-              end
-              if (cycle - reqs[id].pushed_at > worst_wait) begin
-                worst_wait  = cycle - reqs[id].pushed_at;
-                worst_bound = reqs[id].deadline - reqs[id].pushed_at;
-              end
-            end
-            if (reqs[id].ordered) ord_seqs.push_back(reqs[id].seq);
+            next[b].rdata = mem[b][w];
+            next[b].err   = ded[b][w];
           end
-          next.valid = 1'b1;
-          next.we    = tcm_req[b].we;
-          next.id    = tcm_req[b].id;
-          next.rdata = {32'hD0_0000, id};
-          next.err   = $urandom_range(63) == 0;
+        end else if (slot_r == TCM_BANK_W'(b) && sub_dma_wr[b]) begin
+          // the subordinate writes some bytes of a word in its slot, never a failing one
+          if (!ded[b][sub_word[b]]) begin
+            mem[b][sub_word[b]] = merge(mem[b][sub_word[b]], 64'($urandom()) << 32 | $urandom(),
+                                        sub_strb[b]);
+            snoop[b].sub_we    = 1'b1;
+            snoop[b].sub_addr  = TCM_WORD_AW'(sub_word[b]);
+            snoop[b].sub_wdata = mem[b][sub_word[b]];
+            sub_writes++;
+          end
         end
-        rsp_pipe_r[b] <= next;
-        tcm_rsp[b] <= rsp_pipe_r[b];
-        // a partial write to the word held clean needs no read
-        fill_r[b]     <= tcm_req[b].valid && tcm_ready[b] && tcm_req[b].we &&
-            tcm_req[b].wstrb != 8'hff && $urandom_range(
-            3
-        ) != 0;
-        sub_coin[b] <= $urandom_range(1);
-        dirty_r[b] <= fill_r[b] && sub_take[b];
+        sub_dma_wr[b] <= $urandom_range(99) < sub_pct;
+        sub_word[b]   <= $urandom_range(3);
+        sub_strb[b]   <= 8'($urandom());
       end
-
-      // ordered elements granted in this cycle are exactly the oldest ones waiting
-      ord_seqs.sort();
-      foreach (ord_seqs[i]) begin
-        if (ord_seqs[i] != ord_next_seq) begin
-          fail($sformatf("ordered element %0d granted while %0d waits", ord_seqs[i], ord_next_seq));
-        end
-        ord_next_seq = ord_seqs[i] + 1;
-        ordered_granted++;
-      end
-
-      // responses and dropped reads
+      pipe_r  <= next;
+      snoop_r <= snoop;
       for (int unsigned b = 0; b < BANKS; b++) begin
-        if (load_rsp[b].valid || store_rsp[b].valid) begin
-          int unsigned id;
-          id = load_rsp[b].valid ? load_rsp[b].meta.addr[31:0] : store_rsp[b].meta.addr[31:0];
-          if (!reqs.exists(id)) begin
-            fail($sformatf("response for unknown request %0d", id));
-          end else if (load_rsp[b].valid && load_rsp[b].dropped) begin
-            if (!reqs[id].dropped || reqs[id].reported || reqs[id].flushed) begin
-              fail($sformatf("dropped report for request %0d", id));
-            end
-            reqs[id].reported = 1'b1;
-          end else begin
-            if (!reqs[id].granted || reqs[id].answered || reqs[id].dead) begin
-              fail($sformatf("unexpected response for request %0d", id));
-            end
-            if (load_rsp[b].valid && load_rsp[b].data[31:0] != id) begin
-              fail($sformatf("read data of request %0d", id));
-            end
-            if (load_rsp[b].valid == reqs[id].we) fail($sformatf("response kind of %0d", id));
-            reqs[id].answered = 1'b1;
-          end
-        end
+        tcm_rsp_t rsp;
+        rsp           = pipe_r[b];
+        rsp.sub_we    = snoop_r[b].sub_we;
+        rsp.sub_addr  = snoop_r[b].sub_addr;
+        rsp.sub_wdata = snoop_r[b].sub_wdata;
+        tcm_rsp[b] <= rsp;
       end
-
-      // an abort drops the waiting reads of one instruction, not a read granted now
-      if (drop && !flush) begin
-        for (int unsigned b = 0; b < BANKS; b++) begin
-          foreach (bank_fifo[b][i]) begin
-            int unsigned id;
-            id = bank_fifo[b][i];
-            if (!reqs[id].we && reqs[id].iq == drop_iq && !reqs[id].dropped) begin
-              reqs[id].dropped = 1'b1;
-              dropped_count++;
-            end
-          end
-        end
-      end
-
-      // a flush removes everything not granted, granted requests finish unseen
-      if (flush) begin
-        foreach (reqs[id]) begin
-          if (reqs[id].granted && !reqs[id].answered) reqs[id].dead = 1'b1;
-          if (reqs[id].dropped && !reqs[id].reported) reqs[id].flushed = 1'b1;
-        end
-        for (int unsigned b = 0; b < BANKS; b++) begin
-          foreach (bank_fifo[b][i]) begin
-            if (!reqs[bank_fifo[b][i]].dropped) begin
-              reqs[bank_fifo[b][i]].flushed = 1'b1;
-              flushed_count++;
-            end
-          end
-          bank_fifo[b].delete();
-        end
-        ord_push_seq = ord_next_seq;
-      end else if (push_go) begin
-        for (int unsigned k = 0; k < PUSH_N; k++) begin
-          if (push[k].valid) begin
-            int unsigned id;
-            bit          blocked;
-            int unsigned work;
-            id = push[k].req.wdata[31:0];
-            if (push_ordered[k]) begin
-              reqs[id].seq = ord_push_seq;
-              ord_push_seq++;
-            end
-            work = work_ahead(reqs[id].bank, blocked) + 2;
-            reqs[id].checked   = !blocked && !push_ordered[k];
-            reqs[id].pushed_at = cycle;
-            reqs[id].pushed    = 1'b1;
-            reqs[id].deadline  = cycle + ceil_div(SLOT_PERIOD * work, SLOT_PERIOD - 1);
-            bank_fifo[reqs[id].bank].push_back(id);
-          end
-        end
-      end
-
-      // a request that missed its bound is reported once it is late
-      for (int unsigned b = 0; b < BANKS; b++) begin
-        foreach (bank_fifo[b][i]) begin
-          int unsigned id;
-          id = bank_fifo[b][i];
-          if (reqs[id].checked && !reqs[id].dropped && cycle > reqs[id].deadline) begin
-            fail($sformatf("request %0d waits past its bound %0d", id, reqs[id].deadline));
-            reqs[id].checked = 1'b0;
-          end
-        end
-      end
-
     end
   end
 
-  // pushes are chosen against the free counts after the edge
-  always @(negedge clk) begin
-    if (rst_n) drive();
+  // store responses: every element answered exactly once, written ones checked byte by byte
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (load_rsp[b].valid) begin
+          if (load_rsp[b].meta.iq != 1) fail("load response for a store");
+          loads_done++;
+        end
+        if (store_rsp[b].valid) begin
+          int unsigned first;
+          int unsigned last;
+          first = store_rsp[b].meta.elem;
+          last  = first + store_rsp[b].meta.joined;
+          answered += last - first + 1;
+          if (store_rsp[b].meta.joined != 0) merges_seen++;
+          for (int unsigned e = first; e <= last; e++) begin
+            if (done_count.exists(e)) fail($sformatf("element %0d answered twice", e));
+            done_count[e] = store_rsp[b].err ? -1 : 1;
+            if (e >= elems.size() || elems[e].bank != b) fail($sformatf("element %0d on bank %0d", e, b));
+          end
+          if (store_rsp[b].err) begin
+            if (store_rsp[b].dropped) drops_seen++;
+            else faults_seen++;
+            if (first < first_bad) first_bad = first;
+            if (!store_rsp[b].dropped && !ded[b][elems[first].word] && elems[first].strb == 8'hff)
+              fail($sformatf("element %0d faults without a failing read", first));
+          end else begin
+            commit_t     c;
+            logic [63:0] want;
+            logic [ 7:0] mask;
+            if (commits[b].size() == 0) begin
+              fail($sformatf("element %0d answered without a write", first));
+            end else begin
+              c    = commits[b].pop_front();
+              want = '0;
+              mask = '0;
+              for (int unsigned e = first; e <= last; e++) begin
+                if (elems[e].word != c.word) fail($sformatf("element %0d merged across words", e));
+                want = merge(want, elems[e].data, elems[e].strb);
+                mask |= elems[e].strb;
+              end
+              // pending bytes of exactly these elements, every other byte as memory held it
+              if (c.written != merge(c.prior, want, mask)) begin
+                fail($sformatf("elements %0d..%0d wrote %016h over %016h, expected bytes %016h/%02h",
+                               first, last, c.written, c.prior, want, mask));
+              end
+            end
+            if (ordered) begin
+              if (int'(first) <= last_ordered) fail($sformatf("ordered element %0d after %0d", first, last_ordered));
+              last_ordered = int'(last);
+            end
+          end
+        end
+      end
+    end
   end
 
-  // a pattern runs until its requests are pushed, then drains
-  task automatic run(int unsigned pat, int unsigned requests);
-    int unsigned start;
+  // one store at a time, as the barrier allows; loads of another instruction in between
+  task automatic run_store(int unsigned pat, int unsigned n, bit is_ordered, int unsigned partial_pct,
+                           int unsigned ded_pct, bit abort, output longint took);
+    int unsigned next;
     int unsigned guard;
-    pattern = pat;
-    start   = next_id;
-    pushing = 1'b1;
-    while (next_id - start < requests) @(posedge clk);
-    pushing   = 1'b0;
-    flush_pct = 0;
-    drop_pct  = 0;
-    go_pct    = 100;
-    guard     = 0;
-    forever begin
-      bit busy;
-      @(posedge clk);
-      busy = 1'b0;
-      for (int unsigned b = 0; b < BANKS; b++) begin
-        foreach (bank_fifo[b][i]) if (!reqs[bank_fifo[b][i]].dropped) busy = 1'b1;
+    int unsigned abort_at;
+    longint      start;
+    elems.delete();
+    done_count.delete();
+    for (int unsigned b = 0; b < BANKS; b++) commits[b].delete();
+    for (int unsigned e = 0; e < n; e++) begin
+      elem_t el;
+      el.bank = $urandom_range(BANKS - 1);
+      el.word = $urandom_range(WORDS - 1);
+      case (pat)
+        PAT_ONE_BANK: begin
+          el.bank = 3;
+          el.word = e % WORDS;
+        end
+        PAT_FEW_WORDS: el.word = $urandom_range(3);
+        PAT_PAIRS: begin
+          if (e % 2 == 1) begin
+            el.bank = elems[e-1].bank;
+            el.word = elems[e-1].word;
+          end else begin
+            el.bank = 5;
+            el.word = (e / 2) % WORDS;
+          end
+        end
+        default: ;
+      endcase
+      el.data = 64'($urandom()) << 32 | $urandom();
+      el.strb = $urandom_range(99) < partial_pct ? 8'h03 << (2 * $urandom_range(3)) : 8'hff;
+      if ($urandom_range(999) < ded_pct) ded[el.bank][el.word] = 1'b1;
+      elems.push_back(el);
+    end
+    ordered      = is_ordered;
+    answered     = 0;
+    first_bad    = n;
+    last_ordered = -1;
+    next         = 0;
+    guard        = 0;
+    abort_at     = abort ? $urandom_range(n + 8) : 0;
+    start        = cycle;
+    while (answered < n) begin
+      @(negedge clk);
+      push         = '0;
+      push_ordered = '0;
+      push_go      = 1'b0;
+      drop         = abort && guard == abort_at;
+      if (next < n && !drop && !(abort && guard > abort_at)) begin
+        int unsigned taken[BANKS];
+        for (int unsigned b = 0; b < BANKS; b++) taken[b] = 0;
+        for (int unsigned k = 0; k < PUSH_N && next < n; k++) begin
+          elem_t el;
+          el = elems[next];
+          if (taken[el.bank] >= free[el.bank]) break;
+          taken[el.bank]++;
+          push[k].valid          = 1'b1;
+          push[k].bank           = TCM_BANK_W'(el.bank);
+          push[k].req.we         = 1'b1;
+          push[k].req.word       = TCM_WORD_AW'(el.word);
+          push[k].req.wdata      = el.data;
+          push[k].req.wstrb      = el.strb;
+          push[k].req.meta.elem  = VL_W'(next);
+          push[k].req.meta.partial = el.strb != 8'hff;
+          push_ordered[k]        = is_ordered;
+          next++;
+        end
+        push_go = push[0].valid;
+      end else if ($urandom_range(3) == 0) begin
+        // a read of another instruction
+        push[0].valid         = 1'b1;
+        push[0].bank          = TCM_BANK_W'($urandom_range(BANKS - 1));
+        push[0].req.word      = TCM_WORD_AW'($urandom_range(3));
+        push[0].req.meta.iq   = IQ_IDX_W'(1);
+        push_go = free[push[0].bank] != 0;
+        if (!push_go) push[0].valid = 1'b0;
+      end
+      // elements never pushed after an abort are answered by the store unit, not here
+      if (abort && guard > abort_at && next < n) begin
+        for (int unsigned e = next; e < n; e++) done_count[e] = -1;
+        answered += n - next;
+        if (next < first_bad) first_bad = next;
+        next = n;
       end
       guard++;
-      if (!busy && guard > 20) break;
-      if (guard > 5000) begin
-        fail("queues never drained");
+      if (guard > 20 * n + 2000) begin
+        fail($sformatf("store of %0d elements stuck with %0d answered", n, answered));
+        $display("  resolved %0d push %0d next_write %0d cut %0d/%0d ordered %0d abort %0d",
+                 u_dut.resolved_r, u_dut.push_seq_r, u_dut.next_write_r, u_dut.cut_valid_r,
+                 u_dut.cut_seq_r, is_ordered, abort);
+        $display("  unres %b %p", u_dut.unres_valid_r, u_dut.unres_seq_r);
+        $display("  b0 %0d %0d %0d %0d | b1 %0d %0d %0d %0d | b2 %0d %0d %0d %0d | b3 %0d %0d %0d %0d",
+          u_dut.g_bank[0].u_hold.count_r, u_dut.g_bank[0].u_hold.head_state, u_dut.g_bank[0].u_hold.head.first, u_dut.g_bank[0].waiting,
+          u_dut.g_bank[1].u_hold.count_r, u_dut.g_bank[1].u_hold.head_state, u_dut.g_bank[1].u_hold.head.first, u_dut.g_bank[1].waiting,
+          u_dut.g_bank[2].u_hold.count_r, u_dut.g_bank[2].u_hold.head_state, u_dut.g_bank[2].u_hold.head.first, u_dut.g_bank[2].waiting,
+          u_dut.g_bank[3].u_hold.count_r, u_dut.g_bank[3].u_hold.head_state, u_dut.g_bank[3].u_hold.head.first, u_dut.g_bank[3].waiting);
+        $display("  b4 %0d %0d %0d %0d | b5 %0d %0d %0d %0d | b6 %0d %0d %0d %0d | b7 %0d %0d %0d %0d",
+          u_dut.g_bank[4].u_hold.count_r, u_dut.g_bank[4].u_hold.head_state, u_dut.g_bank[4].u_hold.head.first, u_dut.g_bank[4].waiting,
+          u_dut.g_bank[5].u_hold.count_r, u_dut.g_bank[5].u_hold.head_state, u_dut.g_bank[5].u_hold.head.first, u_dut.g_bank[5].waiting,
+          u_dut.g_bank[6].u_hold.count_r, u_dut.g_bank[6].u_hold.head_state, u_dut.g_bank[6].u_hold.head.first, u_dut.g_bank[6].waiting,
+          u_dut.g_bank[7].u_hold.count_r, u_dut.g_bank[7].u_hold.head_state, u_dut.g_bank[7].u_hold.head.first, u_dut.g_bank[7].waiting);
         break;
       end
     end
+    took = cycle - start;
+    @(negedge clk);
+    push  = '0;
+    drop  = 1'b0;
+    push_go = 1'b0;
+    repeat (4) @(negedge clk);
+    // elements prior the first fault are written, none after it
+    for (int unsigned e = 0; e < n; e++) begin
+      if (!done_count.exists(e)) fail($sformatf("element %0d never answered", e));
+      else if (e < first_bad && done_count[e] != 1) fail($sformatf("element %0d prior %0d not written", e, first_bad));
+      else if (e >= first_bad && done_count[e] == 1) fail($sformatf("element %0d after %0d written", e, first_bad));
+    end
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      if (commits[b].size() != 0) fail($sformatf("bank %0d wrote %0d words nobody answered", b, commits[b].size()));
+    end
+    if (first_bad < n) begin
+      // the window reports the fault and flushes
+      flush = 1'b1;
+      @(negedge clk);
+      flush = 1'b0;
+      repeat (3) @(negedge clk);
+    end
+    for (int unsigned b = 0; b < BANKS; b++)
+      for (int unsigned w = 0; w < WORDS; w++) ded[b][w] = 1'b0;
+    stores_done++;
   endtask
 
   initial begin
     int unsigned seed;
+    longint      took;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     rst_n        = 1'b0;
     flush        = 1'b0;
     drop         = 1'b0;
-    drop_iq      = '0;
     push         = '0;
     push_ordered = '0;
     push_go      = 1'b0;
-    next_id      = 0;
     cycle        = 0;
     errors       = 0;
-    ord_push_seq = 0;
-    ord_next_seq = 0;
-    sub_mode     = 1;
-    pushing      = 1'b0;
-    go_pct       = 100;
-    flush_pct    = 0;
-    drop_pct     = 0;
-    partial_pct  = 30;
-    stride_bank  = 0;
-    worst_wait   = 0;
-    worst_bound  = 0;
+    sub_pct      = 50;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      sub_dma_wr[b] = 1'b0;
+      for (int unsigned w = 0; w < WORDS; w++) begin
+        mem[b][w] = 64'($urandom()) << 32 | $urandom();
+        ded[b][w] = 1'b0;
+      end
+    end
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
-    @(posedge clk);
+    repeat (2) @(negedge clk);
 
-    // every pattern with the subordinate port in every slot, then with stalls and flushes
-    for (int unsigned round = 0; round < 3; round++) begin
-      for (int unsigned p = 0; p < PATTERNS; p++) begin
-        sub_mode    = round;
-        go_pct      = round == 0 ? 100 : 70;
-        flush_pct   = round == 1 ? 8 : 0;
-        drop_pct    = round == 1 ? 30 : 0;
-        partial_pct = p == PAT_ONE_WORD ? 60 : 30;
-        stride_bank = $urandom_range(7);
-        run(p, REQUESTS / PATTERNS);
-      end
+    // random stores: patterns, ordered or not, failing reads, aborts, subordinate writes
+    for (int unsigned s = 0; s < STORES; s++) begin
+      run_store($urandom_range(PATTERNS - 1), $urandom_range(1, 40), $urandom_range(1),
+                $urandom_range(100), $urandom_range(4) == 0 ? 30 : 0, $urandom_range(5) == 0, took);
     end
 
-    // everything pushed was granted once, dropped and reported once, or flushed
-    foreach (reqs[id]) begin
-      bit seen;
-      seen = reqs[id].granted || (reqs[id].dropped && (reqs[id].reported || reqs[id].flushed)) ||
-          reqs[id].flushed || !reqs[id].pushed;
-      if (!seen) fail($sformatf("request %0d lost", id));
-      if (reqs[id].granted && !reqs[id].answered && !reqs[id].dead) begin
-        fail($sformatf("request %0d granted without a response", id));
-      end
-    end
-    if (ordered_granted == 0) fail("no ordered element was granted");
-    $display("tb_bankq: seed %0d, %0d requests, %0d granted, %0d dropped, %0d flushed, %0d ordered",
-             seed, next_id, granted_count, dropped_count, flushed_count, ordered_granted);
-    $display("tb_bankq: worst wait %0d cycles against its bound of %0d", worst_wait, worst_bound);
+    // throughput with the subordinate port in every slot: partial words need a read and a
+    // write slot, full words and consecutive pairs one
+    sub_pct = 100;
+    run_store(PAT_ONE_BANK, 128, 1'b0, 100, 0, 1'b0, took);
+    $display("tb_bankq: 128 partial words in one bank: %0d cycles, design figure %0d", took,
+             (16 * 128 + 6) / 7 + 12);
+    if (took > (16 * 128 + 6) / 7 + 12) fail("partial words in one bank too slow");
+    run_store(PAT_ONE_BANK, 128, 1'b0, 0, 0, 1'b0, took);
+    $display("tb_bankq: 128 full words in one bank: %0d cycles, design figure %0d", took,
+             (8 * 128 + 6) / 7 + 12);
+    if (took > (8 * 128 + 6) / 7 + 12) fail("full words in one bank too slow");
+    run_store(PAT_PAIRS, 128, 1'b0, 100, 0, 1'b0, took);
+    $display("tb_bankq: 64 word pairs of partial elements in one bank: %0d cycles, design figure %0d",
+             took, (8 * 128 + 6) / 7 + 12);
+    if (took > (8 * 128 + 6) / 7 + 12) fail("consecutive elements of one word too slow");
+    run_store(PAT_ONE_BANK, 128, 1'b1, 100, 0, 1'b0, took);
+    $display("tb_bankq: 128 ordered partial words in one bank: %0d cycles", took);
+
+    $display("tb_bankq: seed %0d, %0d stores, %0d faults, %0d dropped, %0d merged writes, %0d subordinate writes, %0d loads",
+             seed, stores_done, faults_seen, drops_seen, merges_seen, sub_writes, loads_done);
+    if (faults_seen == 0 || drops_seen == 0 || merges_seen == 0) fail("a store case was never reached");
     if (errors != 0) $fatal(1, "tb_bankq: FAIL, %0d errors", errors);
     $display("tb_bankq: PASS");
     $finish;

@@ -5,6 +5,7 @@ BANKQ_VERILATOR ?= $(or $(VERILATOR),verilator)
 BANKQ_RTL := \
 	rtl/pkg/aly_pkg.sv \
 	rtl/mem/aly_agu_pkg.sv \
+	rtl/mem/aly_store_hold.sv \
 	rtl/mem/aly_bank_queue.sv
 
 BANKQ_TB := dv/unit/bankq/tb_bankq.sv

@@ -74,6 +74,7 @@ module tb_tcm
     assign req[b].wdata     = req_wdata[b];
     assign req[b].wstrb     = req_wstrb[b];
     assign req[b].id        = req_id[b];
+    assign req[b].held      = 1'b0;
     assign ready[b]         = ready_vec[b];
     assign rsp_valid[b]     = rsp[b].valid;
     assign rsp_we[b]        = rsp[b].we;

@@ -1,0 +1,286 @@
+module aly_store_hold
+  import aly_pkg::*;
+  import aly_agu_pkg::*;
+#(
+    parameter  int unsigned DEPTH  = HOLD_WORDS,
+    parameter  int unsigned SEQ_W  = 9,
+    localparam int unsigned IDX_W  = $clog2(DEPTH),
+    localparam int unsigned COUNT_W = IDX_W + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+
+    // queue head, offered every cycle
+    input  logic [TCM_WORD_AW-1:0] i_head_word,
+    input  logic [      SEQ_W-1:0] i_head_seq,
+    input  logic [     JOIN_W-1:0] i_head_joined,
+    output logic                   o_full,
+    output logic                   o_conflict,
+    output logic                   o_merge_ok,
+    output logic [      IDX_W-1:0] o_tail_idx,
+
+    // the head taken: a new word, or merged into the last one
+    input logic                 i_alloc,
+    input logic                 i_alloc_merge,
+    input logic                 i_alloc_ord,
+    input logic [SEQ_W-1:0]     i_alloc_seq,
+    // a store word, its write enable is known
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bank_req_t            i_alloc_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // commit point
+    input  logic                 i_stall,
+    input  logic                 i_cut_valid,
+    input  logic [  SEQ_W-1:0]   i_cut_seq,
+    input  logic [  SEQ_W-1:0]   i_resolved,
+    input  logic [  SEQ_W-1:0]   i_next_write,
+    output logic                 o_commit_valid,
+    output tcm_req_t             o_commit_req,
+    input  logic                 i_commit_gnt,
+    output logic [  SEQ_W-1:0]   o_pop_span,
+    output logic                 o_unresolved,
+    output logic [  SEQ_W-1:0]   o_unresolved_seq,
+    output logic                 o_fault,
+    output logic [  SEQ_W-1:0]   o_fault_end,
+
+    // bank responses and the store's own; corrections are counted above
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tcm_rsp_t   i_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output store_rsp_t o_store_rsp,
+    output logic       o_empty
+);
+
+  localparam logic [1:0] ST_READ = 2'd0;
+  localparam logic [1:0] ST_READY = 2'd1;
+  localparam logic [1:0] ST_DEAD = 2'd2;
+  localparam logic [SEQ_W-1:0] HALF = SEQ_W'(1) << (SEQ_W - 1);
+
+  typedef struct packed {
+    logic                   ord;
+    logic [TCM_WORD_AW-1:0] word;
+    logic [63:0]            base;
+    logic [63:0]            data;
+    logic [7:0]             strb;
+    logic [SEQ_W-1:0]       first;
+    logic [SEQ_W-1:0]       last;
+    mem_meta_t              meta;
+  } hold_t;
+
+  function automatic logic [63:0] merge(input logic [63:0] base, input logic [63:0] update,
+                                        input logic [7:0] strb);
+    logic [63:0] result;
+    for (int unsigned i = 0; i < 8; i++) result[8*i+:8] = strb[i] ? update[8*i+:8] : base[8*i+:8];
+    return result;
+  endfunction
+
+  // a before b in a window of half the sequence space
+  function automatic logic earlier(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
+    logic [SEQ_W-1:0] distance;
+    distance = b - a;
+    return distance != '0 && distance < HALF;
+  endfunction
+
+  hold_t [DEPTH-1:0]      hold_r;
+  logic  [DEPTH-1:0][1:0] state_r;
+  logic  [IDX_W-1:0] head_r;
+  logic  [COUNT_W-1:0] count_r;
+
+  logic  [IDX_W-1:0] tail_idx;
+  logic  [IDX_W-1:0] new_idx;
+  hold_t             head;
+  logic  [1:0]       head_state;
+  // the last word is compared, not read whole
+  /* verilator lint_off UNUSEDSIGNAL */
+  hold_t             tail;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic              head_dropped;
+  logic              head_dead;
+  logic              pop;
+  logic              emit;
+  logic              fill;
+  logic              fill_err;
+  logic  [IDX_W-1:0] fill_idx;
+  logic              done;
+
+  assign tail_idx = head_r + IDX_W'(count_r - COUNT_W'(1));
+  assign new_idx  = head_r + IDX_W'(count_r);
+  assign head     = hold_r[head_r];
+  assign head_state = state_r[head_r];
+  assign tail     = hold_r[tail_idx];
+  assign o_full   = count_r == COUNT_W'(DEPTH);
+  assign o_empty  = count_r == '0;
+  assign o_tail_idx = i_alloc_merge ? tail_idx : new_idx;
+
+  // a later request to a held word waits for its write, except the next element of the same word
+  always_comb begin
+    o_conflict = 1'b0;
+    for (int unsigned h = 0; h < DEPTH; h++) begin
+      logic [IDX_W-1:0] age;
+      age = IDX_W'(h) - head_r;
+      if (COUNT_W'(age) < count_r && hold_r[h].word == i_head_word) o_conflict = 1'b1;
+    end
+    o_merge_ok = count_r != '0 && tail.word == i_head_word && state_r[tail_idx] != ST_DEAD &&
+        tail.last + SEQ_W'(1) == i_head_seq && !i_cut_valid &&
+        {1'b0, tail.meta.joined} + {1'b0, i_head_joined} < (JOIN_W + 1)'((1 << JOIN_W) - 1) &&
+        !(count_r == COUNT_W'(1) && o_commit_valid);
+  end
+
+  // the oldest word leaves by its write, as dropped, or silently after its fault was reported
+  assign head_dead    = count_r != '0 && head_state == ST_DEAD;
+  // a dropped word still reading keeps its entry until the read is back
+  assign head_dropped = count_r != '0 && head_state == ST_READY && i_cut_valid &&
+      !earlier(head.first, i_cut_seq);
+  assign o_commit_valid = count_r != '0 && head_state == ST_READY && !head_dropped && !i_stall &&
+      (head.ord ? head.first == i_next_write : !earlier(i_resolved, head.first));
+
+  always_comb begin
+    o_commit_req       = '0;
+    o_commit_req.valid = o_commit_valid;
+    o_commit_req.we    = 1'b1;
+    o_commit_req.addr  = head.word;
+    o_commit_req.wdata = merge(head.base, head.data, head.strb);
+    o_commit_req.wstrb = 8'hff;
+    o_commit_req.id    = {2'b11, 6'(head_r)};
+    o_commit_req.held  = !(&head.strb);
+  end
+
+  assign emit = head_dropped && !i_rsp.valid && !i_stall;
+  assign pop  = (o_commit_valid && i_commit_gnt) || head_dead || emit;
+  // only writes count towards the ordered sequence; a store that drops words is flushed
+  assign o_pop_span = o_commit_valid && i_commit_gnt ? head.last - head.first + SEQ_W'(1) : '0;
+
+  // the oldest word still waiting for its read
+  always_comb begin
+    logic found;
+    found            = 1'b0;
+    o_unresolved_seq = '0;
+    for (int unsigned a = 0; a < DEPTH; a++) begin
+      logic [IDX_W-1:0] h;
+      h = head_r + IDX_W'(a);
+      if (!found && COUNT_W'(a) < count_r && state_r[h] == ST_READ) begin
+        found            = 1'b1;
+        o_unresolved_seq = hold_r[h].first;
+      end
+    end
+    o_unresolved = found;
+  end
+
+  // reads fill the base, a double-bit error ends the store at that word
+  assign fill_idx = i_rsp.id[IDX_W-1:0];
+  assign fill     = i_rsp.valid && i_rsp.id[7:6] == 2'b10 && state_r[fill_idx] == ST_READ &&
+      COUNT_W'(IDX_W'(fill_idx - head_r)) < count_r;
+  assign fill_err = fill && i_rsp.err;
+  assign done     = i_rsp.valid && i_rsp.id[7:6] == 2'b11;
+  assign o_fault  = fill_err;
+  assign o_fault_end = hold_r[fill_idx].last + SEQ_W'(1);
+
+  // the written word's record, for its response
+  mem_meta_t [TCM_RSP_LAT-1:0] commit_meta_r;
+  logic      [TCM_RSP_LAT-1:0] commit_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_valid_r <= '0;
+    end else begin
+      commit_valid_r <= {commit_valid_r[TCM_RSP_LAT-2:0], o_commit_valid && i_commit_gnt};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    commit_meta_r <= {commit_meta_r[TCM_RSP_LAT-2:0], head.meta};
+  end
+
+  always_comb begin
+    o_store_rsp = '0;
+    if (done) begin
+      o_store_rsp.valid = 1'b1;
+      o_store_rsp.meta  = commit_meta_r[TCM_RSP_LAT-1];
+    end else if (fill_err) begin
+      o_store_rsp.valid = 1'b1;
+      o_store_rsp.err   = 1'b1;
+      o_store_rsp.meta  = hold_r[fill_idx].meta;
+    end else if (emit) begin
+      o_store_rsp.valid   = 1'b1;
+      o_store_rsp.err     = 1'b1;
+      o_store_rsp.dropped = 1'b1;
+      o_store_rsp.meta    = head.meta;
+    end
+  end
+
+  // entries
+  always_ff @(posedge i_clk) begin
+    for (int unsigned h = 0; h < DEPTH; h++) begin
+      if (i_alloc && !i_alloc_merge && IDX_W'(h) == new_idx) begin
+        hold_r[h].ord   <= i_alloc_ord;
+        hold_r[h].word  <= i_alloc_req.word;
+        hold_r[h].data  <= i_alloc_req.wdata;
+        hold_r[h].strb  <= i_alloc_req.wstrb;
+        hold_r[h].first <= i_alloc_seq;
+        hold_r[h].last  <= i_alloc_seq;
+        hold_r[h].meta  <= i_alloc_req.meta;
+      end else if (i_alloc && i_alloc_merge && IDX_W'(h) == tail_idx) begin
+        hold_r[h].data        <= merge(hold_r[h].data, i_alloc_req.wdata, i_alloc_req.wstrb);
+        hold_r[h].strb        <= hold_r[h].strb | i_alloc_req.wstrb;
+        hold_r[h].last        <= i_alloc_seq;
+        hold_r[h].meta.joined <= hold_r[h].meta.joined + i_alloc_req.meta.joined + JOIN_W'(1);
+      end
+      // the subordinate's writes reach the base in their own cycle order, after the fill
+      if (fill && !i_rsp.err && IDX_W'(h) == fill_idx) begin
+        hold_r[h].base <= i_rsp.rdata;
+      end else if (i_rsp.sub_we && state_r[h] == ST_READY && hold_r[h].word == i_rsp.sub_addr) begin
+        hold_r[h].base <= i_rsp.sub_wdata;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      head_r  <= '0;
+      count_r <= '0;
+      state_r <= '{default: ST_DEAD};
+    end else begin
+      head_r  <= head_r + IDX_W'(pop);
+      count_r <= count_r + COUNT_W'(i_alloc && !i_alloc_merge) - COUNT_W'(pop);
+      for (int unsigned h = 0; h < DEPTH; h++) begin
+        if (i_alloc && !i_alloc_merge && IDX_W'(h) == new_idx) begin
+          state_r[h] <= &i_alloc_req.wstrb ? ST_READY : ST_READ;
+        end else if (fill && IDX_W'(h) == fill_idx) begin
+          state_r[h] <= i_rsp.err ? ST_DEAD : ST_READY;
+        end
+      end
+    end
+  end
+
+  alloc_room_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_alloc && !i_alloc_merge |-> !o_full || pop);
+  merge_allowed_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_alloc && i_alloc_merge |-> o_merge_ok);
+  alloc_free_word_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_alloc && !i_alloc_merge |-> !o_conflict);
+  // no write while an earlier element of the store is unresolved, ordered ones one after another
+  commit_point_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_commit_valid && !head.ord |-> !earlier(i_resolved, head.first) && head_state == ST_READY);
+  ordered_commit_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_commit_valid && head.ord |-> head.first == i_next_write);
+  // one word never carries bytes from both sides of a cut
+  cut_side_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_commit_valid |-> !i_cut_valid || earlier(head.last, i_cut_seq));
+  held_in_order_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    count_r > COUNT_W'(1) |-> earlier(head.last, hold_r[head_r+IDX_W'(1)].first));
+  commit_rsp_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done |-> commit_valid_r[TCM_RSP_LAT-1]);
+  count_bound_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
+
+endmodule
