@@ -514,6 +514,6 @@ module aly_bank_queue
     resolved_nxt - resolved_r <= push_seq_r - resolved_r);
   cut_holds_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    cut_valid_r |-> !earlier(cut_seq_r, resolved_r));
+    !cut_valid_r || !earlier(cut_seq_r, resolved_r));
 
 endmodule

@@ -256,30 +256,30 @@ module aly_store_hold
 
   alloc_room_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_alloc && !i_alloc_merge |-> !o_full || pop);
+    !(i_alloc && !i_alloc_merge) || (!o_full || pop));
   merge_allowed_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_alloc && i_alloc_merge |-> o_merge_ok);
+    !(i_alloc && i_alloc_merge) || (o_merge_ok));
   alloc_free_word_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_alloc && !i_alloc_merge |-> !o_conflict);
+    !(i_alloc && !i_alloc_merge) || (!o_conflict));
   // no write while an earlier element of the store is unresolved, ordered ones one after another
   commit_point_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_commit_valid && !head.ord |-> !earlier(i_resolved, head.first) && head_state == ST_READY);
+    !(o_commit_valid && !head.ord) || (!earlier(i_resolved, head.first) && head_state == ST_READY));
   ordered_commit_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_commit_valid && head.ord |-> head.first == i_next_write);
+    !(o_commit_valid && head.ord) || (head.first == i_next_write));
   // one word never carries bytes from both sides of a cut
   cut_side_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_commit_valid |-> !i_cut_valid || earlier(head.last, i_cut_seq));
+    !(o_commit_valid) || (!i_cut_valid || earlier(head.last, i_cut_seq)));
   held_in_order_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    count_r > COUNT_W'(1) |-> earlier(head.last, hold_r[head_r+IDX_W'(1)].first));
+    !(count_r > COUNT_W'(1)) || (earlier(head.last, hold_r[head_r+IDX_W'(1)].first)));
   commit_rsp_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    done |-> commit_valid_r[TCM_RSP_LAT-1]);
+    !(done) || (commit_valid_r[TCM_RSP_LAT-1]));
   count_bound_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
 

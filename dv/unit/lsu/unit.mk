@@ -8,6 +8,7 @@ LSU_RTL := \
 	rtl/lib/aly_fifo.sv \
 	rtl/mem/aly_pmp.sv \
 	rtl/mem/aly_agu.sv \
+	rtl/mem/aly_store_hold.sv \
 	rtl/mem/aly_bank_queue.sv \
 	rtl/mem/aly_ldu.sv \
 	rtl/mem/aly_stu.sv \
