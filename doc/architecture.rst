@@ -224,16 +224,29 @@ becomes an access fault on that element.
 Stores read their data through the normal port allocation and hold checked
 element writes in the store data queue until the store may write memory.
 Unit-stride stores merge into whole words, so only the first and last words of a
-run need a read-modify-write. Segment stores gather the fields of a chunk first and
-then write segment by segment, one merged request per 64-bit word that a segment
+run need a read of their word. Segment stores gather the fields of a chunk first
+and then write segment by segment, one request per 64-bit word that a segment
 touches, so a segment uses each bank at most once. Segment loads still request once
-per field. A write is performed only when no earlier element or field of the same
-store can still fault. An element of an ordered scatter is granted by its bank no
-earlier than the element before it, so up to four elements of one ordered scatter
-can be granted in one cycle in different banks. Every element of a store has the
-same width and takes the same time from grant to SRAM write, so no element is
-performed before an earlier one. Elements to one word are performed in element
-order for every form, and each element is written exactly once. Younger load elements that overlap a word in the
+per field. Consecutive TCM elements of one store that land in the same word leave
+the store data queue as one write, the later element's bytes winning. AXI elements
+are never merged, so a device register sees one access per active element.
+
+Partial-word writes are pipelined. Each bank holds up to four words of the store
+being written (``aly_store_hold``): the base, which is memory's value and which
+subordinate writes keep current, and the store's pending bytes with their strobes.
+A partial word is read into the hold from the head of its bank queue, a full word
+enters without a read, and the next element of the same word merges into the held
+word. Reads run ahead across banks at up to four elements a cycle. A held word is
+written (base under pending bytes, fresh check bits) only when every earlier
+element of the store has its outcome, which is the store's commit point. An
+ordered scatter also writes its words in element order, one a cycle. A later
+request for a held word waits until it is written, unless it is the next element
+and merges. A double-bit error on a read, an AXI error or timeout, or a watchdog
+abort ends the store at that element: later pending bytes are dropped, bases stay,
+and the fault reports that element as vstart. An AXI element waits until every
+earlier TCM word of its store is written, and a TCM element behind an AXI element
+waits for its response. The rules and their models are given in the memory
+ordering section. Younger load elements that overlap a word in the
 store data queue wait until that store has entered its bank queue, and each bank
 queue keeps program order per word. There is no store-to-load forwarding.
 

@@ -24,36 +24,52 @@ the hold buffer and is written to the register file in element order, only when
 no older memory instruction is unchecked. The slot is freed by that write.
 
 Stores. Store elements leave the store data queue in element order once no older
-memory instruction is unchecked. A partial-word write reads its word into the
-merge register of the bank, and a full-word write goes straight to the SRAM unless
-the word is held. Later writes to a held word, from either port, are merged into
-it in the order the bank takes them. A store write is released, and may be written
-back to the SRAM, only when no earlier element of the same store can still fault
-(rule M1). An element can no longer fault once it is performed, or once it sits in
-a merge register whose read returned without a double-bit error. The store data
-queue keeps to this rule by releasing no later element of a store while a
-partial-word write or an AXI write of that store is in flight, so every word that
-reaches a merge register is already released. The message model checks the wider
-form of the rule, in which later elements may be merged early and wait in the
-merge register for their release, and it passes full-word writes through the
-register too. A store element is performed when its bytes are written to the SRAM,
-and a store is checked when all its elements are performed. An element of an
-ordered scatter is granted by its bank no earlier than the cycle in which the
-element before it is granted, and every element of one store takes the same time
-from grant to SRAM write, so no element is performed before an earlier one. Two
-elements of one store that meet in one register are written in element order by
-the same write-back.
+memory instruction is unchecked, up to four a cycle. Consecutive TCM elements of
+one store that land in the same 64-bit word leave as one write, the later
+element's bytes winning (strided, indexed, ordered and segment forms alike). An
+element whose address check faults is never in the queue, so it ends a merge. AXI
+elements are never merged. Each TCM word entering a bank queue takes the next
+number of one store sequence, and only one store has words in the bank queues at
+a time, because a store writes only when every older memory instruction is
+checked.
 
-Reads of a held word. A vector load of a word held in the merge register is served
-from the register, because such a load is younger than the store and is flushed
-with it if the store's bytes are dropped. A subordinate read never returns store
-bytes that are not released (rule M6). It may be served from a merge register that
-holds only released bytes, and otherwise reads the SRAM. A subordinate write
-response is sent when its bytes have been written back.
+Each bank holds up to four words of the store (``aly_store_hold``). A word enters
+the hold from the head of its bank queue: a partial word with a read of the SRAM,
+a full word without one, and the next word of the sequence for a word already held
+merges into it without a bank slot. A held word keeps memory's own value (the
+base, filled by the read) apart from the store's pending bytes and their strobes.
+Every subordinate write to the SRAM is reported to the vector side two cycles
+later and replaces the base of a held word that has been read, so a subordinate
+access never waits for the vector side. A held word is written as its base under
+its pending bytes, whole, with fresh check bits, and the bank refuses that write
+while the subordinate port holds the same word for its own read-modify-write or
+wrote it in the two cycles before.
+
+The commit point of the store is the first word without an outcome. A full word
+has its outcome when it enters the hold, a partial word when its read returns
+without a double-bit error. The commit point is computed from registered per-bank
+results and lags by two cycles, so it never passes a word early. A held word is
+written only when the commit point has reached it (rule M1), and a word of an
+ordered scatter only when every earlier word of the store has been written, one
+word a cycle. A later request of a bank queue, load or store, that matches a held
+word waits until that word is written, unless it is the next word of the sequence
+and merges (rule M11). A store element is performed when its bytes are written to
+the SRAM, and a store is checked when all its elements are performed.
+
+AXI elements of a store go one transaction at a time in precise mode. An AXI
+element is released only when every earlier TCM word of the store is written, and
+a TCM element behind an AXI element waits for that element's response, so no word
+is held across an AXI round trip.
+
+Reads of a held word. A vector read of a held word waits for its write, so it
+never sees pending bytes. A subordinate read is served from the SRAM, which holds
+the base, and never returns a pending byte (rule M6). A subordinate write response
+is sent when its bytes are in the SRAM.
 
 Subordinate slot. In every cycle t with t mod 8 = b the subordinate port owns bank
-b when it has a request for it. The only other stall the vector side sees on a
-bank is the write-back of a word that holds its own bytes. A word held only for
+b when it has a request for it. The other stalls the vector side sees on a bank
+are the write-back of a subordinate read-modify-write and, for the write of a held
+word, a subordinate write to that word in the two cycles before. A word held only for
 the subordinate port is written back in a cycle that the vector side leaves idle,
 or in the next subordinate slot (rule M8). A subordinate partial write that finds
 the merge register busy with another word may lose that slot only once (rule M9).
@@ -99,24 +115,23 @@ the read has taken it.
 Faults, aborts and flush
 ------------------------
 
-A store element whose partial-word read returns a double-bit error takes no merge
-register and faults. The window reports the fault once the instruction is the
-oldest and every earlier element has been performed. At that moment no later
-element has been performed, because none was released.
+A held word whose read returns a double-bit error faults at its first element.
+That cuts the store after the word: every later held word drops its pending bytes
+and leaves without a write, every later word still in a bank queue is dropped, and
+the store data queue drops the rest. Earlier held words are written. Each dropped
+word is answered as a fault at its own element, so the instruction reports the
+lowest element that ended unperformed, and the window then flushes (rule M2). The
+base values of dropped words stay in memory as they are.
 
-The flush that follows a fault, and the end of a watchdog abort, drop every store
-byte that is held in a merge register and not released (rule M2). Bytes merged
-into the same register by the subordinate port are still written back, and the
-dropped bytes take the value read from the SRAM. Released writes always complete.
-The response to a read of a flushed load never reaches a hold-buffer slot
-(rule M4).
-
-An abort drops the elements still in the address generator, the store data queue
-and the bank queues. Granted reads and released writes finish, and the instruction
-then faults at the first element not performed, or for a load the first element
-whose data has not returned. If no such element is left, the instruction completes
-without an exception. The abort is counted and sets the watchdog status as usual
-(rule M3).
+A watchdog abort freezes the store's words for two cycles and cuts the store at
+its commit point, computed from that frozen state. Held words before the cut are
+written, and every word from the cut on is dropped as above, together with the
+elements still in the address generator and the store data queue. Granted reads
+finish, and AXI transactions still open are abandoned as for a timeout. The
+instruction faults at the first element not performed. If no element is left, it
+completes without an exception and the cut ends with it. The abort is counted and
+sets the watchdog status as usual (rule M3). Nothing is retried, and no element
+before the cut is written twice on the resume from vstart.
 
 Rules from the models
 ---------------------
@@ -132,16 +147,17 @@ of the plan.
      - Statement
      - Counterexample
    * - M1
-     - A store element is performed only when no earlier element of the same store
-       can still fault. Later elements wait in the store data queue or, merged, in
-       the merge register.
+     - A store element is performed only when every earlier element of the same
+       store has its outcome: written, or read back clean and waiting only for its
+       own write. Later partial words may be read ahead and wait in the hold.
      - A store has element 0 as a partial write to word 1 and element 1 to word 0
        of the same bank. Element 0's read returns a double-bit error, element 1 is
        granted and written back, and the fault is reported with vstart = 0 while
        element 1 is already in memory.
    * - M2
-     - The flush and the end of an abort drop unreleased store bytes held in a
-       merge register. Subordinate bytes in that register are still written.
+     - When element k ends unperformed for any reason (double-bit error, AXI error
+       or timeout, watchdog abort), the pending bytes of every later element are
+       dropped, the base values stay, and the fault reports vstart = k.
      - A watchdog abort removes element 0 from its bank queue while element 1 is
        merged in another bank. Completing every granted write puts element 1 in
        memory, and the resume from vstart = 0 writes it a second time.
@@ -194,6 +210,21 @@ of the plan.
        word 1 at its slot. The vector side starts another read-modify-write before
        the next slot, so the subordinate misses it too, and a stream of narrow
        vector stores can hold it off for good.
+   * - M11
+     - A later request that matches a word held for an earlier element of the
+       store waits until that word is written, unless it is the next word of the
+       sequence, which merges. Words enter each bank queue in element order.
+     - vsuxei8 with vl = 3 and indices {0, 64, 1}: elements 0 and 2 land in word A,
+       element 1 in word B of the same bank, which holds a double-bit error.
+       Element 2 merged into A is written with A, B then faults at vstart = 1, and
+       the resume writes element 2 again (the ordered form performs it before
+       element 1).
+   * - M12
+     - A held word keeps memory's base apart from the pending bytes. Subordinate
+       writes update the base, and a drop removes only the pending bytes.
+     - Word A is held for element 1 while element 0 faults in another bank. A
+       subordinate full-word write to A merged into the held word is acknowledged
+       and then lost when the held bytes are dropped.
    * - M10
      - After an AXI response timeout or a watchdog abort, the manager holds every
        address and write beat it has offered until the target takes it, and sends
