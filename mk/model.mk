@@ -2,7 +2,7 @@
 
 MURPHI_DIR := dv/formal/murphi
 MURPHI_BUILD := build/model
-MURPHI_MODELS := memory_order bank_pipeline
+MURPHI_MODELS := memory_order bank_pipeline store_commit
 MURPHI_SECONDS ?= 300
 RUMUR ?= rumur
 MURPHI_CC ?= cc
