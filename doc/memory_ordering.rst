@@ -246,7 +246,7 @@ writes.
 Models
 ------
 
-The models are in ``dv/formal/murphi`` and ``make model`` runs both (Debian
+The models are in ``dv/formal/murphi`` and ``make model`` runs all three (Debian
 package rumur). It builds in ``build/model`` and fails on any error, on a run past
 300 seconds, and on a log without the checker's success line. Deadlock is checked
 as a state other than the completed program with no rule enabled. Both state
@@ -281,6 +281,18 @@ graphs are acyclic, so this also shows that every run completes.
        deadlock
      - 2,543,014
      - 7 to 20 s
+
+   * - ``store_commit.m``, step level
+     - One store of 3 elements over 2 banks of 2 words of 2 halves, bank queues of
+       2, 2 held words per bank, one word with a double-bit error, ordered or not,
+       one watchdog abort and one subordinate write at any step, reaching held
+       bases one step late
+     - Commit point (no write before every earlier element has its outcome,
+       ordered words in element order), no held word across the cut, fresh base
+       under every written word, each element written at most once, a finished
+       store has written exactly the elements before its cut, deadlock
+     - 2,597,621
+     - 51 s on 2 threads
 
 Times are for the checker runs alone, measured on an 8-core machine shared with
 other builds (load average about 35), so they vary from run to run.
