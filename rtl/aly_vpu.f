@@ -4,6 +4,7 @@ rtl/core/aly_decode_pkg.sv
 rtl/core/aly_fpu_pkg.sv
 rtl/core/aly_window_pkg.sv
 rtl/mem/aly_agu_pkg.sv
+rtl/mem/aly_tcm_sub_pkg.sv
 rtl/lib/aly_fifo.sv
 rtl/lib/aly_ram_2048x72.sv
 rtl/core/aly_alu.sv
@@ -65,4 +66,6 @@ rtl/mem/aly_secded_enc.sv
 rtl/mem/aly_stu.sv
 rtl/mem/aly_tcm.sv
 rtl/mem/aly_tcm_bank.sv
+rtl/mem/aly_tcm_sub_rd.sv
+rtl/mem/aly_tcm_sub_wr.sv
 rtl/mem/aly_tcm_sub.sv

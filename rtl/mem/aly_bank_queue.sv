@@ -87,17 +87,24 @@ module aly_bank_queue
   // an abort freezes the store for two cycles, the cut is taken from the frozen state
   assign store_stall = i_drop || abort_hold_r;
 
-  // first unresolved word, from per-bank results registered a cycle earlier
+  // first unresolved word, from per-bank results registered a cycle earlier: distances from
+  // the last commit point, reduced by a tree
+  localparam int unsigned NEAR_N = 1 << $clog2(BANKS + 2);
+
   always_comb begin
-    logic [SEQ_W-1:0] nearest;
-    nearest = push_snap_r - resolved_r;
+    logic [NEAR_N-1:0][SEQ_W-1:0] near;
+    near = '1;
     for (int unsigned b = 0; b < BANKS; b++) begin
-      if (unres_valid_r[b] && unres_seq_r[b] - resolved_r < nearest) begin
-        nearest = unres_seq_r[b] - resolved_r;
+      if (unres_valid_r[b]) near[b] = unres_seq_r[b] - resolved_r;
+    end
+    near[BANKS] = push_snap_r - resolved_r;
+    if (cut_valid_r) near[BANKS+1] = cut_seq_r - resolved_r;
+    for (int unsigned width = NEAR_N / 2; width >= 1; width = width / 2) begin
+      for (int unsigned i = 0; i < width; i++) begin
+        near[i] = near[2*i+1] < near[2*i] ? near[2*i+1] : near[2*i];
       end
     end
-    if (cut_valid_r && cut_seq_r - resolved_r < nearest) nearest = cut_seq_r - resolved_r;
-    resolved_nxt = resolved_r + nearest;
+    resolved_nxt = resolved_r + near[0];
   end
 
   always_comb begin

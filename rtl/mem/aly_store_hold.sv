@@ -142,7 +142,7 @@ module aly_store_hold
     o_commit_req.we    = 1'b1;
     o_commit_req.addr  = head.word;
     o_commit_req.wdata = merge(head.base, head.data, head.strb);
-    o_commit_req.wstrb = 8'hff;
+    o_commit_req.wstrb = head.strb;
     o_commit_req.id    = {2'b11, 6'(head_r)};
     o_commit_req.held  = !(&head.strb);
   end

@@ -82,7 +82,10 @@ module aly_tcm_bank
   logic                                        vec_busy;
   logic                                        vec_acc;
   logic                                        acc;
+  // the held flag of the chosen request is checked on the vector port alone
+  /* verilator lint_off UNUSEDSIGNAL */
   tcm_req_t                                    req;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                        req_full;
   logic     [    HOLDERS-1:0]                  hit;
   logic     [    HOLDERS-1:0]                  vec_hit;
@@ -146,6 +149,14 @@ module aly_tcm_bank
     end
   end
 
+  // a held word's strobes name the store's bytes, its data is the whole word
+  tcm_req_t vec_req;
+
+  always_comb begin
+    vec_req = i_req;
+    if (i_req.held) vec_req.wstrb = '1;
+  end
+
   // slot and ready
   assign sub_dirty  = hold_state_r[SUB] == HOLD_DIRTY;
   assign sub_gnt    = i_rst_n && i_slot && i_sub_req.valid && !sub_dirty;
@@ -154,7 +165,7 @@ module aly_tcm_bank
   assign o_ready    = i_rst_n && !slot_busy && !vec_busy && !held_wait;
   assign vec_acc    = i_req.valid && o_ready;
   assign acc        = sub_gnt || vec_acc;
-  assign req        = sub_gnt ? i_sub_req : i_req;
+  assign req        = sub_gnt ? i_sub_req : vec_req;
   assign req_full   = &req.wstrb;
   assign o_sub_gnt  = sub_gnt;
   assign o_sub_held = hold_state_r[SUB] == HOLD_FILL || sub_dirty;
@@ -168,7 +179,7 @@ module aly_tcm_bank
     end
   end
 
-  assign vec_word         = merge(hold_data_r[vec_hit[SUB]], i_req.wdata, i_req.wstrb);
+  assign vec_word         = merge(hold_data_r[vec_hit[SUB]], vec_req.wdata, vec_req.wstrb);
   assign sub_word         = merge(hold_data_r[sub_hit[SUB]], i_sub_req.wdata, i_sub_req.wstrb);
   assign hit              = sub_gnt ? sub_hit : vec_hit;
 
@@ -465,8 +476,8 @@ module aly_tcm_bank
       hold_state_r[SUB] == HOLD_DIRTY && i_slot |=> hold_state_r[SUB] != HOLD_DIRTY);
 
   // a held word is written whole, and never while the subordinate's copy is newer
-  a_held_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) vec_acc && i_req.held |-> &i_req.wstrb);
+  a_held_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vec_acc && i_req.held |-> i_req.we);
   a_held_after_sub :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       vec_acc && i_req.held |-> !(sub_wr_valid_r[0] && sub_wr_addr_r[0] == i_req.addr));

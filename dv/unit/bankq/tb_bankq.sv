@@ -137,7 +137,7 @@ module tb_bankq;
           next[b].we    = tcm_req[b].we;
           next[b].id    = tcm_req[b].id;
           if (tcm_req[b].we) begin
-            if (tcm_req[b].wstrb != 8'hff) fail($sformatf("bank %0d partial write", b));
+            if (tcm_req[b].wstrb != 8'hff && !tcm_req[b].held) fail($sformatf("bank %0d partial write", b));
             if (tcm_req[b].id[7:6] == 2'b11) begin
               commits[b].push_back('{word: w, written: tcm_req[b].wdata, prior: mem[b][w]});
             end

@@ -7,6 +7,9 @@ TCM_TEST_SRC := rtl/pkg/aly_pkg.sv \
   rtl/lib/aly_fifo.sv \
   dv/models/fakeram7_2048x39.sv \
   rtl/mem/aly_tcm_bank.sv \
+  rtl/mem/aly_tcm_sub_pkg.sv \
+  rtl/mem/aly_tcm_sub_rd.sv \
+  rtl/mem/aly_tcm_sub_wr.sv \
   rtl/mem/aly_tcm_sub.sv \
   rtl/mem/aly_tcm.sv \
   dv/unit/tcm/tb_tcm.sv
