@@ -84,6 +84,8 @@ module aly_store_hold
   endfunction
 
   hold_t [DEPTH-1:0]      hold_r;
+  mem_meta_t [TCM_RSP_LAT-1:0] commit_meta_r;
+  logic      [TCM_RSP_LAT-1:0] commit_valid_r;
   logic  [DEPTH-1:0][1:0] state_r;
   logic  [IDX_W-1:0] head_r;
   logic  [COUNT_W-1:0] count_r;
@@ -173,16 +175,15 @@ module aly_store_hold
   assign fill     = i_rsp.valid && i_rsp.id[7:6] == 2'b10 && state_r[fill_idx] == ST_READ &&
       COUNT_W'(IDX_W'(fill_idx - head_r)) < count_r;
   assign fill_err = fill && i_rsp.err;
-  assign done     = i_rsp.valid && i_rsp.id[7:6] == 2'b11;
+  // a write granted before a flush finishes unseen, like a read
+  assign done     = i_rsp.valid && i_rsp.id[7:6] == 2'b11 && commit_valid_r[TCM_RSP_LAT-1];
   assign o_fault  = fill_err;
   assign o_fault_end = hold_r[fill_idx].last + SEQ_W'(1);
 
   // the written word's record, for its response
-  mem_meta_t [TCM_RSP_LAT-1:0] commit_meta_r;
-  logic      [TCM_RSP_LAT-1:0] commit_valid_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       commit_valid_r <= '0;
     end else begin
       commit_valid_r <= {commit_valid_r[TCM_RSP_LAT-2:0], o_commit_valid && i_commit_gnt};
@@ -279,7 +280,7 @@ module aly_store_hold
     !(count_r > COUNT_W'(1)) || (earlier(head.last, hold_r[head_r+IDX_W'(1)].first)));
   commit_rsp_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(done) || (commit_valid_r[TCM_RSP_LAT-1]));
+    !commit_valid_r[TCM_RSP_LAT-1] || (i_rsp.valid && i_rsp.id[7:6] == 2'b11));
   count_bound_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
 
