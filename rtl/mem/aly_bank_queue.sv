@@ -72,6 +72,9 @@ module aly_bank_queue
   logic                         cut_abort_r;
   logic [SEQ_W-1:0]             cut_seq_r;
   logic                         abort_hold_r;
+  logic                         abort_cut_r;
+  logic [BANKS-1:0]             ded_r;
+  logic [BANKS-1:0][SEQ_W-1:0]  ded_end_r;
   logic                         store_stall;
   logic [BANKS-1:0]             unres_valid;
   logic [BANKS-1:0][SEQ_W-1:0]  unres_seq;
@@ -84,8 +87,43 @@ module aly_bank_queue
   logic [BANKS-1:0]             hold_empty;
   logic                         store_idle;
 
-  // an abort freezes the store for two cycles, the cut is taken from the frozen state
-  assign store_stall = i_drop || abort_hold_r;
+  // an abort freezes the store for three cycles, and the cut is the commit point of the frozen
+  // state, which reaches resolved_r two cycles later
+  assign store_stall = i_drop || abort_hold_r || abort_cut_r;
+
+  // the cut from registered inputs: failed words, the abort, the cut so far, reduced by a tree
+  // of comparisons in the store's window of the sequence
+  localparam int unsigned CUT_N = 1 << $clog2(BANKS + 2);
+  logic             cut_any;
+  logic [SEQ_W-1:0] cut_nxt;
+
+  always_comb begin
+    logic [CUT_N-1:0]            valid;
+    logic [CUT_N-1:0][SEQ_W-1:0] seq;
+    valid = '0;
+    seq   = '0;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      valid[b] = ded_r[b];
+      seq[b]   = ded_end_r[b];
+    end
+    valid[BANKS]   = abort_cut_r;
+    seq[BANKS]     = resolved_r;
+    valid[BANKS+1] = cut_valid_r;
+    seq[BANKS+1]   = cut_seq_r;
+    for (int unsigned width = CUT_N / 2; width >= 1; width = width / 2) begin
+      for (int unsigned i = 0; i < width; i++) begin
+        if (!valid[2*i] || (valid[2*i+1] && earlier(seq[2*i+1], seq[2*i]))) begin
+          valid[i] = valid[2*i+1];
+          seq[i]   = seq[2*i+1];
+        end else begin
+          valid[i] = valid[2*i];
+          seq[i]   = seq[2*i];
+        end
+      end
+    end
+    cut_any = valid[0];
+    cut_nxt = seq[0];
+  end
 
   // first unresolved word, from per-bank results registered a cycle earlier: distances from
   // the last commit point, reduced by a tree
@@ -98,7 +136,7 @@ module aly_bank_queue
       if (unres_valid_r[b]) near[b] = unres_seq_r[b] - resolved_r;
     end
     near[BANKS] = push_snap_r - resolved_r;
-    if (cut_valid_r) near[BANKS+1] = cut_seq_r - resolved_r;
+    if (cut_valid_r && !earlier(cut_seq_r, resolved_r)) near[BANKS+1] = cut_seq_r - resolved_r;
     for (int unsigned width = NEAR_N / 2; width >= 1; width = width / 2) begin
       for (int unsigned i = 0; i < width; i++) begin
         near[i] = near[2*i+1] < near[2*i] ? near[2*i+1] : near[2*i];
@@ -122,6 +160,8 @@ module aly_bank_queue
       cut_abort_r   <= 1'b0;
       cut_seq_r     <= '0;
       abort_hold_r  <= 1'b0;
+      abort_cut_r   <= 1'b0;
+      ded_r         <= '0;
     end else if (i_flush) begin
       resolved_r    <= push_seq_r;
       next_write_r  <= push_seq_r;
@@ -130,9 +170,9 @@ module aly_bank_queue
       cut_valid_r   <= 1'b0;
       cut_abort_r   <= 1'b0;
       abort_hold_r  <= 1'b0;
+      abort_cut_r   <= 1'b0;
+      ded_r         <= '0;
     end else begin
-      logic             cut_valid;
-      logic [SEQ_W-1:0] cut_seq;
       logic [SEQ_W-1:0] written;
       push_seq_r    <= push_seq_nxt;
       resolved_r    <= resolved_nxt;
@@ -143,30 +183,20 @@ module aly_bank_queue
       written       = next_write_r;
       for (int unsigned b = 0; b < BANKS; b++) written = written + pop_span[b];
       next_write_r <= written;
+      abort_cut_r   <= abort_hold_r;
+      ded_r         <= ded;
+      ded_end_r     <= ded_end;
       // a double-bit error ends the store after the failing word, an abort at the first word
-      // without an outcome
-      cut_valid = cut_valid_r;
-      cut_seq   = cut_seq_r;
-      if (abort_hold_r && (!cut_valid || earlier(resolved_nxt, cut_seq))) begin
-        cut_valid = 1'b1;
-        cut_seq   = resolved_nxt;
-        cut_abort_r <= 1'b1;
-      end
-      for (int unsigned b = 0; b < BANKS; b++) begin
-        if (ded[b] && (!cut_valid || earlier(ded_end[b], cut_seq))) begin
-          cut_valid = 1'b1;
-          cut_seq   = ded_end[b];
-          cut_abort_r <= 1'b0;
-        end
-      end
-      // an aborted store that loses no word completes without a fault, so its cut ends
-      // when nothing of it is left
-      if (cut_abort_r && store_idle && !abort_hold_r) begin
-        cut_valid = 1'b0;
+      // without an outcome; an aborted store that loses no word completes without a fault,
+      // so its cut ends when nothing of it is left
+      cut_valid_r <= cut_any;
+      cut_seq_r   <= cut_nxt;
+      if (abort_cut_r) cut_abort_r <= 1'b1;
+      if (ded_r != '0) cut_abort_r <= 1'b0;
+      if (cut_abort_r && store_idle && !store_stall && ded_r == '0) begin
+        cut_valid_r <= 1'b0;
         cut_abort_r <= 1'b0;
       end
-      cut_valid_r <= cut_valid;
-      cut_seq_r   <= cut_seq;
     end
   end
 
@@ -519,8 +549,9 @@ module aly_bank_queue
   resolved_monotonic_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     resolved_nxt - resolved_r <= push_seq_r - resolved_r);
-  cut_holds_a :
+  // an abort's cut is the commit point of the frozen store
+  abort_cut_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    !cut_valid_r || !earlier(cut_seq_r, resolved_r));
+    !abort_cut_r || (cut_any && !earlier(resolved_r, cut_nxt)));
 
 endmodule

@@ -131,7 +131,8 @@ module aly_store_hold
   end
 
   // the oldest word leaves by its write, as dropped, or silently after its fault was reported
-  assign head_dead    = count_r != '0 && head_state == ST_DEAD;
+  // a failed word keeps the commit point below it until the cut it causes is in place
+  assign head_dead    = count_r != '0 && head_state == ST_DEAD && i_cut_valid;
   // a dropped word still reading keeps its entry until the read is back
   assign head_dropped = count_r != '0 && head_state == ST_READY && i_cut_valid &&
       !earlier(head.first, i_cut_seq);
@@ -154,7 +155,7 @@ module aly_store_hold
   // only writes count towards the ordered sequence; a store that drops words is flushed
   assign o_pop_span = o_commit_valid && i_commit_gnt ? head.last - head.first + SEQ_W'(1) : '0;
 
-  // the oldest word still waiting for its read
+  // the oldest word still waiting for its read, or failed and not yet cut
   always_comb begin
     logic found;
     found            = 1'b0;
@@ -162,7 +163,7 @@ module aly_store_hold
     for (int unsigned a = 0; a < DEPTH; a++) begin
       logic [IDX_W-1:0] h;
       h = head_r + IDX_W'(a);
-      if (!found && COUNT_W'(a) < count_r && state_r[h] == ST_READ) begin
+      if (!found && COUNT_W'(a) < count_r && state_r[h] != ST_READY) begin
         found            = 1'b1;
         o_unresolved_seq = hold_r[h].first;
       end
