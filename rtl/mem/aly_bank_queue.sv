@@ -72,6 +72,7 @@ module aly_bank_queue
   logic                         cut_abort_r;
   logic [SEQ_W-1:0]             cut_seq_r;
   logic                         abort_hold_r;
+  logic                         abort_wait_r;
   logic                         abort_cut_r;
   logic [BANKS-1:0]             ded_r;
   logic [BANKS-1:0][SEQ_W-1:0]  ded_end_r;
@@ -87,9 +88,10 @@ module aly_bank_queue
   logic [BANKS-1:0]             hold_empty;
   logic                         store_idle;
 
-  // an abort freezes the store for three cycles, and the cut is the commit point of the frozen
-  // state, which reaches resolved_r two cycles later
-  assign store_stall = i_drop || abort_hold_r || abort_cut_r;
+  // from the cycle after an abort the store is frozen for three cycles, and the cut is the commit
+  // point of the frozen state, which reaches resolved_r two cycles later; the abort itself
+  // arrives late in its cycle, so it stops nothing in that cycle
+  assign store_stall = abort_hold_r || abort_wait_r || abort_cut_r;
 
   // the cut from registered inputs: failed words, the abort, the cut so far, reduced by a tree
   // of comparisons in the store's window of the sequence
@@ -160,6 +162,7 @@ module aly_bank_queue
       cut_abort_r   <= 1'b0;
       cut_seq_r     <= '0;
       abort_hold_r  <= 1'b0;
+      abort_wait_r  <= 1'b0;
       abort_cut_r   <= 1'b0;
       ded_r         <= '0;
     end else if (i_flush) begin
@@ -170,6 +173,7 @@ module aly_bank_queue
       cut_valid_r   <= 1'b0;
       cut_abort_r   <= 1'b0;
       abort_hold_r  <= 1'b0;
+      abort_wait_r  <= 1'b0;
       abort_cut_r   <= 1'b0;
       ded_r         <= '0;
     end else begin
@@ -183,7 +187,8 @@ module aly_bank_queue
       written       = next_write_r;
       for (int unsigned b = 0; b < BANKS; b++) written = written + pop_span[b];
       next_write_r <= written;
-      abort_cut_r   <= abort_hold_r;
+      abort_wait_r  <= abort_hold_r;
+      abort_cut_r   <= abort_wait_r;
       ded_r         <= ded;
       ded_end_r     <= ded_end;
       // a double-bit error ends the store after the failing word, an abort at the first word
@@ -344,7 +349,8 @@ module aly_bank_queue
       for (int unsigned a = 0; a < DEPTH; a++) begin
         logic [IDX_W-1:0] e;
         e = issue_idx + IDX_W'(a);
-        if (!found && PTR_W'(a) < waiting && req_r[e].we && !skip_r[e]) begin
+        // a store word dropped from the queue keeps the commit point below it too
+        if (!found && PTR_W'(a) < waiting && req_r[e].we) begin
           found        = 1'b1;
           unres_seq[b] = seq_r[e];
         end
