@@ -5,8 +5,10 @@ module fv_bank
     parameter  int unsigned BANKS       = 2,
     parameter  int unsigned DEPTH       = 2,
     parameter  int unsigned PUSH_N      = 2,
+    parameter  int unsigned HOLD        = 2,
     parameter  int unsigned SLOT_PERIOD = 4,
     parameter  int unsigned MAX_AGE     = 48,
+    parameter  bit          MERGE       = 1'b0,
     localparam int unsigned PTR_W       = $clog2(DEPTH) + 1
 ) (
     input logic                            i_clk,
@@ -35,8 +37,7 @@ module fv_bank
       .BANKS      (BANKS),
       .DEPTH      (DEPTH),
       .PUSH_N     (PUSH_N),
-      .CHAIN      (PUSH_N),
-      .SLOT_PERIOD(SLOT_PERIOD)
+      .HOLD       (HOLD)
   ) u_dut (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -127,19 +128,46 @@ module fv_bank
       end
       // only the fields the queue looks at are left free
       assume (i_push[k].req.wdata[63:10] == '0);
-      assume (i_push[k].req.word[TCM_WORD_AW-1:1] == '0);
+      assume (i_push[k].req.word[TCM_WORD_AW-1:2] == '0);
       assume (i_push[k].req.wstrb == 8'hff || i_push[k].req.wstrb == 8'h0f);
       assume (i_push[k].req.meta.addr[PA_WIDTH-1:1] == '0);
       assume (i_push[k].req.meta.elem == '0);
       assume (i_push[k].req.meta.shift == '0);
       assume (i_push[k].req.meta.first == '0);
       assume (i_push[k].req.meta.final_byte == '0);
-      // one tracked request carries a marker in its data and its record
-      assume (i_push[k].req.wdata[0] == (i_track && i_track_slot == k));
+      // one tracked request carries a marker in its word address and its record
+      assume (i_push[k].req.word[1] == (i_track && i_track_slot == k));
+      assume (i_push[k].req.wdata[0] == 1'b0);
       assume (i_push[k].req.meta.addr[0] == (i_track && i_track_slot == k));
     end
     for (int unsigned b = 0; b < BANKS; b++) begin
       assume (!i_rst_n || count[b] <= free[b]);
+    end
+  end
+
+  // without MERGE two store words in a row to one bank differ, so every write carries the
+  // element number of its own data; with MERGE a write may carry several elements and only
+  // the queue's own commit-point assertions judge the order
+  logic [BANKS-1:0] last_word_r;
+  logic [BANKS-1:0] last_word;
+
+  always_comb begin
+    last_word = last_word_r;
+    for (int unsigned k = 0; k < PUSH_N; k++) begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (i_push[k].valid && i_push[k].req.we && i_push[k].bank == TCM_BANK_W'(b)) begin
+          if (!MERGE) assume (i_push[k].req.word[0] != last_word[b]);
+          last_word[b] = i_push[k].req.word[0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_word_r <= '1;
+    end else if (i_push_go && !i_flush) begin
+      last_word_r <= last_word;
     end
   end
 
@@ -151,7 +179,7 @@ module fv_bank
   always_comb begin
     ord_gnt_count = '0;
     for (int unsigned b = 0; b < BANKS; b++) begin
-      ord_gnt[b] = gnt[b] && tcm_req[b].wdata[9];
+      ord_gnt[b] = gnt[b] && tcm_req[b].we && tcm_req[b].wdata[9];
       ord_off[b] = tcm_req[b].wdata[8:1] - expect_r;
       if (ord_gnt[b]) ord_gnt_count = ord_gnt_count + 1'b1;
     end
@@ -160,9 +188,9 @@ module fv_bank
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
       for (int unsigned b = 0; b < BANKS; b++) begin
-        if (ord_gnt[b]) assert (ord_off[b] < ord_gnt_count);
+        if (!MERGE && ord_gnt[b]) assert (ord_off[b] < ord_gnt_count);
         for (int unsigned c = 0; c < b; c++) begin
-          if (ord_gnt[b] && ord_gnt[c]) assert (ord_off[b] != ord_off[c]);
+          if (!MERGE && ord_gnt[b] && ord_gnt[c]) assert (ord_off[b] != ord_off[c]);
         end
       end
     end
@@ -207,6 +235,7 @@ module fv_bank
   logic [     BANKS-1:0] marked_gnt;
   logic [     BANKS-1:0] marked_rsp;
   logic [     BANKS-1:0] marked_drop;
+  logic [     BANKS-1:0] marked_cut;
 
   assign track_now = i_rst_n && i_track && i_push_go && !i_flush && !tracked_r &&
       i_push[i_track_slot].valid;
@@ -214,10 +243,14 @@ module fv_bank
   always_comb begin
     if (i_track) assume (track_now);
     for (int unsigned b = 0; b < BANKS; b++) begin
-      marked_gnt[b] = gnt[b] && tcm_req[b].wdata[0];
+      marked_gnt[b] = gnt[b] && tcm_req[b].addr[1] && tcm_req[b].we == track_we_r;
       marked_rsp[b]  = (load_rsp[b].valid && !load_rsp[b].dropped && load_rsp[b].meta.addr[0]) ||
-          (store_rsp[b].valid && store_rsp[b].meta.addr[0]);
+          (store_rsp[b].valid && !store_rsp[b].dropped && !store_rsp[b].err &&
+           store_rsp[b].meta.addr[0]);
       marked_drop[b] = load_rsp[b].valid && load_rsp[b].dropped && load_rsp[b].meta.addr[0];
+      // a store word that ends unperformed, by its own read error or a cut before it
+      marked_cut[b]  = store_rsp[b].valid && (store_rsp[b].dropped || store_rsp[b].err) &&
+          store_rsp[b].meta.addr[0];
     end
   end
 
@@ -229,6 +262,7 @@ module fv_bank
         end
         if (marked_rsp[b]) assert (granted_r && !answered_r && !dead_r);
         if (marked_drop[b]) assert (dropped_r && pending_r);
+        if (marked_cut[b]) assert (track_we_r && pending_r);
       end
       if (pending_r) assert (age_r < 8'(MAX_AGE));
       if (granted_r && !answered_r && !dead_r) assert (age_r < 8'(MAX_AGE));
@@ -251,7 +285,7 @@ module fv_bank
         granted_r <= 1'b1;
         age_r     <= '0;
       end
-      if (|marked_drop) pending_r <= 1'b0;
+      if (|marked_drop || |marked_cut) pending_r <= 1'b0;
       if (|marked_rsp) answered_r <= 1'b1;
       if (i_drop && !i_flush && pending_r && !(|marked_gnt) && !track_we_r &&
           track_iq_r == i_drop_iq) begin

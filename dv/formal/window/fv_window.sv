@@ -8,7 +8,7 @@ module fv_window
     input insn_t                        i_insn,
     input logic                         i_result_ready,
     input logic    [          VLEN-1:0] i_v0,
-    input vrf_wr_t [  VRF_WR_PORTS-1:0] i_wr,
+    input vrf_wr_t                      i_wr0,
     input logic                         i_alu_ready,
     input logic                         i_mul_ready,
     input logic    [         LAT_W-1:0] i_mul_lat,
@@ -63,6 +63,7 @@ module fv_window
   vrf_wr_t                             wr1;
   logic                                store_pending;
   logic                                head_fault;
+  vrf_wr_t  [        VRF_WR_PORTS-1:0] wr;
   logic                                idx_valid;
   logic                                idx_store;
   logic     [                    15:0] idx_latency;
@@ -94,7 +95,7 @@ module fv_window
       .o_result_tval      (result_tval),
       .o_rd               (rd),
       .i_v0               (i_v0),
-      .i_wr               (i_wr),
+      .i_wr               (wr),
       .o_alu_valid        (alu_valid),
       .o_alu_op           (alu_op),
       .i_alu_ready        (i_alu_ready),
@@ -132,6 +133,43 @@ module fv_window
       .o_idx_latency      (idx_latency)
   );
 
+  // write port 1 is the window's own arbiter output, as in the top level
+  assign wr[0] = i_wr0;
+  assign wr[1] = wr1;
+
+  // ops in the fixed pipes, by cycles left to their write
+  localparam int unsigned PIPE_SLOTS = 8;
+
+  typedef struct packed {
+    logic             valid;
+    logic [TAG_W-1:0] tag;
+    logic             last;
+  } pipe_op_t;
+
+  pipe_op_t [PIPE_SLOTS-1:0] pipe_r;
+  pipe_op_t [PIPE_SLOTS-1:0] pipe_set;
+
+  always_comb begin
+    pipe_set = pipe_r;
+    if (alu_valid && i_alu_ready) begin
+      pipe_set[LAT_ALU] = '{valid: 1'b1, tag: alu_op.tag, last: alu_op.last};
+    end
+    if (mul_valid && i_mul_ready) begin
+      pipe_set[i_mul_lat[2:0]] = '{valid: 1'b1, tag: mul_op.tag, last: mul_op.last};
+    end
+    if (fpu_valid && i_fpu_ready) begin
+      pipe_set[i_fpu_lat[2:0]] = '{valid: 1'b1, tag: fpu_op.tag, last: fpu_op.last};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || u_dut.u_wresv.i_flush) begin
+      pipe_r <= '0;
+    end else begin
+      pipe_r <= pipe_set >> $bits(pipe_op_t);
+    end
+  end
+
   // reset for the first three cycles and never again, because the window's proof forms look
   // two cycles back and are not disabled by an earlier reset
   logic [1:0] start_r = 2'd0;
@@ -168,11 +206,17 @@ module fv_window
         assume (i_insn.src2.valid && i_insn.nops > $bits(i_insn.nops)'(i_insn.src2.count));
       end
     end
-    for (int unsigned p = 0; p < VRF_WR_PORTS; p++) begin
-      if (i_wr[p].valid) assume (open_tag(i_wr[p].tag));
-      assume (i_wr[p].data == '0);
-    end
-    if (i_perm_done.valid) assume (open_tag(i_perm_done.tag));
+    // the fixed pipes write port 0 exactly their latency after issue
+    assume (i_mul_lat != '0 && i_mul_lat < LAT_W'(PIPE_SLOTS));
+    assume (i_fpu_lat != '0 && i_fpu_lat < LAT_W'(PIPE_SLOTS));
+    assume (i_wr0.valid == pipe_r[0].valid);
+    if (pipe_r[0].valid) assume (i_wr0.tag == pipe_r[0].tag && i_wr0.last == pipe_r[0].last);
+    assume (i_wr0.data == '0);
+    // permutations raise no exception, and a memory instruction faults only until checked
+    if (i_perm_done.valid) assume (open_tag(i_perm_done.tag) && !u_dut.is_mem_r[i_perm_done.tag]);
+    assume (!i_perm_done.fault);
+    if (i_mem_done.valid) assume (u_dut.is_mem_r[i_mem_done.tag]);
+    if (i_mem_done.valid && i_mem_done.fault) assume (!u_dut.checked_r[i_mem_done.tag]);
     // the load unit holds its data until the write barrier has passed the load
     if (i_ldu_wr.valid) assume (open_tag(i_ldu_wr.tag) && mem_clear[i_ldu_wr.tag]);
     if (i_perm_wr.valid) assume (open_tag(i_perm_wr.tag));
