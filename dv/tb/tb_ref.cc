@@ -59,5 +59,14 @@ void Reference::clear_ecc_errors() {
   pending_ecc_.clear();
   if (model_) model_->clear_ecc_errors();
 }
+void Reference::set_pmp(const aly::ModelConfig& mirror) {
+  std::memcpy(config.pmp_cfg, mirror.pmp_cfg, sizeof config.pmp_cfg);
+  std::memcpy(config.pmp_addr, mirror.pmp_addr, sizeof config.pmp_addr);
+  config.priv = mirror.priv;
+  if (model_) model_->set_pmp(config.pmp_cfg, config.pmp_addr, config.priv);
+}
+void Reference::abort_next(uint32_t element) {
+  if (model_) model_->abort_next(element);
+}
 
 }  // namespace tb
