@@ -1,6 +1,6 @@
 # proofs of the bank arbiter, the AXI manager, the window and the store release
 
-FORMAL_PROOFS ?= axi/bmc
+FORMAL_PROOFS ?= axi/bmc bank/bmc store/bmc
 FORMAL_SECONDS ?= 420
 FORMAL_JOBS ?= 4
 
