@@ -123,8 +123,8 @@ word is answered as a fault at its own element, so the instruction reports the
 lowest element that ended unperformed, and the window then flushes (rule M2). The
 base values of dropped words stay in memory as they are.
 
-A watchdog abort freezes the store's words for two cycles and cuts the store at
-its commit point, computed from that frozen state. Held words before the cut are
+From the cycle after a watchdog abort, the store's words are frozen for three
+cycles, and the store is cut at the commit point of that frozen state. Held words before the cut are
 written, and every word from the cut on is dropped as above, together with the
 elements still in the address generator and the store data queue. Granted reads
 finish, and AXI transactions still open are abandoned as for a timeout. The
