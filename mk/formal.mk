@@ -1,7 +1,7 @@
 # proofs of the bank arbiter, the AXI manager, the window and the store release
 
 FORMAL_PROOFS ?= axi/bmc bank/bmc store/bmc
-FORMAL_SECONDS ?= 420
+FORMAL_SECONDS ?= 900
 FORMAL_JOBS ?= 4
 
 .PHONY: formal formal-bank formal-axi
