@@ -15,3 +15,11 @@ synth:
 	@command -v $(GATESYN) >/dev/null || { echo "synth: gatesyn not found"; exit 1; }
 	mkdir -p $(SYNTH_DIR)
 	cd $(SYNTH_DIR) && TMPDIR=/tmp $(GATESYN) $(REPO)/tools/synth.tcl $(REPO) $(ASAP7_LIB_DIR) $(JOBS)
+
+# one unit on its own, ports timed at the clock edge: make synth-unit UNIT=aly_perm
+UNIT ?= aly_perm
+synth-unit:
+	@command -v $(GATESYN) >/dev/null || { echo "synth-unit: gatesyn not found"; exit 1; }
+	mkdir -p $(SYNTH_DIR)/$(UNIT)
+	cd $(SYNTH_DIR)/$(UNIT) && TMPDIR=/tmp $(GATESYN) $(REPO)/tools/synth_unit.tcl $(REPO) $(ASAP7_LIB_DIR) $(JOBS) $(UNIT) > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
+	grep -i -m 5 "slack" $(SYNTH_DIR)/$(UNIT)/synth.log
