@@ -165,11 +165,39 @@ SEW. Masked vcpop.m, vfirst.m, vmsbf.m, vmsif.m and vmsof.m read v0 as an operan
 and the last three also read the old vd, whose masked-off bits they keep.
 
 Reductions take element 0 of vs1 with the first op and write element 0 of vd after
-the last. FP reductions add one element at a time through a pipelined adder beside
-the FMA lanes (add, minimum and maximum, with FP32 to FP64 conversion for the
-widening forms, answering in a fixed 5 cycles). Both vfredosum and vfredusum
-therefore sum in element order and give the same result. Every permutation
-finishes in a time bounded by vl.
+the last. Every permutation finishes in a time bounded by vl.
+
+The integer reductions, vfredmin and vfredmax reduce as a tree. Each lane slot
+keeps the result of its own elements across the EGs of the group, then four folding
+stages combine the lanes and the start value joins last. A masked-off FP element
+enters as the canonical NaN, which minimum and maximum drop, so an empty lane passes
+the other input and never an infinity. The result and flags of vfredmin and
+vfredmax do not depend on the order, and the engine takes one EG per cycle.
+
+The FP sums (vfredosum, vfredusum, vfwredosum, vfwredusum) add in element order on
+the reduction adder of the FPU, a pipeline of 5 stages beside the FMA lanes. The
+permutation unit buffers two source EGs of the sum and sends one active element
+every 5 cycles. The adder keeps its last result in its response register and takes
+it as the first operand of the next add, so the loop is the adder's own pipeline
+and nothing else. Elements of the widening sums are converted from FP32 to FP64
+exactly before they are sent, and a signaling NaN stays signaling. vfredusum keeps
+the element order because any tree changes the rounding: for FP64 under RNE the sum
+of {1e16, 1, 1, 1, -1e16, 1, 1, 1} is 3.0 with NX in element order and 6.0 exactly
+from a tree. A sum takes 5 cycles for each active element plus a few cycles to
+start and to write its result, whatever the values of the elements.
+
+.. list-table:: FP sums at full issue rate, every element active (``make test-perm``)
+   :header-rows: 1
+
+   * - Instruction
+     - Shape
+     - Cycles from the first op to completion
+   * - vfredusum, vfredosum
+     - SEW 64, LMUL 8, vl = 64
+     - 326
+   * - vfredusum, vfredosum
+     - SEW 32, LMUL 8, vl = 128
+     - 646
 
 Register-file ports
 -------------------

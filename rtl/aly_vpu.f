@@ -35,7 +35,7 @@ rtl/core/aly_mul_tree.sv
 rtl/core/aly_perm_xbar.sv
 rtl/core/aly_perm_compress.sv
 rtl/core/aly_perm_red.sv
-rtl/core/aly_perm_fred.sv
+rtl/core/aly_perm_fsum.sv
 rtl/core/aly_perm_mask.sv
 rtl/core/aly_perm.sv
 rtl/core/aly_rdport_alloc.sv

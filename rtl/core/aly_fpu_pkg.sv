@@ -20,9 +20,6 @@ package aly_fpu_pkg;
   localparam int unsigned LAT_FDIV64 = DIV_STEPS64 + DIV_EXTRA;
   localparam int unsigned LAT_FDIV32 = DIV_STEPS32 + DIV_EXTRA;
 
-  // request to response of the reduction adder
-  localparam int unsigned LAT_FRED = 5;
-
   // one operand taken apart; sig holds the leading bit at 52, FP32 fractions sit at the top
   typedef struct packed {
     logic                      sign;

@@ -3,8 +3,8 @@ module aly_fpu_red
   import aly_fpu_pkg::*;
   import aly_perm_pkg::fp_red_req_t;
   import aly_perm_pkg::fp_red_rsp_t;
-  import aly_perm_pkg::FP_RED_MIN;
-  import aly_perm_pkg::FP_RED_MAX;
+  import aly_perm_pkg::LAT_FRED;
+  import aly_perm_pkg::prefix_add;
 (
     input  logic        i_clk,
     input  logic        i_rst_n,
@@ -25,27 +25,25 @@ module aly_fpu_red
 
   // request stage
   logic                      is32;
+  logic        [       63:0] a_chained;
   logic        [       63:0] a_bits;
   logic        [       63:0] b_bits;
-  logic        [       63:0] b_wide;
-  logic        [        6:0] b_zeros;
-  logic        [       22:0] b_frac_norm;
+  // only the carry of the magnitude compare is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [       64:0] compare;
+  /* verilator lint_on UNUSEDSIGNAL */
   // only the classes, signs and significands of the unpacked operands are used
   /* verilator lint_off UNUSEDSIGNAL */
   fp_val_t                   val_a;
   fp_val_t                   val_b;
-  fp_val_t                   class_b;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [       62:0] mag_a;
   logic        [       62:0] mag_b;
   logic                      a_ge;
-  logic                      mag_equal;
-  logic                      a_less;
   logic        [       10:0] exp_a;
   logic        [       10:0] exp_b;
   exp_t                      exp_diff;
   logic        [       10:0] distance;
-  logic                      min_max;
   logic                      special;
   logic        [       63:0] special_value;
   logic        [        4:0] special_flags;
@@ -62,20 +60,12 @@ module aly_fpu_red
   logic        [       10:0] s1_exp_a_r;
   logic        [       10:0] s1_exp_b_r;
   logic        [       10:0] s1_distance_r;
-  logic                      s1_min_max_r;
-  logic                      s1_max_r;
-  logic                      s1_a_less_r;
-  logic                      s1_nan_a_r;
-  logic                      s1_nan_b_r;
   logic                      s1_special_r;
   logic        [       63:0] s1_special_value_r;
   logic        [        4:0] s1_special_flags_r;
   logic        [       52:0] big_sig;
   logic        [       52:0] small_sig;
   logic        [ALIGN_W-1:0] align;
-  logic        [       63:0] a_value;
-  logic        [       63:0] b_value;
-  logic        [       63:0] pick;
   logic        [  ADD_W-1:0] small_ext;
   logic        [  ADD_W-1:0] aligned;
   logic                      lost;
@@ -124,54 +114,22 @@ module aly_fpu_red
   fp_res_t                   rounded64;
   fp_res_t                   rounded;
   fp_red_rsp_t               rsp_nxt;
+  logic                      held_r;
 
-  // FP32 to FP64 for the widening forms, exact. A NaN keeps its payload for the NV check
-  // below.
-  always_comb begin
-    b_zeros = lead_zeros64({i_req.b[22:0], 41'd0});
-    b_frac_norm = {i_req.b[21:0], 1'b0} << b_zeros;
-    if (&i_req.b[30:23]) begin
-      b_wide = {i_req.b[31], 11'h7ff, i_req.b[22:0], 29'd0};
-    end else if (i_req.b[30:23] == '0) begin
-      if (i_req.b[22:0] == '0) begin
-        b_wide = {i_req.b[31], 63'd0};
-      end else begin
-        b_wide = {
-          i_req.b[31],
-          11'(exp_minus(EXP_I_W'(BIAS64 - BIAS32), EXP_I_W'(b_zeros))),
-          b_frac_norm,
-          29'd0
-        };
-      end
-    end else begin
-      b_wide = {i_req.b[31], 11'(i_req.b[30:23]) + 11'(BIAS64 - BIAS32), i_req.b[22:0], 29'd0};
-    end
-  end
+  assign compare = prefix_add({1'b0, mag_a}, ~{1'b0, mag_b}, 1'b1);
 
-  // operands in the result format, ordered by magnitude
+  // operands in the result format, ordered by magnitude. A chained add takes the held result
+  // straight from the response register, so one add follows another every LAT_FRED cycles.
   always_comb begin
-    is32   = !i_req.fp64 && !i_req.widen;
-    a_bits = is32 ? {32'd0, i_req.a[31:0]} : i_req.a;
-    if (i_req.widen) begin
-      b_bits = b_wide;
-    end else begin
-      b_bits = is32 ? {32'd0, i_req.b[31:0]} : i_req.b;
-    end
-    val_a = fp_unpack(a_bits, is32);
-    val_b = fp_unpack(b_bits, is32);
-    // a widened operand keeps its class, which is taken from the FP32 form
-    class_b = fp_unpack(i_req.widen ? {32'd0, i_req.b[31:0]} : b_bits, is32 || i_req.widen);
-    mag_a = is32 ? 63'(a_bits[30:0]) : a_bits[62:0];
-    mag_b = is32 ? 63'(b_bits[30:0]) : b_bits[62:0];
-    a_ge = mag_a >= mag_b;
-    mag_equal = mag_a == mag_b;
-    if (val_a.sign != class_b.sign) begin
-      a_less = val_a.sign;
-    end else if (val_a.sign) begin
-      a_less = a_ge && !mag_equal;
-    end else begin
-      a_less = !a_ge;
-    end
+    is32      = !i_req.fp64;
+    a_chained = i_req.chain ? o_rsp.result : i_req.a;
+    a_bits    = is32 ? {32'd0, a_chained[31:0]} : a_chained;
+    b_bits    = is32 ? {32'd0, i_req.b[31:0]} : i_req.b;
+    val_a     = fp_unpack(a_bits, is32);
+    val_b     = fp_unpack(b_bits, is32);
+    mag_a     = is32 ? 63'(a_bits[30:0]) : a_bits[62:0];
+    mag_b     = is32 ? 63'(b_bits[30:0]) : b_bits[62:0];
+    a_ge      = compare[64];
     exp_a = is32 ? 11'(a_bits[30:23]) : a_bits[62:52];
     exp_b = is32 ? 11'(b_bits[30:23]) : b_bits[62:52];
     if (exp_a == '0) begin
@@ -187,28 +145,34 @@ module aly_fpu_red
         exp_diff[10:0];
   end
 
-  // the special sums are settled here, min and max one stage later
+  // the special sums are settled here
   always_comb begin
     special = 1'b1;
     special_flags = '0;
     special_value = fp_qnan(is32);
-    special_flags[FFLAG_NV] = val_a.snan || class_b.snan;
-    min_max = (i_req.func == FP_RED_MIN) || (i_req.func == FP_RED_MAX);
-    if (min_max) begin
-      special_value = '0;
-    end else if (val_a.nan || class_b.nan) begin
+    special_flags[FFLAG_NV] = val_a.snan || val_b.snan;
+    if (val_a.nan || val_b.nan) begin
       special_value = fp_qnan(is32);
-    end else if (val_a.infinity && class_b.infinity && (val_a.sign != class_b.sign)) begin
+    end else if (val_a.infinity && val_b.infinity && (val_a.sign != val_b.sign)) begin
       special_flags[FFLAG_NV] = 1'b1;
     end else if (val_a.infinity) begin
       special_value = fp_inf(is32, val_a.sign);
-    end else if (class_b.infinity) begin
-      special_value = fp_inf(is32, class_b.sign);
-    end else if (val_a.zero && class_b.zero) begin
+    end else if (val_b.infinity) begin
+      special_value = fp_inf(is32, val_b.sign);
+    end else if (val_a.zero && val_b.zero) begin
       special_value =
-          fp_zero(is32, (val_a.sign == class_b.sign) ? val_a.sign : (i_req.frm == FRM_RDN));
+          fp_zero(is32, (val_a.sign == val_b.sign) ? val_a.sign : (i_req.frm == FRM_RDN));
     end else begin
       special = 1'b0;
+    end
+  end
+
+  // the response register holds a result that a chained add may take
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      held_r <= 1'b0;
+    end else if (s4_valid_r) begin
+      held_r <= 1'b1;
     end
   end
 
@@ -235,17 +199,12 @@ module aly_fpu_red
       s1_rm_r <= i_req.frm;
       s1_a_ge_r <= a_ge;
       s1_sign_a_r <= val_a.sign;
-      s1_sign_b_r <= class_b.sign;
+      s1_sign_b_r <= val_b.sign;
       s1_sig_a_r <= val_a.sig;
       s1_sig_b_r <= val_b.sig;
       s1_exp_a_r <= exp_a;
       s1_exp_b_r <= exp_b;
       s1_distance_r <= distance;
-      s1_min_max_r <= min_max;
-      s1_max_r <= i_req.func == FP_RED_MAX;
-      s1_a_less_r <= a_less;
-      s1_nan_a_r <= val_a.nan;
-      s1_nan_b_r <= class_b.nan;
       s1_special_r <= special;
       s1_special_value_r <= special_value;
       s1_special_flags_r <= special_flags;
@@ -262,30 +221,6 @@ module aly_fpu_red
     lost = (small_ext & ~({ADD_W{1'b1}} << align)) != '0;
   end
 
-  // min and max return an operand as it came, rebuilt from its fields
-  function automatic logic [63:0] repack(logic single, logic sign, logic [10:0] exp,
-                                         logic [52:0] sig);
-    logic [10:0] field;
-    field = sig[52] ? exp : '0;
-    return single ? {32'd0, sign, field[7:0], sig[51:29]} : {sign, field, sig[51:0]};
-  endfunction
-
-  always_comb begin
-    a_value = repack(s1_is32_r, s1_sign_a_r, s1_exp_a_r, s1_sig_a_r);
-    b_value = repack(s1_is32_r, s1_sign_b_r, s1_exp_b_r, s1_sig_b_r);
-    if (s1_nan_a_r && s1_nan_b_r) begin
-      pick = fp_qnan(s1_is32_r);
-    end else if (s1_nan_a_r) begin
-      pick = b_value;
-    end else if (s1_nan_b_r) begin
-      pick = a_value;
-    end else if (s1_max_r == s1_a_less_r) begin
-      pick = b_value;
-    end else begin
-      pick = a_value;
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
       s2_is32_r <= s1_is32_r;
@@ -297,7 +232,7 @@ module aly_fpu_red
       s2_sign_r <= s1_a_ge_r ? s1_sign_a_r : s1_sign_b_r;
       s2_exp_r <= s1_a_ge_r ? s1_exp_a_r : s1_exp_b_r;
       s2_special_r <= s1_special_r;
-      s2_special_value_r <= s1_min_max_r ? pick : s1_special_value_r;
+      s2_special_value_r <= s1_special_value_r;
       s2_special_flags_r <= s1_special_flags_r;
     end
   end
@@ -397,8 +332,12 @@ module aly_fpu_red
     end
   end
 
-  a_widen_fp64 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_req.widen |-> i_req.fp64);
+  a_chain_after_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_valid && i_req.chain |-> held_r);
+  a_one_add_per_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_valid && i_req.chain |-> !(s1_valid_r || s2_valid_r || s3_valid_r || s4_valid_r));
   a_static_rm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_req.frm <= 3'(FRM_RMM)));
   a_latency :

@@ -2,7 +2,7 @@ module aly_perm
   import aly_pkg::*;
   import aly_perm_pkg::*;
 #(
-    // FP reductions end as illegal until the FPU provides its adder
+    // without the FPU's reduction adder, FP reductions end as illegal
     parameter bit FP_RED = 1'b0
 ) (
     input  logic               i_clk,
@@ -48,10 +48,18 @@ module aly_perm
   logic                          red_busy;
   logic                          mask_push;
   perm_out_t                     mask_out;
-  logic                          fred_push;
-  perm_out_t                     fred_out;
-  logic                          fred_busy;
-  logic                          fred_op;
+  logic                          red_op;
+  logic                          fminmax_op;
+  logic                          fsum_op;
+  logic                          fsum_push;
+  perm_out_t                     fsum_out;
+  logic                          fsum_busy;
+  logic                          fsum_open;
+  logic        [ FSUM_CNT_W-1:0] fsum_free;
+  logic                          fsum_stage;
+  logic                          fsum_engaged;
+  logic                          fsum_more;
+  logic                          fsum_room;
   logic                          other_push;
   logic                          push;
   perm_out_t                     push_out;
@@ -82,7 +90,10 @@ module aly_perm
     end
   end
   assign op_class = perm_class(op_r.func);
-  assign fred_op = FP_RED && (op_class == CLASS_FRED);
+  // FP minimum and maximum reduce as a tree in the integer reduction engine
+  assign fminmax_op = (op_r.func == 8'(PERM_FREDMIN)) || (op_r.func == 8'(PERM_FREDMAX));
+  assign fsum_op = FP_RED && (op_class == CLASS_FRED) && !fminmax_op;
+  assign red_op = (op_class == CLASS_RED) || (FP_RED && fminmax_op);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -108,7 +119,7 @@ module aly_perm
     op_blocks = 1'b0;
     gap_nxt   = (gap_r != '0) ? gap_r - GAP_W'(1'b1) : '0;
     if (op_valid_r && op_r.last) begin
-      if (op_class == CLASS_RED) begin
+      if (red_op) begin
         op_blocks = 1'b1;
         gap_nxt   = GAP_W'(RED_GAP - 1);
       end else if (op_class == CLASS_COMPRESS) begin
@@ -128,16 +139,25 @@ module aly_perm
 
   // every op in flight may still add one queue entry, and so may a late reduction result
   always_comb begin
-    pending = queue_count + OUT_CNT_W'(red_busy) + OUT_CNT_W'(fred_busy) + OUT_CNT_W'(gap_r != '0);
+    pending = queue_count + OUT_CNT_W'(red_busy) + OUT_CNT_W'(fsum_busy) + OUT_CNT_W'(gap_r != '0);
     for (int unsigned s = 0; s < PIPE_STAGES; s++) begin
       pending = pending + OUT_CNT_W'(stage_valid[s]);
     end
   end
 
-  // one spare entry covers the second write of a vcompress, and an FP reduction takes one EG
-  // at a time because its adds are serial
+  // An FP sum takes further ops of its own into its source buffer while that has room, and
+  // nothing else until its result is written. The window sends the ops of an instruction
+  // back to back, so the op after a sum's first op is the sum's own until its last op.
+  always_comb begin
+    fsum_stage = op_valid_r && fsum_op;
+    fsum_engaged = fsum_busy || fsum_stage;
+    fsum_more = fsum_stage ? !op_r.last : fsum_open;
+    fsum_room = fsum_free > FSUM_CNT_W'(fsum_stage);
+  end
+
+  // one spare entry covers the second write of a vcompress
   assign o_ready = i_rst_n && !i_flush && !op_blocks && (gap_r == '0) &&
-                   !(op_valid_r && fred_op) && !fred_busy &&
+                   (!fsum_engaged || (fsum_more && fsum_room)) &&
                    (pending < OUT_CNT_W'(OUT_DEPTH - 1));
 
   // execution engines
@@ -170,7 +190,7 @@ module aly_perm
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(i_flush),
-      .i_valid(op_valid_r && (op_class == CLASS_RED)),
+      .i_valid(op_valid_r && red_op),
       .i_op   (op_r),
       .i_opa  (opa),
       .i_opb  (opb),
@@ -183,7 +203,8 @@ module aly_perm
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(i_flush),
-      .i_valid(op_valid_r && ((op_class == CLASS_MASK) || ((op_class == CLASS_FRED) && !FP_RED))),
+      .i_valid(op_valid_r && ((op_class == CLASS_MASK) ||
+                              (!FP_RED && (op_class == CLASS_FRED)))),
       .i_op   (op_r),
       .i_opa  (opa),
       .i_opb  (opb),
@@ -192,33 +213,35 @@ module aly_perm
       .o_out  (mask_out)
   );
 
-  aly_perm_fred u_fred (
+  aly_perm_fsum u_fsum (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_flush   (i_flush),
-      .i_valid   (op_valid_r && fred_op),
+      .i_valid   (fsum_stage),
       .i_op      (op_r),
       .i_opa     (opa),
       .i_opb     (opb),
-      .o_busy    (fred_busy),
+      .o_busy    (fsum_busy),
+      .o_open    (fsum_open),
+      .o_free    (fsum_free),
       .i_hold    (other_push),
-      .o_push    (fred_push),
-      .o_out     (fred_out),
+      .o_push    (fsum_push),
+      .o_out     (fsum_out),
       .o_fp_valid(o_fp_valid),
       .o_fp_req  (o_fp_req),
       .i_fp_valid(i_fp_valid),
       .i_fp_rsp  (i_fp_rsp)
   );
 
-  // at most one engine writes the queue in a cycle, the FP reduction waiting for a free one
+  // at most one engine writes the queue in a cycle, the FP sum waiting for a free one
   assign other_push = xbar_push || compress_push || red_push || mask_push;
-  assign push_sources = {fred_push, xbar_push, compress_push, red_push, mask_push};
+  assign push_sources = {fsum_push, xbar_push, compress_push, red_push, mask_push};
   assign push = |push_sources;
 
   always_comb begin
     push_out = mask_out;
-    if (fred_push) begin
-      push_out = fred_out;
+    if (fsum_push) begin
+      push_out = fsum_out;
     end else if (xbar_push) begin
       push_out = xbar_out;
     end else if (compress_push) begin

@@ -37,21 +37,22 @@ package aly_perm_pkg;
     CLASS_FRED
   } perm_class_e;
 
-  // add, min or max for the FP reductions, done by the FPU's adder. FP32 values sit in
-  // bits 31:0, and a widening reduction converts b from FP32 to FP64 before the operation.
-  typedef enum logic [1:0] {
-    FP_RED_ADD,
-    FP_RED_MIN,
-    FP_RED_MAX
-  } fp_red_func_e;
+  // source EGs buffered ahead of the FP sum sequencer
+  localparam int unsigned FSUM_EGS = 2;
+  localparam int unsigned FSUM_CNT_W = $clog2(FSUM_EGS + 1);
 
+  // request to response of the FPU's reduction adder, which the sum sequencer paces itself by
+  localparam int unsigned LAT_FRED = 5;
+  localparam int unsigned LAT_FRED_W = $clog2(LAT_FRED);
+
+  // one add of an FP sum, done by the FPU's reduction adder. FP32 values sit in bits 31:0. With
+  // chain set, a is the adder's own previous result, which it holds until the next add.
   typedef struct packed {
-    fp_red_func_e func;
-    logic         fp64;
-    logic         widen;
-    logic [2:0]   frm;
-    logic [63:0]  a;
-    logic [63:0]  b;
+    logic        chain;
+    logic        fp64;
+    logic [2:0]  frm;
+    logic [63:0] a;
+    logic [63:0] b;
   } fp_red_req_t;
 
   typedef struct packed {
@@ -117,6 +118,27 @@ package aly_perm_pkg;
   // the scans below are log-depth trees, because a loop carrying a running value would
   // synthesize to a chain far longer than one cycle
 
+  // sum with its carry out by a parallel prefix network, because synthesis builds a plain add
+  // as a ripple chain, far longer than a cycle at 64 bits
+  function automatic logic [64:0] prefix_add(logic [63:0] x, logic [63:0] y, logic carry_in);
+    logic [63:0] g;
+    logic [63:0] p;
+    logic [63:0] g_prev;
+    logic [63:0] p_prev;
+    g = x & y;
+    p = x ^ y;
+    g[0] = g[0] || (p[0] && carry_in);
+    for (int unsigned d = 1; d < 64; d = d * 2) begin
+      g_prev = g;
+      p_prev = p;
+      for (int unsigned i = d; i < 64; i++) begin
+        g[i] = g_prev[i] || (p_prev[i] && g_prev[i-d]);
+        p[i] = p_prev[i] && p_prev[i-d];
+      end
+    end
+    return {g[63], (x ^ y) ^ {g[62:0], carry_in}};
+  endfunction
+
   // inclusive prefix OR of an EG of mask bits
   function automatic logic [EG_W-1:0] or_through(logic [EG_W-1:0] x);
     logic [EG_W-1:0] r;
@@ -176,6 +198,26 @@ package aly_perm_pkg;
       pos[j] = |(lowest & weight);
     end
     return pos;
+  endfunction
+
+  // FP32 to FP64, exact. A signaling NaN stays signaling, so the adder still raises NV for it.
+  function automatic logic [63:0] fp32_to_fp64(logic [31:0] x);
+    logic [LANE_W-1:0]         reversed;
+    logic [LANE_POS_BITS-1:0] zeros;
+    logic [22:0]               fraction;
+    for (int unsigned k = 0; k < LANE_W; k++) begin
+      reversed[k] = (k < 23) ? x[22-k] : 1'b0;
+    end
+    zeros = lane_first(reversed);
+    fraction = x[22:0] << (zeros + LANE_POS_BITS'(1));
+    if (x[30:23] == '1) begin
+      return {x[31], 11'h7FF, x[22:0], 29'd0};
+    end else if (x[30:0] == '0) begin
+      return {x[31], 63'd0};
+    end else if (x[30:23] == '0) begin
+      return {x[31], 11'd896 - 11'(zeros), fraction, 29'd0};
+    end
+    return {x[31], 11'(x[30:23]) + 11'd896, x[22:0], 29'd0};
   endfunction
 
 endpackage

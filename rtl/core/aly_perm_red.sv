@@ -26,6 +26,9 @@ module aly_perm_red
     sew_e                width;
     logic [EG_IDX_W-1:0] base;
     logic [63:0]         start;
+    logic                fp;
+    logic                any;
+    logic                invalid;
   } ctrl_t;
 
   // operand stage
@@ -33,6 +36,8 @@ module aly_perm_red
   sew_e               width;
   logic  [  EG_W-1:0] operand;
   logic  [      63:0] start;
+  logic               fp_op;
+  logic               signaling;
 
   // accumulate stage
   logic               s1_valid_r;
@@ -42,6 +47,12 @@ module aly_perm_red
   logic  [  EG_W-1:0] s1_operand_r;
   logic  [  EG_W-1:0] acc_r;
   logic  [  EG_W-1:0] acc_nxt;
+  logic               s1_any_r;
+  logic               s1_invalid_r;
+  logic               any_r;
+  logic               invalid_r;
+  logic               any_nxt;
+  logic               invalid_nxt;
 
   // folding stages
   logic  [       3:0] fold_valid_r;
@@ -52,19 +63,72 @@ module aly_perm_red
   logic  [LANE_W-1:0] fold3_r;
   logic  [LANE_W-1:0] lane_fold;
   logic  [LANE_W-1:0] result;
+  logic  [       4:0] result_flags;
+
+  // FP minimum and maximum drop a NaN operand, give the canonical NaN when both are NaN, and
+  // order -0.0 below +0.0
+  function automatic logic [63:0] fp_pick(logic [63:0] a, logic [63:0] b, logic max,
+                                          int unsigned bits);
+    logic [63:0] magnitude;
+    logic [63:0] infinity;
+    logic [63:0] mag_a;
+    logic [63:0] mag_b;
+    logic [64:0] difference;
+    logic        sign_a;
+    logic        sign_b;
+    logic        nan_a;
+    logic        nan_b;
+    logic        less;
+    magnitude = (bits == 64) ? 64'h7FFF_FFFF_FFFF_FFFF : 64'h7FFF_FFFF;
+    infinity = (bits == 64) ? 64'h7FF0_0000_0000_0000 : 64'h7F80_0000;
+    mag_a = a & magnitude;
+    mag_b = b & magnitude;
+    sign_a = (bits == 64) ? a[63] : a[31];
+    sign_b = (bits == 64) ? b[63] : b[31];
+    nan_a = mag_a > infinity;
+    nan_b = mag_b > infinity;
+    difference = prefix_add(mag_a, ~mag_b, 1'b1);
+    if (sign_a != sign_b) begin
+      less = sign_a;
+    end else if (sign_a) begin
+      less = difference[64] && (difference[63:0] != '0);
+    end else begin
+      less = !difference[64];
+    end
+    if (nan_a && nan_b) begin
+      return (bits == 64) ? 64'h7FF8_0000_0000_0000 : 64'h7FC0_0000;
+    end else if (nan_a) begin
+      return b;
+    end else if (nan_b) begin
+      return a;
+    end
+    return (less != max) ? a : b;
+  endfunction
+
+  function automatic logic fp_signaling(logic [62:0] x, sew_e sew);
+    if (sew == SEW64) begin
+      return (x[62:52] == '1) && !x[51] && (x[50:0] != '0);
+    end
+    return (x[30:23] == '1) && !x[22] && (x[21:0] != '0);
+  endfunction
 
   function automatic logic [63:0] elem_op(logic [63:0] a, logic [63:0] b, logic [7:0] func,
                                           int unsigned bits);
     logic [63:0] keep;
     logic [63:0] ua;
     logic [63:0] ub;
+    logic [64:0] difference;
     logic        less_u;
     logic        less_s;
     keep = (bits == 64) ? '1 : ((64'd1 << bits) - 64'd1);
     ua = a & keep;
     ub = b & keep;
-    less_u = ua < ub;
+    difference = prefix_add(ua, ~ub & keep, 1'b1);
+    less_u = !difference[bits];
     less_s = (ua[bits-1] != ub[bits-1]) ? ua[bits-1] : less_u;
+    if ((func == 8'(PERM_FREDMIN)) || (func == 8'(PERM_FREDMAX))) begin
+      return (bits >= 32) ? fp_pick(ua, ub, func == 8'(PERM_FREDMAX), bits) : ua;
+    end
     case (func)
       8'(PERM_REDAND): return ua & ub;
       8'(PERM_REDOR): return ua | ub;
@@ -73,7 +137,7 @@ module aly_perm_red
       8'(PERM_REDMIN): return less_s ? ua : ub;
       8'(PERM_REDMAXU): return less_u ? ub : ua;
       8'(PERM_REDMAX): return less_s ? ub : ua;
-      default: return (ua + ub) & keep;
+      default: return 64'(prefix_add(ua, ub, 1'b0)) & keep;
     endcase
   endfunction
 
@@ -104,7 +168,8 @@ module aly_perm_red
     return lanes;
   endfunction
 
-  // neutral element for masked-off inputs
+  // neutral element for masked-off inputs. FP minimum and maximum take the canonical NaN, which
+  // they drop, so an empty lane passes the other input.
   function automatic logic [63:0] identity(logic [7:0] func, sew_e sew);
     logic [63:0] ones;
     logic [63:0] top;
@@ -114,6 +179,8 @@ module aly_perm_red
       8'(PERM_REDAND), 8'(PERM_REDMINU): return ones;
       8'(PERM_REDMIN): return ones ^ top;
       8'(PERM_REDMAX): return top;
+      8'(PERM_FREDMIN), 8'(PERM_FREDMAX):
+      return (sew == SEW64) ? 64'h7FF8_0000_0000_0000 : 64'h7FC0_0000;
       default: return '0;
     endcase
   endfunction
@@ -165,7 +232,7 @@ module aly_perm_red
             if (m < 8) operand[m*32+:32] = 32'(low + high);
           end
           SEW32, SEW64: begin
-            if (m < 4) operand[m*64+:64] = low + high;
+            if (m < 4) operand[m*64+:64] = 64'(prefix_add(low, high, 1'b0));
           end
           default: ;
         endcase
@@ -185,6 +252,19 @@ module aly_perm_red
           end
           default: ;
         endcase
+      end
+    end
+  end
+
+  // FP minimum and maximum: any active element, and any signaling NaN among them
+  assign fp_op = (i_op.func == 8'(PERM_FREDMIN)) || (i_op.func == 8'(PERM_FREDMAX));
+
+  always_comb begin
+    signaling = 1'b0;
+    for (int unsigned k = 0; k < MAX_ELEMS_EG / 4; k++) begin
+      if (i_op.elem_en[k] && ((i_op.sew == SEW32) || (k < MAX_ELEMS_EG / 8)) &&
+          fp_signaling(63'(eg_elem(i_opa, i_op.sew, EG_ELEM_W'(k))), i_op.sew)) begin
+        signaling = 1'b1;
       end
     end
   end
@@ -219,6 +299,11 @@ module aly_perm_red
       s1_ctrl_r.func <= i_op.func;
       s1_ctrl_r.width <= width;
       s1_ctrl_r.base <= i_op.dst.eg - EG_IDX_W'(i_op.idx);
+      s1_ctrl_r.fp <= fp_op;
+      s1_ctrl_r.any <= 1'b0;
+      s1_ctrl_r.invalid <= 1'b0;
+      s1_any_r <= fp_op && (i_op.elem_en != '0);
+      s1_invalid_r <= fp_op && signaling;
       if (i_op.first) begin
         s1_ctrl_r.start <= start;
       end
@@ -231,14 +316,20 @@ module aly_perm_red
       acc_nxt[l*LANE_W+:LANE_W] = lane_op(acc_r[l*LANE_W+:LANE_W], s1_operand_r[l*LANE_W+:LANE_W],
                                           s1_ctrl_r.func, s1_ctrl_r.width);
     end
+    any_nxt = any_r || s1_any_r;
+    invalid_nxt = invalid_r || s1_invalid_r;
     if (s1_first_r) begin
       acc_nxt = s1_operand_r;
+      any_nxt = s1_any_r;
+      invalid_nxt = s1_invalid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
       acc_r <= acc_nxt;
+      any_r <= any_nxt;
+      invalid_r <= invalid_nxt;
     end
   end
 
@@ -247,6 +338,8 @@ module aly_perm_red
     if (s1_valid_r && s1_last_r) begin
       fold0_r <= acc_nxt;
       fold_ctrl_r[0] <= s1_ctrl_r;
+      fold_ctrl_r[0].any <= any_nxt;
+      fold_ctrl_r[0].invalid <= invalid_nxt;
     end
     if (fold_valid_r[0]) begin
       for (int unsigned l = 0; l < LANES / 2; l++) begin
@@ -288,7 +381,18 @@ module aly_perm_red
     end
   end
 
-  assign result = lane_op(fold3_r, fold_ctrl_r[3].start, fold_ctrl_r[3].func, fold_ctrl_r[3].width);
+  // an FP minimum or maximum with no active element returns the start value as it is
+  always_comb begin
+    result = lane_op(fold3_r, fold_ctrl_r[3].start, fold_ctrl_r[3].func, fold_ctrl_r[3].width);
+    result_flags = '0;
+    if (fold_ctrl_r[3].fp) begin
+      if (!fold_ctrl_r[3].any) begin
+        result = fold_ctrl_r[3].start;
+      end
+      result_flags[FFLAG_NV] = fold_ctrl_r[3].any && (fold_ctrl_r[3].invalid ||
+          fp_signaling(63'(fold_ctrl_r[3].start), fold_ctrl_r[3].width));
+    end
+  end
 
   always_comb begin
     o_out = '0;
@@ -299,12 +403,16 @@ module aly_perm_red
     o_out.sew = fold_ctrl_r[3].width;
     o_out.elem_en = MAX_ELEMS_EG'(1'b1);
     o_out.data = EG_W'(result);
+    o_out.fflags = result_flags;
   end
 
   assign o_push = fold_valid_r[3];
   assign o_busy = |fold_valid_r;
 
   // assertions
+  a_fp_width :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && fp_op |-> (i_op.sew == SEW32) || (i_op.sew == SEW64));
   a_one_fold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_valid_r && s1_last_r |-> fold_valid_r[2:0] == '0);

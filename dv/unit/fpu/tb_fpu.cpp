@@ -55,8 +55,10 @@ constexpr int kDivLat64 = 60;
 constexpr int kDivLat32 = 31;
 constexpr int kRedLat = 5;
 
-enum RedFunc { RED_ADD, RED_MIN, RED_MAX };
-const char* kRedNames[3] = {"add", "min", "max"};
+// the adder only adds; FP minimum and maximum reduce in the permutation unit, whose bench runs
+// the fixture's minimum and maximum vectors
+enum RedFunc { RED_ADD };
+const char* kRedNames[1] = {"add"};
 
 // one request to the reduction port, with its expected response
 struct RedReq {
@@ -74,11 +76,22 @@ uint64_t red_reference(const RedReq& r, uint8_t& fl) {
   uint64_t a = r.a & (f.frac_bits == 52 ? ~0ull : 0xffffffffull);
   uint64_t b = r.widen ? fp::convert(fp::kF64, fp::kF32, r.b & 0xffffffffull, r.frm, fl)
                        : r.b & (f.frac_bits == 52 ? ~0ull : 0xffffffffull);
-  switch (r.func) {
-    case RED_MIN: return fp::min(f, a, b, fl);
-    case RED_MAX: return fp::max(f, a, b, fl);
-    default: return fp::add(f, a, b, r.frm, fl);
+  return fp::add(f, a, b, r.frm, fl);
+}
+
+// the permutation unit widens FP32 elements exactly before they reach the adder, keeping a
+// signaling NaN signaling
+uint64_t widen_bits(uint64_t b) {
+  uint64_t sign = (b >> 31) & 1, exp = (b >> 23) & 0xff, frac = b & 0x7fffff;
+  if (exp == 0xff) return sign << 63 | 0x7ffull << 52 | frac << 29;
+  if (exp == 0 && frac == 0) return sign << 63;
+  if (exp == 0) {
+    int zeros = 0;
+    while (!(frac & (1u << (22 - zeros)))) zeros++;
+    uint64_t norm = (frac << (zeros + 1)) & 0x7fffff;
+    return sign << 63 | uint64_t(896 - zeros) << 52 | norm << 29;
   }
+  return sign << 63 | (exp + 896) << 52 | frac << 29;
 }
 
 bool is_div(int f) { return f == DIV || f == RDIV || f == SQRT; }
@@ -600,7 +613,8 @@ class Bench {
         std::string name = v.op.substr(5);
         r.widen = name[0] == 'w';
         if (r.widen) name = name.substr(1);
-        r.func = name == "min" ? RED_MIN : (name == "max" ? RED_MAX : RED_ADD);
+        if (name != "add") continue;
+        r.func = RED_ADD;
         r.fp64 = v.width == 64;
         r.frm = v.rm;
         r.a = v.a;
@@ -670,7 +684,7 @@ class Bench {
   // random reduction request, edge-biased, a fifth of the sums near cancellation
   RedReq random_red() {
     RedReq r;
-    r.func = rng_.below(4) == 0 ? RED_MIN + rng_.below(2) : RED_ADD;
+    r.func = RED_ADD;
     r.fp64 = rng_.chance(50);
     r.widen = r.fp64 && rng_.chance(40);
     r.frm = rng_.below(5);
@@ -693,9 +707,8 @@ class Bench {
   void drive_red() {
     top_->i_red_valid = 0;
     top_->i_flush = 0;
-    top_->i_red_func = rng_.below(3);
+    top_->i_red_chain = 0;
     top_->i_red_fp64 = rng_.below(2);
-    top_->i_red_widen = rng_.below(2);
     top_->i_red_frm = rng_.below(5);
     top_->i_red_a = rng_.next();
     top_->i_red_b = rng_.next();
@@ -703,12 +716,11 @@ class Bench {
     if (red_more_ && rng_.chance(red_rate_)) {
       if (red_source_(r)) {
         top_->i_red_valid = 1;
-        top_->i_red_func = r.func;
-        top_->i_red_fp64 = r.fp64;
-        top_->i_red_widen = r.widen;
+        top_->i_red_chain = 0;
+        top_->i_red_fp64 = r.fp64 || r.widen;
         top_->i_red_frm = r.frm;
         top_->i_red_a = r.a;
-        top_->i_red_b = r.b;
+        top_->i_red_b = r.widen ? widen_bits(r.b) : r.b;
         red_pending_[cycle_ + kRedLat] = r;
       } else {
         red_more_ = false;
@@ -781,12 +793,11 @@ class Bench {
         if (t == 0) {
           RedReq r = random_red();
           top_->i_red_valid = 1;
-          top_->i_red_func = r.func;
-          top_->i_red_fp64 = r.fp64;
-          top_->i_red_widen = r.widen;
+          top_->i_red_chain = 0;
+          top_->i_red_fp64 = r.fp64 || r.widen;
           top_->i_red_frm = r.frm;
           top_->i_red_a = r.a;
-          top_->i_red_b = r.b;
+          top_->i_red_b = r.widen ? widen_bits(r.b) : r.b;
           red_pending_[cycle_ + kRedLat] = r;
         }
         if (t == at) {

@@ -3,7 +3,6 @@ module tb_fpu_top
   import aly_window_pkg::LAT_W;
   import aly_perm_pkg::fp_red_req_t;
   import aly_perm_pkg::fp_red_rsp_t;
-  import aly_perm_pkg::fp_red_func_e;
 (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
@@ -32,9 +31,8 @@ module tb_fpu_top
     input  logic [        EG_W-1:0] i_rd2,
     input  logic                    i_flush,
     input  logic                    i_red_valid,
-    input  logic [             1:0] i_red_func,
+    input  logic                    i_red_chain,
     input  logic                    i_red_fp64,
-    input  logic                    i_red_widen,
     input  logic [             2:0] i_red_frm,
     input  logic [            63:0] i_red_a,
     input  logic [            63:0] i_red_b,
@@ -100,9 +98,8 @@ module tb_fpu_top
     rd_data[1] = i_rd1;
     rd_data[2] = i_rd2;
     red_req = '{
-        func: fp_red_func_e'(i_red_func),
+        chain: i_red_chain,
         fp64: i_red_fp64,
-        widen: i_red_widen,
         frm: i_red_frm,
         a: i_red_a,
         b: i_red_b
@@ -140,6 +137,6 @@ module tb_fpu_top
   assign o_code_rec7 = 8'(FPU_REC7);
   assign o_red_result = red_rsp.result;
   assign o_red_fflags = red_rsp.fflags;
-  assign o_red_lat = 8'(aly_fpu_pkg::LAT_FRED);
+  assign o_red_lat = 8'(aly_perm_pkg::LAT_FRED);
 
 endmodule

@@ -97,6 +97,8 @@ struct Active {
 std::mt19937_64 rng;
 uint8_t vrf[kNumRegs][kRegBytes];
 uint64_t cycle_count = 0;
+// request to response of the FPU's reduction adder
+constexpr int kAdderLatency = 5;
 int passed = 0, failed = 0;
 int func_passed[FUNC_COUNT] = {};
 int flushes = 0;
@@ -630,13 +632,8 @@ struct Bench {
   int issue_rate = 100;
   bool tag_busy[kTags] = {};
   int next_tag = 0;
-  int fp_latency = 3;
-  struct FpResponse {
-    uint64_t due;
-    uint64_t result;
-    uint8_t flags;
-  };
-  std::deque<FpResponse> fp_queue;
+  // issue to completion of the last FP sum, for the cycle figures
+  int last_fsum_cycles = 0;
 
   void fail(Active& a, const char* what) {
     std::printf("FAIL %s tag %d: %s (sew %d lmul %d vl %d vstart %d vm %d scalar %llx vd %d "
@@ -785,15 +782,19 @@ struct Bench {
       ok = false;
     }
     int latency = int(cycle_count - a.last_issue);
-    if (grant_mode == 0 && !(is_fred(a.insn.func) && TB_FP_RED) && latency > max_latency)
-      max_latency = latency;
-    bool serial = is_fred(a.insn.func) && TB_FP_RED;
-    if (grant_mode == 0 && !serial && latency > 24) {
+    bool fsum = TB_FP_RED && is_fred(a.insn.func) && a.insn.func != FREDMIN &&
+                a.insn.func != FREDMAX;
+    if (grant_mode == 0 && !fsum && latency > max_latency) max_latency = latency;
+    if (grant_mode == 0 && !fsum && latency > 24) {
       fail(a, "completion later than the bound after the last op");
       ok = false;
     }
     int total = int(cycle_count - a.first_issue);
-    int bound = serial ? a.insn.vl * (fp_latency + 3) + 8 * a.nops + 30 : 8 * a.nops + 30;
+    // an FP sum adds one active element every kAdderLatency cycles
+    int active_count = 0;
+    for (int i = 0; i < a.insn.vl; i++) active_count += a.insn.vm || mask_bit(0, i);
+    if (fsum) last_fsum_cycles = total;
+    int bound = fsum ? active_count * kAdderLatency + 8 * a.nops + 30 : 8 * a.nops + 30;
     if (grant_mode == 0 && total > bound) {
       fail(a, "completion later than the bound for its vl");
       ok = false;
@@ -822,13 +823,6 @@ struct Bench {
       set_wide(dut->i_rd_data2, random_eg());
     }
     pending_read = false;
-    dut->i_fp_valid = 0;
-    if (!fp_queue.empty() && fp_queue.front().due <= cycle_count) {
-      dut->i_fp_valid = 1;
-      dut->i_fp_result = fp_queue.front().result;
-      dut->i_fp_fflags = fp_queue.front().flags;
-      fp_queue.pop_front();
-    }
     dut->i_valid = 0;
     dut->i_wr_gnt = 0;
     dut->eval();
@@ -880,23 +874,6 @@ struct Bench {
     }
     if (dut->o_done_valid) finish(dut->o_done_tag);
 
-    // FP adder stand-in with a fixed latency
-    if (dut->o_fp_valid) {
-      using namespace aly::fp;
-      uint8_t flags = 0;
-      Format format = dut->o_fp_fp64 ? kF64 : kF32;
-      uint64_t b = dut->o_fp_b;
-      int rm = dut->o_fp_frm;
-      if (dut->o_fp_widen) b = convert(kF64, kF32, b & 0xFFFFFFFFULL, rm, flags);
-      uint64_t a = dut->o_fp_a;
-      uint64_t r;
-      switch (dut->o_fp_func) {
-        case 1: r = min(format, a, b, flags); break;
-        case 2: r = max(format, a, b, flags); break;
-        default: r = add(format, a, b, rm, flags); break;
-      }
-      fp_queue.push_back({cycle_count + uint64_t(fp_latency), r, flags});
-    }
     tick();
   }
 
@@ -904,7 +881,6 @@ struct Bench {
   void flush_now(bool use_reset) {
     dut->i_valid = 0;
     dut->i_wr_gnt = 0;
-    dut->i_fp_valid = 0;
     if (use_reset) dut->i_rst_n = 0;
     else dut->i_flush = 1;
     dut->eval();
@@ -918,7 +894,6 @@ struct Bench {
     dut->i_flush = 0;
     open.clear();
     queue.clear();
-    fp_queue.clear();
     pending_read = false;
     for (auto& t : tag_busy) t = false;
     flushes++;
@@ -945,6 +920,118 @@ struct Bench {
     }
   }
 };
+
+// one FP reduction over vs2 = v16 group and vs1 = v8, result in v4
+void run_fred(Bench& bench, int f, int sew, int lmul, int vl, bool vm, int frm, uint64_t start,
+              const std::vector<uint64_t>& elems) {
+  bench.drain();
+  Insn in;
+  in.func = f;
+  in.sew = sew;
+  in.lmul = lmul;
+  in.vl = vl;
+  in.vd = 4;
+  in.vs1 = 8;
+  in.vs2 = 16;
+  in.vm = vm;
+  in.frm = frm;
+  int eb = 1 << sew;
+  set_elem(vrf[8], (sew == 3 || is_wide(f)) ? 8 : 4, 0, start);
+  for (size_t i = 0; i < elems.size(); i++) set_elem(vrf[16], eb, int(i), elems[i]);
+  bench.submit(in);
+  bench.drain();
+}
+
+// sums the reference must give in element order, and the cycle figures of long sums
+void directed_fsum(Bench& bench) {
+  using namespace aly::fp;
+  if (!TB_FP_RED) return;
+  const uint64_t big = 0x4341C37937E08000ULL;  // 1e16
+  const uint64_t one = 0x3FF0000000000000ULL;
+  const uint64_t minus_zero = 0x8000000000000000ULL;
+  const uint64_t inf = 0x7FF0000000000000ULL;
+  std::vector<uint64_t> review = {big, one, one, one, big | minus_zero, one, one, one};
+  uint8_t flags = 0;
+  uint64_t sum = 0;
+  for (uint64_t e : review) sum = add(kF64, sum, e, 0, flags);
+  if (sum != 0x4008000000000000ULL || flags != kNx) {
+    std::printf("FAIL reference sum of the review vector is %llx flags %x, expected 3.0 with NX\n",
+                (unsigned long long)sum, flags);
+    failed++;
+  }
+  randomize_vrf();
+  for (int f : {FREDUSUM, FREDOSUM}) {
+    run_fred(bench, f, 3, 0, 8, true, 0, 0, review);
+    // -0.0 and +0.0 under RDN, an all -0.0 vector, opposite infinities
+    run_fred(bench, f, 3, 0, 1, true, 2, minus_zero, {0});
+    run_fred(bench, f, 3, 0, 1, true, 2, 0, {minus_zero});
+    run_fred(bench, f, 3, 0, 8, true, 0, minus_zero, std::vector<uint64_t>(8, minus_zero));
+    run_fred(bench, f, 2, 0, 16, true, 3, 0x80000000ULL, std::vector<uint64_t>(16, 0x80000000ULL));
+    run_fred(bench, f, 3, 0, 3, true, 0, 0, {inf, one, inf | minus_zero});
+    run_fred(bench, f, 3, 0, 2, true, 0, inf | minus_zero, {inf, one});
+  }
+
+  // issue to completion at full issue rate, every element active
+  int saved_rate = bench.issue_rate, saved_mode = bench.grant_mode;
+  bench.issue_rate = 100;
+  bench.grant_mode = 0;
+  for (int f : {FREDUSUM, FREDOSUM}) {
+    for (int sew = 2; sew <= 3; sew++) {
+      randomize_vrf();
+      int n = sew == 3 ? 64 : 128;
+      std::vector<uint64_t> elems(n);
+      for (int i = 0; i < n; i++) elems[i] = sew == 3 ? (one + (uint64_t(i) << 44)) : (0x3F800000ULL + (uint64_t(i) << 15));
+      run_fred(bench, f, sew, 3, n, true, 0, 0, elems);
+      std::printf("perm: %s SEW %d LMUL 8 vl %d: %d cycles from the first op to completion\n",
+                  kFuncName[f], 8 << sew, n, bench.last_fsum_cycles);
+    }
+  }
+  bench.issue_rate = saved_rate;
+  bench.grant_mode = saved_mode;
+}
+
+// the SoftFloat minimum and maximum vectors as one-element reductions, vs1[0] = a, vs2[0] = b
+void fixture_minmax(Bench& bench) {
+  using namespace aly::fp;
+  if (!TB_FP_RED) return;
+  const char* path = "dv/tests/fixtures/fpu/softfloat_vectors.txt";
+  FILE* file = std::fopen(path, "r");
+  if (!file) {
+    std::printf("FAIL cannot open %s\n", path);
+    failed++;
+    return;
+  }
+  char line[256];
+  int count = 0;
+  while (std::fgets(line, sizeof line, file)) {
+    char op[32];
+    int width, rm;
+    unsigned long long a, b, c, r;
+    unsigned fl;
+    if (std::sscanf(line, "%31s %d %d %llx %llx %llx %llx %x", op, &width, &rm, &a, &b, &c, &r,
+                    &fl) != 8)
+      continue;
+    std::string name = op;
+    if (name != "fred_min" && name != "fred_max") continue;
+    int f = name == "fred_min" ? FREDMIN : FREDMAX;
+    Format format = width == 64 ? kF64 : kF32;
+    uint8_t flags = 0;
+    uint64_t ref = f == FREDMIN ? min(format, a, b, flags) : max(format, a, b, flags);
+    if (ref != r || flags != fl) {
+      std::printf("FAIL reference %s %llx %llx gives %llx/%x, the fixture %llx/%x\n", op, a, b,
+                  (unsigned long long)ref, flags, r, fl);
+      failed++;
+    }
+    run_fred(bench, f, width == 64 ? 3 : 2, 0, 1, true, rm, a, {b});
+    count++;
+  }
+  std::fclose(file);
+  if (count == 0) {
+    std::printf("FAIL no minimum or maximum vectors in %s\n", path);
+    failed++;
+  }
+  std::printf("perm: %d SoftFloat minimum and maximum vectors\n", count);
+}
 
 // FP reduction corner cases: NaN and -0.0 in an ordered sum, empty unordered sums
 void directed_fp(Bench& bench) {
@@ -984,6 +1071,8 @@ void directed_fp(Bench& bench) {
     }
   }
   bench.drain();
+  directed_fsum(bench);
+  fixture_minmax(bench);
 }
 
 }  // namespace
@@ -1012,7 +1101,6 @@ int main(int argc, char** argv) {
       randomize_vrf();
       bench.grant_mode = int((round / 64) % 4);
       bench.issue_rate = (round / 64) % 2 ? 100 : 60;
-      bench.fp_latency = 1 + int(rnd(6));
     }
     int func = round % FUNC_COUNT;
     if (rnd(2)) func = int(rnd(FUNC_COUNT));

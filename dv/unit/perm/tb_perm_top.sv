@@ -51,15 +51,7 @@ module tb_perm_top
     output logic [            63:0] o_done_scalar,
     output logic [             4:0] o_done_fflags,
     output logic                    o_fp_valid,
-    output logic [             1:0] o_fp_func,
-    output logic                    o_fp_fp64,
-    output logic                    o_fp_widen,
-    output logic [             2:0] o_fp_frm,
-    output logic [            63:0] o_fp_a,
-    output logic [            63:0] o_fp_b,
-    input  logic                    i_fp_valid,
-    input  logic [            63:0] i_fp_result,
-    input  logic [             4:0] i_fp_fflags
+    output logic                    o_fp_rsp_valid
 );
 
   fp_red_req_t            fp_req;
@@ -103,7 +95,6 @@ module tb_perm_top
   assign rd_data[1] = i_rd_data1;
   assign rd_data[2] = i_rd_data2;
 
-  assign fp_rsp = '{result: i_fp_result, fflags: i_fp_fflags};
 
   aly_perm #(
       .FP_RED(FP_RED)
@@ -120,16 +111,20 @@ module tb_perm_top
       .o_done    (done),
       .o_fp_valid(o_fp_valid),
       .o_fp_req  (fp_req),
-      .i_fp_valid(i_fp_valid),
+      .i_fp_valid(o_fp_rsp_valid),
       .i_fp_rsp  (fp_rsp)
   );
 
-  assign o_fp_func = fp_req.func;
-  assign o_fp_fp64 = fp_req.fp64;
-  assign o_fp_widen = fp_req.widen;
-  assign o_fp_frm = fp_req.frm;
-  assign o_fp_a = fp_req.a;
-  assign o_fp_b = fp_req.b;
+  // the FPU's reduction adder, as the design connects it
+  aly_fpu_red u_fpu_red (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
+      .i_valid(o_fp_valid),
+      .i_req  (fp_req),
+      .o_valid(o_fp_rsp_valid),
+      .o_rsp  (fp_rsp)
+  );
 
   assign o_wr_valid = wr.valid;
   assign o_wr_tag = wr.tag;

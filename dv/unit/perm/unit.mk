@@ -1,11 +1,14 @@
 PERM_TEST_DIR := build/test-perm
 PERM_TEST_SRC := rtl/pkg/aly_pkg.sv \
   rtl/core/aly_perm_pkg.sv \
+  rtl/core/aly_fpu_pkg.sv \
+  rtl/core/aly_fpu_norm.sv \
+  rtl/core/aly_fpu_red.sv \
   rtl/lib/aly_fifo.sv \
   rtl/core/aly_perm_xbar.sv \
   rtl/core/aly_perm_compress.sv \
   rtl/core/aly_perm_red.sv \
-  rtl/core/aly_perm_fred.sv \
+  rtl/core/aly_perm_fsum.sv \
   rtl/core/aly_perm_mask.sv \
   rtl/core/aly_perm.sv \
   dv/unit/perm/tb_perm_top.sv
@@ -16,8 +19,8 @@ JOBS ?= $(shell nproc)
 
 UNIT_TESTS += test-perm
 
-# built twice: with the FP reduction sequencer on an FP adder stand-in, and as shipped
-# today, where FP reductions end as illegal
+# built twice: with the FP reductions on the FPU's reduction adder, and without them, where
+# FP reductions end as illegal
 .PHONY: test-perm
 test-perm:
 	for fp in 1 0; do \
