@@ -1,6 +1,7 @@
 module aly_fpu_cvt
   import aly_pkg::*;
   import aly_fpu_pkg::*;
+  import aly_perm_pkg::prefix_add;
 (
     input  logic           i_clk,
     input  logic           i_rst_n,
@@ -77,6 +78,8 @@ module aly_fpu_cvt
   logic            rest;
   logic            too_big;
   logic    [116:0] shifted;
+  logic    [ 63:0] int_max;
+  logic    [ 63:0] int_limit;
 
   // stage c: rounding and range
   logic            c_valid_r;
@@ -87,8 +90,9 @@ module aly_fpu_cvt
   logic            c_rest_r;
   logic            c_too_big_r;
   logic            c_sign_r;
+  logic    [ 63:0] c_int_max_r;
+  logic    [ 63:0] c_int_limit_r;
   logic            c_dst32_r;
-  logic    [  1:0] c_int_log2_r;
   logic            c_signed_r;
   logic            c_odd_r;
   logic    [  2:0] c_rm_r;
@@ -96,10 +100,13 @@ module aly_fpu_cvt
   logic    [ 63:0] c_special_value_r;
   logic    [  4:0] c_special_flags_r;
   logic            int_up;
-  logic    [ 63:0] int_rounded;
-  logic    [ 63:0] int_max;
+  // the sums drop their carry and the compare keeps only its carry
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [ 64:0] int_rounded;
+  logic    [ 64:0] int_negated;
+  logic    [ 64:0] int_headroom;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic    [ 63:0] int_min;
-  logic    [ 64:0] int_limit;
   logic            int_overflow;
   fp_res_t         int_res;
   fp_res_t         res;
@@ -231,8 +238,26 @@ module aly_fpu_cvt
     end
   end
 
+  // integer range, settled a stage ahead of the rounding so the limit compare starts from flops
+  always_comb begin
+    int_max = 64'hffff_ffff_ffff_ffff >> (7'd64 - (7'd8 << b_int_log2_r));
+    if (b_int_log2_r == 2'd3) begin
+      int_max = '1;
+    end
+    if (b_signed_r) begin
+      int_max = int_max >> 1;
+    end
+    if (b_value_r.sign && !b_value_r.nan) begin
+      int_limit = b_signed_r ? int_max + 64'd1 : 64'd0;
+    end else begin
+      int_limit = int_max;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (b_valid_r) begin
+      c_int_max_r <= int_max;
+      c_int_limit_r <= int_limit;
       c_kind_r <= b_kind_r;
       c_raw_r <= raw;
       c_whole_r <= whole;
@@ -241,7 +266,6 @@ module aly_fpu_cvt
       c_too_big_r <= too_big || b_value_r.infinity || b_value_r.nan;
       c_sign_r <= b_value_r.sign && !b_value_r.nan;
       c_dst32_r <= b_dst32_r;
-      c_int_log2_r <= b_int_log2_r;
       c_signed_r <= b_signed_r;
       c_odd_r <= b_odd_r;
       c_rm_r <= b_rm_r;
@@ -251,28 +275,21 @@ module aly_fpu_cvt
     end
   end
 
-  // integer rounding and saturation
+  // integer rounding and saturation, by prefix adders
   always_comb begin
     int_up = round_up(c_rm_r, c_sign_r, c_whole_r[0], c_guard_r, c_rest_r);
-    int_rounded = c_whole_r + 64'(int_up);
-    int_max = 64'hffff_ffff_ffff_ffff >> (7'd64 - (7'd8 << c_int_log2_r));
-    if (c_int_log2_r == 2'd3) begin
-      int_max = '1;
-    end
-    if (c_signed_r) begin
-      int_max = int_max >> 1;
-    end
-    int_min = c_signed_r ? ~int_max : '0;
-    int_limit = c_sign_r ? (c_signed_r ? 65'(int_max) + 65'd1 : 65'd0) : 65'(int_max);
+    int_rounded = prefix_add(c_whole_r, '0, int_up);
+    int_negated = prefix_add(~c_whole_r, '0, !int_up);
+    int_headroom = prefix_add(c_int_limit_r, ~c_whole_r, 1'b1);
+    int_min = c_signed_r ? ~c_int_max_r : '0;
     // the limit and the negation are taken from the value before rounding, beside the add
-    int_overflow = c_too_big_r || (65'(c_whole_r) > int_limit) ||
-        (int_up && (65'(c_whole_r) == int_limit));
+    int_overflow = c_too_big_r || !int_headroom[64] || (int_up && (c_whole_r == c_int_limit_r));
     int_res.flags = '0;
     if (int_overflow) begin
-      int_res.value = c_sign_r ? int_min : int_max;
+      int_res.value = c_sign_r ? int_min : c_int_max_r;
       int_res.flags[FFLAG_NV] = 1'b1;
     end else begin
-      int_res.value = c_sign_r ? (~c_whole_r + 64'(!int_up)) : int_rounded;
+      int_res.value = c_sign_r ? int_negated[63:0] : int_rounded[63:0];
       int_res.flags[FFLAG_NX] = c_guard_r || c_rest_r;
     end
 
