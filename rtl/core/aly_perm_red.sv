@@ -65,46 +65,6 @@ module aly_perm_red
   logic  [LANE_W-1:0] result;
   logic  [       4:0] result_flags;
 
-  // FP minimum and maximum drop a NaN operand, give the canonical NaN when both are NaN, and
-  // order -0.0 below +0.0
-  function automatic logic [63:0] fp_pick(logic [63:0] a, logic [63:0] b, logic max,
-                                          int unsigned bits);
-    logic [63:0] magnitude;
-    logic [63:0] infinity;
-    logic [63:0] mag_a;
-    logic [63:0] mag_b;
-    logic [64:0] difference;
-    logic        sign_a;
-    logic        sign_b;
-    logic        nan_a;
-    logic        nan_b;
-    logic        less;
-    magnitude = (bits == 64) ? 64'h7FFF_FFFF_FFFF_FFFF : 64'h7FFF_FFFF;
-    infinity = (bits == 64) ? 64'h7FF0_0000_0000_0000 : 64'h7F80_0000;
-    mag_a = a & magnitude;
-    mag_b = b & magnitude;
-    sign_a = (bits == 64) ? a[63] : a[31];
-    sign_b = (bits == 64) ? b[63] : b[31];
-    nan_a = mag_a > infinity;
-    nan_b = mag_b > infinity;
-    difference = prefix_add(mag_a, ~mag_b, 1'b1);
-    if (sign_a != sign_b) begin
-      less = sign_a;
-    end else if (sign_a) begin
-      less = difference[64] && (difference[63:0] != '0);
-    end else begin
-      less = !difference[64];
-    end
-    if (nan_a && nan_b) begin
-      return (bits == 64) ? 64'h7FF8_0000_0000_0000 : 64'h7FC0_0000;
-    end else if (nan_a) begin
-      return b;
-    end else if (nan_b) begin
-      return a;
-    end
-    return (less != max) ? a : b;
-  endfunction
-
   function automatic logic fp_signaling(logic [62:0] x, sew_e sew);
     if (sew == SEW64) begin
       return (x[62:52] == '1) && !x[51] && (x[50:0] != '0);
@@ -112,31 +72,60 @@ module aly_perm_red
     return (x[30:23] == '1) && !x[22] && (x[21:0] != '0);
   endfunction
 
+  // One compare serves every minimum and maximum: signed integers flip their sign bit, and FP
+  // values map to a key whose unsigned order is the FP order with -0.0 below +0.0. FP minimum
+  // and maximum drop a NaN operand and give the canonical NaN when both are NaN.
   function automatic logic [63:0] elem_op(logic [63:0] a, logic [63:0] b, logic [7:0] func,
                                           int unsigned bits);
     logic [63:0] keep;
+    logic [63:0] top;
+    logic [63:0] infinity;
     logic [63:0] ua;
     logic [63:0] ub;
+    logic [63:0] key_a;
+    logic [63:0] key_b;
     logic [64:0] difference;
-    logic        less_u;
-    logic        less_s;
+    logic        fp;
+    logic        less;
+    logic        nan_a;
+    logic        nan_b;
     keep = (bits == 64) ? '1 : ((64'd1 << bits) - 64'd1);
+    top = 64'd1 << (bits - 1);
+    infinity = (bits == 64) ? 64'h7FF0_0000_0000_0000 : 64'h7F80_0000;
     ua = a & keep;
     ub = b & keep;
-    difference = prefix_add(ua, ~ub & keep, 1'b1);
-    less_u = !difference[bits];
-    less_s = (ua[bits-1] != ub[bits-1]) ? ua[bits-1] : less_u;
-    if ((func == 8'(PERM_FREDMIN)) || (func == 8'(PERM_FREDMAX))) begin
-      return (bits >= 32) ? fp_pick(ua, ub, func == 8'(PERM_FREDMAX), bits) : ua;
+    fp = (func == 8'(PERM_FREDMIN)) || (func == 8'(PERM_FREDMAX));
+    key_a = ua;
+    key_b = ub;
+    if (fp) begin
+      key_a = ((ua & top) != '0) ? (~ua & keep) : (ua | top);
+      key_b = ((ub & top) != '0) ? (~ub & keep) : (ub | top);
+    end else if ((func == 8'(PERM_REDMIN)) || (func == 8'(PERM_REDMAX))) begin
+      key_a = ua ^ top;
+      key_b = ub ^ top;
     end
+    difference = prefix_add(key_a, ~key_b & keep, 1'b1);
+    less = !difference[bits];
+    nan_a = (ua & ~top) > infinity;
+    nan_b = (ub & ~top) > infinity;
     case (func)
       8'(PERM_REDAND): return ua & ub;
       8'(PERM_REDOR): return ua | ub;
       8'(PERM_REDXOR): return ua ^ ub;
-      8'(PERM_REDMINU): return less_u ? ua : ub;
-      8'(PERM_REDMIN): return less_s ? ua : ub;
-      8'(PERM_REDMAXU): return less_u ? ub : ua;
-      8'(PERM_REDMAX): return less_s ? ub : ua;
+      8'(PERM_REDMINU), 8'(PERM_REDMIN): return less ? ua : ub;
+      8'(PERM_REDMAXU), 8'(PERM_REDMAX): return less ? ub : ua;
+      8'(PERM_FREDMIN), 8'(PERM_FREDMAX): begin
+        if (bits < 32) begin
+          return ua;
+        end else if (nan_a && nan_b) begin
+          return (bits == 64) ? 64'h7FF8_0000_0000_0000 : 64'h7FC0_0000;
+        end else if (nan_a) begin
+          return ub;
+        end else if (nan_b) begin
+          return ua;
+        end
+        return (less != (func == 8'(PERM_FREDMAX))) ? ua : ub;
+      end
       default: return 64'(prefix_add(ua, ub, 1'b0)) & keep;
     endcase
   endfunction
