@@ -70,7 +70,7 @@ Units
      - Read data registered, writes visible to reads from the next cycle
    * - ``aly_alu``
      - Per-lane integer and fixed-point ALU with a combinational shifter
-     - Write 2 cycles after issue
+     - Write 3 cycles after issue (operand pick and widening, then execution)
    * - ``aly_mul``
      - Per-lane 64x64 multiplier and multiply-add, fixed-point multiply, divider
      - Write 4 cycles after issue; divide latency fixed per SEW

@@ -1,4 +1,5 @@
 rtl/pkg/aly_pkg.sv
+rtl/core/aly_alu_pkg.sv
 rtl/core/aly_perm_pkg.sv
 rtl/core/aly_decode_pkg.sv
 rtl/core/aly_fpu_pkg.sv

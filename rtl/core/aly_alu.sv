@@ -1,65 +1,26 @@
 module aly_alu
   import aly_pkg::*;
+  import aly_alu_pkg::*;
 (
-    input  alu_op_e                      i_func,
-    input  sew_e                         i_sew,
-    input  vxrm_e                        i_vxrm,
-    input  logic                         i_vm,
-    input  logic    [               1:0] i_a_spread,
-    input  logic                         i_b_narrow,
-    input  logic    [        LANE_W-1:0] i_a,
-    input  logic    [        LANE_W-1:0] i_b,
-    input  logic    [MAX_ELEMS_LANE-1:0] i_elem_en,
-    input  logic    [MAX_ELEMS_LANE-1:0] i_mask_bits,
-    output logic    [        LANE_W-1:0] o_result,
-    output logic                         o_vxsat
+    input  alu_ctrl_t                      i_ctrl,
+    input  sew_e                           i_sew,
+    input  vxrm_e                          i_vxrm,
+    input  logic                           i_vm,
+    // operands arrive widened to the element width
+    input  logic      [        LANE_W-1:0] i_a,
+    input  logic      [        LANE_W-1:0] i_b,
+    input  logic      [MAX_ELEMS_LANE-1:0] i_elem_en,
+    input  logic      [MAX_ELEMS_LANE-1:0] i_mask_bits,
+    output logic      [        LANE_W-1:0] o_result,
+    output logic                           o_vxsat
 );
 
   localparam int unsigned ELEM_IDX_W = $clog2(MAX_ELEMS_LANE);
-  localparam int unsigned NUM_SEWS = 4;
   localparam int unsigned AMOUNT_W = $clog2(LANE_W);
 
   function automatic logic [ELEM_IDX_W-1:0] elem_index(int unsigned bit_index, sew_e sew);
     return ELEM_IDX_W'(bit_index >> (32'd3 + 32'(sew)));
   endfunction
-
-  typedef enum logic [3:0] {
-    RES_SUM,
-    RES_LOGIC,
-    RES_LEFT,
-    RES_RIGHT,
-    RES_MASK,
-    RES_MINMAX,
-    RES_MERGE,
-    RES_A,
-    RES_B,
-    RES_SAT,
-    RES_ROUND,
-    RES_NARROW
-  } result_e;
-
-  typedef enum logic [1:0] {
-    CIN_ZERO,
-    CIN_ONE,
-    CIN_MASK,
-    CIN_NOT_MASK
-  } carry_e;
-
-  typedef enum logic [1:0] {
-    LOGIC_AND,
-    LOGIC_OR,
-    LOGIC_XOR
-  } logic_e;
-
-  typedef enum logic [2:0] {
-    CMP_EQ,
-    CMP_NE,
-    CMP_LT,
-    CMP_LE,
-    CMP_GT,
-    CMP_CARRY,
-    CMP_BORROW
-  } compare_e;
 
   // element helpers
   function automatic logic [LANE_W-1:0] expand(logic [MAX_ELEMS_LANE-1:0] elems, sew_e sew);
@@ -99,25 +60,6 @@ module aly_alu
       end
     end
     return elems;
-  endfunction
-
-  function automatic logic [LANE_W-1:0] extend(logic [LANE_W-1:0] data, sew_e sew,
-                                               logic [1:0] spread, logic signed_ext);
-    logic [LANE_W-1:0] result;
-    result = data;
-    for (int unsigned s = 1; s < NUM_SEWS; s++) begin
-      for (int unsigned k = 1; k <= s; k++) begin
-        if ((sew == sew_e'(s)) && (spread == 2'(k))) begin
-          for (int unsigned j = 0; j < (LANE_W >> (3 + s)); j++) begin
-            for (int unsigned p = 0; p < (8 << s); p++) begin
-              result[j*(8<<s)+p] = (p < ((8 << s) >> k)) ? data[j*((8<<s)>>k)+p] :
-                  (signed_ext && data[j*((8<<s)>>k)+((8<<s)>>k)-1]);
-            end
-          end
-        end
-      end
-    end
-    return result;
   endfunction
 
   result_e                       result_sel;
@@ -189,183 +131,21 @@ module aly_alu
   logic     [        LANE_W-1:0] narrow_src;
   logic     [        LANE_W-1:0] narrow_out;
 
-  // decode
-  always_comb begin
-    result_sel = RES_SUM;
-    carry_sel = CIN_ZERO;
-    logic_sel = LOGIC_AND;
-    compare_sel = CMP_EQ;
-    sign = 1'b0;
-    swap = 1'b0;
-    invert_y = 1'b0;
-    flip = 1'b0;
-    invert_logic_b = 1'b0;
-    invert_logic_out = 1'b0;
-    pick_b_on_lt = 1'b0;
-    average = 1'b0;
-    clip = 1'b0;
-    saturating = 1'b0;
-
-    case (i_func)
-      ALU_ADD, ALU_WADDU, ALU_WADDU_W: ;
-      ALU_WADD, ALU_WADD_W: sign = 1'b1;
-      ALU_SUB, ALU_WSUBU, ALU_WSUBU_W: begin
-        invert_y  = 1'b1;
-        carry_sel = CIN_ONE;
-      end
-      ALU_WSUB, ALU_WSUB_W: begin
-        invert_y = 1'b1;
-        carry_sel = CIN_ONE;
-        sign = 1'b1;
-      end
-      ALU_RSUB: begin
-        swap = 1'b1;
-        invert_y = 1'b1;
-        carry_sel = CIN_ONE;
-      end
-      ALU_ADC: carry_sel = CIN_MASK;
-      ALU_SBC: begin
-        invert_y  = 1'b1;
-        carry_sel = CIN_NOT_MASK;
-      end
-      ALU_MADC: begin
-        carry_sel   = i_vm ? CIN_ZERO : CIN_MASK;
-        result_sel  = RES_MASK;
-        compare_sel = CMP_CARRY;
-      end
-      ALU_MSBC: begin
-        invert_y = 1'b1;
-        carry_sel = i_vm ? CIN_ONE : CIN_NOT_MASK;
-        result_sel = RES_MASK;
-        compare_sel = CMP_BORROW;
-      end
-
-      ALU_AND, ALU_MAND: result_sel = RES_LOGIC;
-      ALU_OR, ALU_MOR: begin
-        result_sel = RES_LOGIC;
-        logic_sel  = LOGIC_OR;
-      end
-      ALU_XOR, ALU_MXOR: begin
-        result_sel = RES_LOGIC;
-        logic_sel  = LOGIC_XOR;
-      end
-      ALU_MNAND: begin
-        result_sel = RES_LOGIC;
-        invert_logic_out = 1'b1;
-      end
-      ALU_MANDN: begin
-        result_sel = RES_LOGIC;
-        invert_logic_b = 1'b1;
-      end
-      ALU_MNOR: begin
-        result_sel = RES_LOGIC;
-        logic_sel = LOGIC_OR;
-        invert_logic_out = 1'b1;
-      end
-      ALU_MORN: begin
-        result_sel = RES_LOGIC;
-        logic_sel = LOGIC_OR;
-        invert_logic_b = 1'b1;
-      end
-      ALU_MXNOR: begin
-        result_sel = RES_LOGIC;
-        logic_sel = LOGIC_XOR;
-        invert_logic_out = 1'b1;
-      end
-
-      ALU_SLL: result_sel = RES_LEFT;
-      ALU_SRL: result_sel = RES_RIGHT;
-      ALU_SRA: begin
-        result_sel = RES_RIGHT;
-        sign = 1'b1;
-      end
-
-      ALU_MINU, ALU_MIN, ALU_MAXU, ALU_MAX: begin
-        result_sel = RES_MINMAX;
-        invert_y = 1'b1;
-        carry_sel = CIN_ONE;
-        sign = (i_func == ALU_MIN) || (i_func == ALU_MAX);
-        flip = sign;
-        pick_b_on_lt = (i_func == ALU_MAXU) || (i_func == ALU_MAX);
-      end
-
-      ALU_MSEQ, ALU_MSNE: begin
-        result_sel  = RES_MASK;
-        compare_sel = (i_func == ALU_MSEQ) ? CMP_EQ : CMP_NE;
-      end
-      ALU_MSLTU, ALU_MSLT, ALU_MSLEU, ALU_MSLE, ALU_MSGTU, ALU_MSGT: begin
-        result_sel = RES_MASK;
-        invert_y = 1'b1;
-        carry_sel = CIN_ONE;
-        sign = (i_func == ALU_MSLT) || (i_func == ALU_MSLE) || (i_func == ALU_MSGT);
-        flip = sign;
-        if ((i_func == ALU_MSLTU) || (i_func == ALU_MSLT)) begin
-          compare_sel = CMP_LT;
-        end else if ((i_func == ALU_MSLEU) || (i_func == ALU_MSLE)) begin
-          compare_sel = CMP_LE;
-        end else begin
-          compare_sel = CMP_GT;
-        end
-      end
-
-      ALU_MERGE: result_sel = RES_MERGE;
-      ALU_MV: result_sel = RES_B;
-      ALU_MVR, ALU_ZEXT: result_sel = RES_A;
-      ALU_SEXT: begin
-        result_sel = RES_A;
-        sign = 1'b1;
-      end
-
-      ALU_NSRL: result_sel = RES_NARROW;
-      ALU_NSRA: begin
-        result_sel = RES_NARROW;
-        sign = 1'b1;
-      end
-
-      ALU_SADDU, ALU_SADD: begin
-        result_sel = RES_SAT;
-        saturating = 1'b1;
-        sign = i_func == ALU_SADD;
-      end
-      ALU_SSUBU, ALU_SSUB: begin
-        result_sel = RES_SAT;
-        saturating = 1'b1;
-        invert_y = 1'b1;
-        carry_sel = CIN_ONE;
-        sign = i_func == ALU_SSUB;
-      end
-
-      ALU_AADDU, ALU_AADD: begin
-        result_sel = RES_ROUND;
-        average = 1'b1;
-        sign = i_func == ALU_AADD;
-      end
-      ALU_ASUBU, ALU_ASUB: begin
-        result_sel = RES_ROUND;
-        average = 1'b1;
-        invert_y = 1'b1;
-        carry_sel = CIN_ONE;
-        sign = i_func == ALU_ASUB;
-      end
-
-      ALU_SSRL: result_sel = RES_ROUND;
-      ALU_SSRA: begin
-        result_sel = RES_ROUND;
-        sign = 1'b1;
-      end
-      ALU_NCLIPU: begin
-        result_sel = RES_NARROW;
-        clip = 1'b1;
-      end
-      ALU_NCLIP: begin
-        result_sel = RES_NARROW;
-        clip = 1'b1;
-        sign = 1'b1;
-      end
-
-      default: ;
-    endcase
-  end
+  // controls
+  assign result_sel = i_ctrl.result_sel;
+  assign carry_sel = i_ctrl.carry_sel;
+  assign logic_sel = i_ctrl.logic_sel;
+  assign compare_sel = i_ctrl.compare_sel;
+  assign sign = i_ctrl.sign;
+  assign swap = i_ctrl.swap;
+  assign invert_y = i_ctrl.invert_y;
+  assign flip = i_ctrl.flip;
+  assign invert_logic_b = i_ctrl.invert_logic_b;
+  assign invert_logic_out = i_ctrl.invert_logic_out;
+  assign pick_b_on_lt = i_ctrl.pick_b_on_lt;
+  assign average = i_ctrl.average;
+  assign clip = i_ctrl.clip;
+  assign saturating = i_ctrl.saturating;
 
   // operands
   always_comb begin
@@ -378,8 +158,8 @@ module aly_alu
       msb_mask[i] = (i & ((8 << i_sew) - 1)) == ((8 << i_sew) - 1);
     end
 
-    a_ext = extend(i_a, i_sew, i_a_spread, sign);
-    b_ext = extend(i_b, i_sew, {1'b0, i_b_narrow}, sign);
+    a_ext = i_a;
+    b_ext = i_b;
 
     adder_x = (swap ? b_ext : a_ext) ^ (flip ? msb_mask : '0);
     adder_y = (swap ? a_ext : b_ext) ^ (flip ? msb_mask : '0) ^ {LANE_W{invert_y}};

@@ -1,5 +1,6 @@
 module aly_alu_cluster
   import aly_pkg::*;
+  import aly_alu_pkg::*;
 (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -12,46 +13,66 @@ module aly_alu_cluster
     output vrf_wr_t            o_wr
 );
 
-  alu_op_e                       func;
-  logic                          widen_a;
-  logic                          wide;
-  sew_e                          width;
-  logic     [               1:0] a_spread;
-  logic     [        LANE_W-1:0] scalar_bcast;
-  logic     [MAX_ELEMS_LANE-1:0] lane_en      [LANES];
-  logic     [MAX_ELEMS_LANE-1:0] lane_mask    [LANES];
-  logic     [  VRF_RD_PORTS-1:0] a_pick;
-  logic     [  VRF_RD_PORTS-1:0] b_pick;
+  // issue: decode
+  alu_op_e                        func;
+  alu_ctrl_t                      ctrl;
+  logic                           widen_a;
+  logic                           wide;
+  sew_e                           width;
+  logic      [               1:0] a_spread;
+  logic      [        LANE_W-1:0] scalar_bcast;
+  logic      [MAX_ELEMS_LANE-1:0] lane_en       [LANES];
+  logic      [MAX_ELEMS_LANE-1:0] lane_mask     [LANES];
+  logic      [  VRF_RD_PORTS-1:0] a_pick;
+  logic      [  VRF_RD_PORTS-1:0] b_pick;
 
-  logic                          op_valid_r;
-  logic                          op_wr_r;
-  alu_op_e                       func_r       [LANES];
-  sew_e                          width_r      [LANES];
-  vxrm_e                         vxrm_r       [LANES];
-  logic                          vm_r         [LANES];
-  logic     [               1:0] a_spread_r   [LANES];
-  logic                          b_narrow_r   [LANES];
-  logic     [        LANE_W-1:0] scalar_r;
-  logic     [  VRF_RD_PORTS-1:0] a_pick_r     [LANES];
-  logic     [  VRF_RD_PORTS-1:0] b_pick_r     [LANES];
-  logic     [         LANES-1:0] b_scalar_r;
-  logic     [MAX_ELEMS_LANE-1:0] lane_en_r    [LANES];
-  logic     [MAX_ELEMS_LANE-1:0] lane_mask_r  [LANES];
-  logic     [  MAX_ELEMS_EG-1:0] elem_en_r;
-  logic     [         TAG_W-1:0] tag_r;
-  vrf_dst_t                      dst_r;
-  logic                          last_r;
+  // operand read
+  logic                           rd_valid_r;
+  logic                           rd_wr_r;
+  alu_ctrl_t                      rd_ctrl_r;
+  sew_e                           rd_width_r    [LANES];
+  logic                           rd_sign_r     [LANES];
+  logic      [               1:0] rd_a_spread_r [LANES];
+  logic                           rd_b_narrow_r [LANES];
+  logic      [  VRF_RD_PORTS-1:0] rd_a_pick_r   [LANES];
+  logic      [  VRF_RD_PORTS-1:0] rd_b_pick_r   [LANES];
+  logic      [         LANES-1:0] rd_b_scalar_r;
+  logic      [        LANE_W-1:0] rd_scalar_r;
+  vxrm_e                          rd_vxrm_r;
+  logic                           rd_vm_r;
+  logic      [MAX_ELEMS_LANE-1:0] rd_lane_en_r  [LANES];
+  logic      [MAX_ELEMS_LANE-1:0] rd_lane_mask_r[LANES];
+  logic      [  MAX_ELEMS_EG-1:0] rd_elem_en_r;
+  logic      [         TAG_W-1:0] rd_tag_r;
+  vrf_dst_t                       rd_dst_r;
+  logic                           rd_last_r;
+  logic      [          EG_W-1:0] opnd_a;
+  logic      [          EG_W-1:0] opnd_b;
 
-  logic     [          EG_W-1:0] opnd_a;
-  logic     [          EG_W-1:0] opnd_b;
-  logic     [          EG_W-1:0] result;
-  logic     [         LANES-1:0] lane_vxsat;
-  vrf_wr_t                       wr_nxt;
-  vrf_wr_t                       wr_r;
+  // execute
+  logic                           ex_valid_r;
+  logic                           ex_wr_r;
+  alu_ctrl_t                      ex_ctrl_r     [LANES];
+  sew_e                           ex_width_r    [LANES];
+  vxrm_e                          ex_vxrm_r     [LANES];
+  logic                           ex_vm_r       [LANES];
+  logic      [        LANE_W-1:0] ex_a_r        [LANES];
+  logic      [        LANE_W-1:0] ex_b_r        [LANES];
+  logic      [MAX_ELEMS_LANE-1:0] ex_lane_en_r  [LANES];
+  logic      [MAX_ELEMS_LANE-1:0] ex_lane_mask_r[LANES];
+  logic      [  MAX_ELEMS_EG-1:0] ex_elem_en_r;
+  logic      [         TAG_W-1:0] ex_tag_r;
+  vrf_dst_t                       ex_dst_r;
+  logic                           ex_last_r;
+  logic      [          EG_W-1:0] result;
+  logic      [         LANES-1:0] lane_vxsat;
+  vrf_wr_t                        wr_nxt;
+  vrf_wr_t                        wr_r;
 
   // op width, spreads, scalar and lane enables
   always_comb begin
     func = alu_op_e'(i_op.func);
+    ctrl = alu_decode(func, i_op.vm);
     widen_a = func inside {ALU_WADDU, ALU_WADD, ALU_WSUBU, ALU_WSUB};
     wide = widen_a || (func inside {ALU_WADDU_W, ALU_WADD_W, ALU_WSUBU_W, ALU_WSUB_W,
                                     ALU_NSRL, ALU_NSRA, ALU_NCLIPU, ALU_NCLIP});
@@ -79,7 +100,7 @@ module aly_alu_cluster
     for (int unsigned l = 0; l < LANES; l++) begin
       lane_en[l]   = '0;
       lane_mask[l] = '0;
-      for (int unsigned s = 0; s < 4; s++) begin
+      for (int unsigned s = 0; s < NUM_SEWS; s++) begin
         if (width == sew_e'(s)) begin
           for (int unsigned j = 0; j < (MAX_ELEMS_LANE >> s); j++) begin
             lane_en[l][j]   = i_op.elem_en[l*(MAX_ELEMS_LANE>>s)+j];
@@ -90,65 +111,97 @@ module aly_alu_cluster
     end
   end
 
+  // the port selects and the width are copied per lane to keep their load small
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      op_valid_r <= 1'b0;
-      op_wr_r <= 1'b0;
+      rd_valid_r <= 1'b0;
+      rd_wr_r <= 1'b0;
     end else begin
-      op_valid_r <= i_valid;
-      op_wr_r <= i_valid && i_op.wr;
+      rd_valid_r <= i_valid;
+      rd_wr_r <= i_valid && i_op.wr;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      scalar_r <= scalar_bcast;
+      rd_ctrl_r <= ctrl;
+      rd_scalar_r <= scalar_bcast;
+      rd_vxrm_r <= vxrm_e'(i_op.vxrm);
+      rd_vm_r <= i_op.vm;
       for (int unsigned l = 0; l < LANES; l++) begin
-        func_r[l]     <= func;
-        width_r[l]    <= width;
-        vxrm_r[l]     <= vxrm_e'(i_op.vxrm);
-        vm_r[l]       <= i_op.vm;
-        a_spread_r[l] <= a_spread;
-        b_narrow_r[l] <= wide;
-        a_pick_r[l]   <= a_pick;
-        b_pick_r[l]   <= b_pick;
-        b_scalar_r[l] <= !(|b_pick);
+        rd_width_r[l]    <= width;
+        rd_sign_r[l]     <= ctrl.sign;
+        rd_a_spread_r[l] <= a_spread;
+        rd_b_narrow_r[l] <= wide;
+        rd_a_pick_r[l]   <= a_pick;
+        rd_b_pick_r[l]   <= b_pick;
+        rd_b_scalar_r[l] <= !(|b_pick);
       end
-      lane_en_r <= lane_en;
-      lane_mask_r <= lane_mask;
-      elem_en_r <= i_op.elem_en;
-      tag_r <= i_op.tag;
-      dst_r <= i_op.dst;
-      last_r <= i_op.last;
+      rd_lane_en_r <= lane_en;
+      rd_lane_mask_r <= lane_mask;
+      rd_elem_en_r <= i_op.elem_en;
+      rd_tag_r <= i_op.tag;
+      rd_dst_r <= i_op.dst;
+      rd_last_r <= i_op.last;
     end
   end
 
   // operand pick, the scalar stands in for vs1
-  // the port selects are decoded at issue, and they and the op fields are copied per lane to keep
-  // their load small
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
       opnd_a[l*LANE_W+:LANE_W] = '0;
-      opnd_b[l*LANE_W+:LANE_W] = scalar_r & {LANE_W{b_scalar_r[l]}};
+      opnd_b[l*LANE_W+:LANE_W] = rd_scalar_r & {LANE_W{rd_b_scalar_r[l]}};
       for (int unsigned p = 0; p < VRF_RD_PORTS; p++) begin
-        opnd_a[l*LANE_W+:LANE_W] |= i_rd_data[p][l*LANE_W+:LANE_W] & {LANE_W{a_pick_r[l][p]}};
-        opnd_b[l*LANE_W+:LANE_W] |= i_rd_data[p][l*LANE_W+:LANE_W] & {LANE_W{b_pick_r[l][p]}};
+        opnd_a[l*LANE_W+:LANE_W] |= i_rd_data[p][l*LANE_W+:LANE_W] & {LANE_W{rd_a_pick_r[l][p]}};
+        opnd_b[l*LANE_W+:LANE_W] |= i_rd_data[p][l*LANE_W+:LANE_W] & {LANE_W{rd_b_pick_r[l][p]}};
       end
+    end
+  end
+
+  // operands widened and controls copied per lane ahead of the execute cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ex_valid_r <= 1'b0;
+      ex_wr_r <= 1'b0;
+    end else begin
+      ex_valid_r <= rd_valid_r;
+      ex_wr_r <= rd_wr_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_valid_r) begin
+      for (int unsigned l = 0; l < LANES; l++) begin
+        ex_a_r[l] <= alu_extend(
+            opnd_a[l*LANE_W+:LANE_W], rd_width_r[l], rd_a_spread_r[l], rd_sign_r[l]
+        );
+        ex_b_r[l] <= alu_extend(
+            opnd_b[l*LANE_W+:LANE_W], rd_width_r[l], {1'b0, rd_b_narrow_r[l]}, rd_sign_r[l]
+        );
+        ex_ctrl_r[l] <= rd_ctrl_r;
+        ex_width_r[l] <= rd_width_r[l];
+        ex_vxrm_r[l] <= rd_vxrm_r;
+        ex_vm_r[l] <= rd_vm_r;
+      end
+      ex_lane_en_r <= rd_lane_en_r;
+      ex_lane_mask_r <= rd_lane_mask_r;
+      ex_elem_en_r <= rd_elem_en_r;
+      ex_tag_r <= rd_tag_r;
+      ex_dst_r <= rd_dst_r;
+      ex_last_r <= rd_last_r;
     end
   end
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     aly_alu u_alu (
-        .i_func     (func_r[l]),
-        .i_sew      (width_r[l]),
-        .i_vxrm     (vxrm_r[l]),
-        .i_vm       (vm_r[l]),
-        .i_a_spread (a_spread_r[l]),
-        .i_b_narrow (b_narrow_r[l]),
-        .i_a        (opnd_a[l*LANE_W+:LANE_W]),
-        .i_b        (opnd_b[l*LANE_W+:LANE_W]),
-        .i_elem_en  (lane_en_r[l]),
-        .i_mask_bits(lane_mask_r[l]),
+        .i_ctrl     (ex_ctrl_r[l]),
+        .i_sew      (ex_width_r[l]),
+        .i_vxrm     (ex_vxrm_r[l]),
+        .i_vm       (ex_vm_r[l]),
+        .i_a        (ex_a_r[l]),
+        .i_b        (ex_b_r[l]),
+        .i_elem_en  (ex_lane_en_r[l]),
+        .i_mask_bits(ex_lane_mask_r[l]),
         .o_result   (result[l*LANE_W+:LANE_W]),
         .o_vxsat    (lane_vxsat[l])
     );
@@ -157,14 +210,14 @@ module aly_alu_cluster
   // write request, all zero when idle so port 0 can OR the fixed pipes
   always_comb begin
     wr_nxt = '0;
-    if (op_wr_r) begin
+    if (ex_wr_r) begin
       wr_nxt.valid = 1'b1;
-      wr_nxt.tag = tag_r;
-      wr_nxt.dst = dst_r;
-      wr_nxt.sew = width_r[0];
-      wr_nxt.elem_en = elem_en_r;
+      wr_nxt.tag = ex_tag_r;
+      wr_nxt.dst = ex_dst_r;
+      wr_nxt.sew = ex_width_r[0];
+      wr_nxt.elem_en = ex_elem_en_r;
       wr_nxt.data = result;
-      wr_nxt.last = last_r;
+      wr_nxt.last = ex_last_r;
       wr_nxt.vxsat = |lane_vxsat;
     end
   end
@@ -189,7 +242,7 @@ module aly_alu_cluster
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_valid && i_op.wr) |-> ##LAT_ALU o_wr.valid);
   a_no_spurious_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr.valid |-> $past(op_valid_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr.valid |-> $past(ex_valid_r));
   a_idle_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_wr.valid |-> (o_wr == '0));
 

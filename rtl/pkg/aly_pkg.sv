@@ -383,7 +383,7 @@ package aly_pkg;
 
   // issue-to-write latencies of the fixed pipes: the op issues in cycle t and its
   // write request is presented to write port 0 in cycle t + LAT
-  localparam int unsigned LAT_ALU = 2;
+  localparam int unsigned LAT_ALU = 3;
   localparam int unsigned LAT_MUL = 4;
   localparam int unsigned LAT_FMA = 6;
   localparam int unsigned RESV_DEPTH = 128;

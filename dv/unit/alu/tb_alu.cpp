@@ -561,6 +561,9 @@ bool Bench::check(const Expected& e) {
   return true;
 }
 
+// issue-to-write cycles of the ALU (LAT_ALU)
+static const uint64_t kLatency = 3;
+
 int Bench::run(int cycles) {
   std::deque<Expected> pending;
   Eg rd_now[3];
@@ -607,8 +610,8 @@ int Bench::run(int cycles) {
       pending.push_back(e);
     }
 
-    // the op issued one step ago has its write on the output now
-    if (!pending.empty() && pending.front().issue + 1 == cycle_ - 1) {
+    // the op issued kLatency steps ago has its write on the output now
+    if (!pending.empty() && pending.front().issue + kLatency == cycle_) {
       check(pending.front());
       pending.pop_front();
     } else if (top_->o_valid) {

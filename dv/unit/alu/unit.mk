@@ -1,5 +1,6 @@
 ALU_TEST_DIR := build/test-alu
 ALU_TEST_SRC := rtl/pkg/aly_pkg.sv \
+  rtl/core/aly_alu_pkg.sv \
   rtl/core/aly_alu_adder.sv \
   rtl/core/aly_alu_incr.sv \
   rtl/core/aly_alu_shifter.sv \
