@@ -2,22 +2,23 @@ module aly_decode
   import aly_pkg::*;
   import aly_decode_pkg::*;
 (
-    input  logic      [       31:0] i_bits,
-    input  opv_desc_t               i_desc,
-    input  logic      [       63:0] i_rs1,
-    input  logic      [       63:0] i_rs2,
-    input  logic      [        2:0] i_frm,
-    input  logic      [CP_ID_W-1:0] i_id,
-    input  vtype_t                  i_vtype,
-    input  logic      [   VL_W-1:0] i_vl,
-    input  logic      [   VL_W-1:0] i_vstart,
-    input  logic      [        1:0] i_vxrm,
-    output insn_t                   o_insn,
-    output logic                    o_vset,
-    output logic                    o_fof,
-    output logic                    o_csr,
-    output logic                    o_csr_write,
-    output logic      [       63:0] o_csr_operand
+    input  logic       [       31:0] i_bits,
+    input  opv_desc_t                i_desc,
+    input  mem_width_t               i_mem_width,
+    input  logic       [       63:0] i_rs1,
+    input  logic       [       63:0] i_rs2,
+    input  logic       [        2:0] i_frm,
+    input  logic       [CP_ID_W-1:0] i_id,
+    input  vtype_t                   i_vtype,
+    input  logic       [   VL_W-1:0] i_vl,
+    input  logic       [   VL_W-1:0] i_vstart,
+    input  logic       [        1:0] i_vxrm,
+    output insn_t                    o_insn,
+    output logic                     o_vset,
+    output logic                     o_fof,
+    output logic                     o_csr,
+    output logic                     o_csr_write,
+    output logic       [       63:0] o_csr_operand
 );
 
   localparam int unsigned CNT_W = VL_W + 1;
@@ -245,19 +246,9 @@ module aly_decode
   logic        [      3:0] mem_factor;
   logic        [      8:0] mem_ops;
 
-  always_comb begin
-    mem_width_ok = 1'b1;
-    case (funct3)
-      3'b000: mem_width_eew = SEW8;
-      3'b101: mem_width_eew = SEW16;
-      3'b110: mem_width_eew = SEW32;
-      3'b111: mem_width_eew = SEW64;
-      default: begin
-        mem_width_eew = SEW8;
-        mem_width_ok  = 1'b0;
-      end
-    endcase
-  end
+  // the width field is decoded a stage early
+  assign mem_width_ok = i_mem_width.ok;
+  assign mem_width_eew = i_mem_width.eew;
 
   assign mem_indexed = mop[0];
   assign mem_whole = (mop == MOP_UNIT) && (vs2 == LUMOP_WHOLE);

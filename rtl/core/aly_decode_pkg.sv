@@ -185,4 +185,26 @@ package aly_decode_pkg;
     return sum[VL_W:0];
   endfunction
 
+  // element width of a load or store width field
+  typedef struct packed {
+    logic ok;
+    sew_e eew;
+  } mem_width_t;
+
+  function automatic mem_width_t mem_width(logic [2:0] funct3);
+    mem_width_t width;
+    width.ok = 1'b1;
+    case (funct3)
+      3'b000: width.eew = SEW8;
+      3'b101: width.eew = SEW16;
+      3'b110: width.eew = SEW32;
+      3'b111: width.eew = SEW64;
+      default: begin
+        width.eew = SEW8;
+        width.ok  = 1'b0;
+      end
+    endcase
+    return width;
+  endfunction
+
 endpackage
