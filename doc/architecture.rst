@@ -140,6 +140,9 @@ destination overlaps the group and each older reader of its destination.
 * Write after write: EG e may be written once every recorded older writer that
   covers e has written it.
 
+Read progress is recorded in the cycle after the op issues, which releases a younger
+writer one cycle after the read it waits for.
+
 Recording every overlapping writer, not only the latest, matters when groups of
 different LMUL overlap: a vadd to v9 that finishes early must not release a reader
 of v8 and v9 while an older divide still owes v8.

@@ -58,6 +58,9 @@ module aly_scoreboard
   vec_t                                          writer;
   vec_t                                          retire_mask;
   logic [ UNITS-1:0][  GROUPS-1:0][   EGP_W-1:0] rd_after;
+  logic [ UNITS-1:0]                             rd_issue_r;
+  logic [ UNITS-1:0][   TAG_W-1:0]               rd_tag_r;
+  logic [ UNITS-1:0][  GROUPS-1:0][   EGP_W-1:0] rd_after_r;
 
   function automatic logic overlap(logic [EG_IDX_W-1:0] a_base, logic [EGP_W-1:0] a_end,
                                    logic [EG_IDX_W-1:0] b_base, logic [EGP_W-1:0] b_end);
@@ -142,6 +145,23 @@ module aly_scoreboard
     end
   end
 
+  // read progress is recorded a cycle late, which only holds a younger writer back a cycle longer
+  // and keeps the issue decision off the pointer enables
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      rd_issue_r <= '0;
+    end else begin
+      rd_issue_r <= i_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned u = 0; u < UNITS; u++) begin
+      rd_tag_r[u] <= i_cand[u].tag;
+    end
+    rd_after_r <= rd_after;
+  end
+
   // state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -194,10 +214,10 @@ module aly_scoreboard
         wr_ptr_r[i_alloc_tag]   <= EGP_W'(i_alloc_insn.dst.base);
       end
 
-      // reads advance at issue
+      // reads advance in the cycle after issue
       for (int unsigned u = 0; u < UNITS; u++) begin
-        if (i_issue[u]) begin
-          rd_ptr_r[i_cand[u].tag] <= rd_after[u];
+        if (rd_issue_r[u]) begin
+          rd_ptr_r[rd_tag_r[u]] <= rd_after_r[u];
         end
       end
 
@@ -273,13 +293,20 @@ module aly_scoreboard
   end
 
   // assertions
+
+  // written as one expression each, which the proof tools also read
+  for (genvar u = 0; u < UNITS; u++) begin : g_rd_assert
+    a_read_progress_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !rd_issue_r[u] || (i_valid[rd_tag_r[u]] && !(i_alloc && (i_alloc_tag == rd_tag_r[u]))));
+  end
   a_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !i_valid[i_alloc_tag]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_alloc || !i_valid[i_alloc_tag]);
   a_retire_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_retire |-> i_valid[i_retire_tag] && i_complete[i_retire_tag]);
+    !i_retire || (i_valid[i_retire_tag] && i_complete[i_retire_tag]));
   a_no_self_dep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc |-> !new_waw[i_alloc_tag] && !new_war[i_alloc_tag]);
+    !i_alloc || (!new_waw[i_alloc_tag] && !new_war[i_alloc_tag]));
 
 endmodule
