@@ -294,6 +294,38 @@ module aly_scoreboard
 
   // assertions
 
+  // every older writer still in flight that overlaps a source group or the destination is recorded
+  logic [WINDOW-1:0] raw_missing;
+  logic [WINDOW-1:0] waw_missing;
+
+  always_comb begin
+    for (int unsigned t = 0; t < WINDOW; t++) begin
+      raw_missing[t] = 1'b0;
+      waw_missing[t] = 1'b0;
+      for (int unsigned w = 0; w < WINDOW; w++) begin
+        logic in_flight;
+        in_flight = i_valid[t] && i_valid[w] && !i_complete[w] && dst_valid_r[w] &&
+            ((TAG_W'(w) - i_retire_tag) < (TAG_W'(t) - i_retire_tag));
+        for (int unsigned g = 0; g < GROUPS; g++) begin
+          if (in_flight && src_valid_r[t][g] && !raw_r[t][g][w] && overlap(
+                  src_base_r[t][g], src_end_r[t][g], dst_base_r[w], dst_end_r[w]
+              )) begin
+            raw_missing[t] = 1'b1;
+          end
+        end
+        if (in_flight && dst_valid_r[t] && !waw_r[t][w] && overlap(
+                dst_base_r[t], dst_end_r[t], dst_base_r[w], dst_end_r[w]
+            )) begin
+          waw_missing[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_raw_recorded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) raw_missing == '0);
+  a_waw_recorded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) waw_missing == '0);
   // written as one expression each, which the proof tools also read
   for (genvar u = 0; u < UNITS; u++) begin : g_rd_assert
     a_read_progress_live :

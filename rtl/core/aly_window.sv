@@ -652,6 +652,40 @@ module aly_window
   );
 
   // assertions
+
+  // live entries run from the head in program order, and an entry behind a known fault is marked
+  logic [WINDOW-1:0] live;
+  logic [WINDOW-1:0] behind_fault;
+
+  always_comb begin
+    for (int unsigned t = 0; t < WINDOW; t++) begin
+      live[t] = CNT_W'(age[t]) < count_r;
+      behind_fault[t] = 1'b0;
+      for (int unsigned j = 0; j < WINDOW; j++) begin
+        if (valid_r[j] && fault_r[j] && (age[j] < age[t])) begin
+          behind_fault[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_live_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r == live);
+
+  // the proof tools take one expression per property, so implications are written out there
+`ifndef FORMAL
+  a_retire_advances :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |=> head_r == $past(
+      head_r
+  ) + TAG_W'(1'b1));
+  a_retire_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |=> !valid_r[$past(head_r)]);
+  for (genvar p = 0; p < VRF_WR_PORTS; p++) begin : g_precise_assert
+    a_no_write_behind_fault :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr[p].valid && valid_r[i_wr[p].tag] |->
+        !behind_fault[i_wr[p].tag] && !trap_r && !flush_pend_r && !flush_r);
+  end
   a_retire_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     retire |-> valid_r[head_r] && complete_r[head_r]);
@@ -686,5 +720,68 @@ module aly_window
         issue[u] |-> o_mem_clear[cand[u].tag]);
     end
   end
+`else
+  a_retire_advances :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      retire
+  ) || (head_r == $past(
+      head_r
+  ) + TAG_W'(1'b1)));
+  a_retire_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      retire
+  ) || !valid_r[$past(
+      head_r
+  )]);
+  for (genvar p = 0; p < VRF_WR_PORTS; p++) begin : g_precise_assert
+    a_no_write_behind_fault :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_wr[p].valid && valid_r[i_wr[p].tag]) ||
+      (!behind_fault[i_wr[p].tag] && !trap_r && !flush_pend_r && !flush_r));
+  end
+  a_retire_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !retire || (valid_r[head_r] && complete_r[head_r]));
+  a_no_double_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !alloc || !valid_r[tail_r]);
+  a_flush_clears :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      flush_r
+  ) || ((valid_r == '0) && (count_r == '0)));
+  a_trap_after_fault :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      retire && fault_r[head_r]
+  ) || (trap_r && res_valid_r && res_exc_r));
+  a_no_retire_in_trap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !trap_r || !retire);
+  a_flush_after_trap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      trap_r && res_valid_r && i_result_ready
+  ) || !retire);
+  a_flush_after_trap_2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      trap_r && res_valid_r && i_result_ready, 2
+  ) || flush_r);
+  a_result_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      res_valid_r && !i_result_ready
+  ) || (res_valid_r && (res_id_r == $past(
+      res_id_r
+  ))));
+  a_ldu_behind_barrier :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_ldu_wr_gnt || o_mem_clear[i_ldu_wr.tag]);
+  for (genvar u = 0; u < UNITS; u++) begin : g_issue_assert
+    a_issue_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !issue[u] ||
+      (cand[u].valid && sb_ready[u] && valid_r[cand[u].tag] && !complete_r[cand[u].tag]));
+    if (u != UQ_MEM) begin : g_barrier
+      a_issue_barrier :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !issue[u] || o_mem_clear[cand[u].tag]);
+    end
+  end
+`endif
 
 endmodule
