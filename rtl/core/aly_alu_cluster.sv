@@ -21,8 +21,6 @@ module aly_alu_cluster
   sew_e                           width;
   logic      [               1:0] a_spread;
   logic      [        LANE_W-1:0] scalar_bcast;
-  logic      [MAX_ELEMS_LANE-1:0] lane_en       [LANES];
-  logic      [MAX_ELEMS_LANE-1:0] lane_mask     [LANES];
   logic      [  VRF_RD_PORTS-1:0] a_pick;
   logic      [  VRF_RD_PORTS-1:0] b_pick;
 
@@ -30,19 +28,20 @@ module aly_alu_cluster
   logic                           rd_valid_r;
   logic                           rd_wr_r;
   alu_ctrl_t                      rd_ctrl_r;
-  sew_e                           rd_width_r    [LANES];
-  logic                           rd_sign_r     [LANES];
-  logic      [               1:0] rd_a_spread_r [LANES];
-  logic                           rd_b_narrow_r [LANES];
-  logic      [  VRF_RD_PORTS-1:0] rd_a_pick_r   [LANES];
-  logic      [  VRF_RD_PORTS-1:0] rd_b_pick_r   [LANES];
+  sew_e                           rd_width_r     [LANES];
+  logic                           rd_sign_r      [LANES];
+  logic      [               1:0] rd_a_spread_r  [LANES];
+  logic                           rd_b_narrow_r  [LANES];
+  logic      [  VRF_RD_PORTS-1:0] rd_a_pick_r    [LANES];
+  logic      [  VRF_RD_PORTS-1:0] rd_b_pick_r    [LANES];
   logic      [         LANES-1:0] rd_b_scalar_r;
   logic      [        LANE_W-1:0] rd_scalar_r;
   vxrm_e                          rd_vxrm_r;
   logic                           rd_vm_r;
-  logic      [MAX_ELEMS_LANE-1:0] rd_lane_en_r  [LANES];
-  logic      [MAX_ELEMS_LANE-1:0] rd_lane_mask_r[LANES];
   logic      [  MAX_ELEMS_EG-1:0] rd_elem_en_r;
+  logic      [  MAX_ELEMS_EG-1:0] rd_mask_bits_r;
+  logic      [MAX_ELEMS_LANE-1:0] lane_en        [LANES];
+  logic      [MAX_ELEMS_LANE-1:0] lane_mask      [LANES];
   logic      [         TAG_W-1:0] rd_tag_r;
   vrf_dst_t                       rd_dst_r;
   logic                           rd_last_r;
@@ -52,14 +51,14 @@ module aly_alu_cluster
   // execute
   logic                           ex_valid_r;
   logic                           ex_wr_r;
-  alu_ctrl_t                      ex_ctrl_r     [LANES];
-  sew_e                           ex_width_r    [LANES];
-  vxrm_e                          ex_vxrm_r     [LANES];
-  logic                           ex_vm_r       [LANES];
-  logic      [        LANE_W-1:0] ex_a_r        [LANES];
-  logic      [        LANE_W-1:0] ex_b_r        [LANES];
-  logic      [MAX_ELEMS_LANE-1:0] ex_lane_en_r  [LANES];
-  logic      [MAX_ELEMS_LANE-1:0] ex_lane_mask_r[LANES];
+  alu_ctrl_t                      ex_ctrl_r      [LANES];
+  sew_e                           ex_width_r     [LANES];
+  vxrm_e                          ex_vxrm_r      [LANES];
+  logic                           ex_vm_r        [LANES];
+  logic      [        LANE_W-1:0] ex_a_r         [LANES];
+  logic      [        LANE_W-1:0] ex_b_r         [LANES];
+  logic      [MAX_ELEMS_LANE-1:0] ex_lane_en_r   [LANES];
+  logic      [MAX_ELEMS_LANE-1:0] ex_lane_mask_r [LANES];
   logic      [  MAX_ELEMS_EG-1:0] ex_elem_en_r;
   logic      [         TAG_W-1:0] ex_tag_r;
   vrf_dst_t                       ex_dst_r;
@@ -69,7 +68,7 @@ module aly_alu_cluster
   vrf_wr_t                        wr_nxt;
   vrf_wr_t                        wr_r;
 
-  // op width, spreads, scalar and lane enables
+  // op width, spreads and scalar
   always_comb begin
     func = alu_op_e'(i_op.func);
     ctrl = alu_decode(func, i_op.vm);
@@ -96,19 +95,6 @@ module aly_alu_cluster
       SEW32: scalar_bcast = {2{i_op.scalar[31:0]}};
       SEW64: scalar_bcast = i_op.scalar;
     endcase
-
-    for (int unsigned l = 0; l < LANES; l++) begin
-      lane_en[l]   = '0;
-      lane_mask[l] = '0;
-      for (int unsigned s = 0; s < NUM_SEWS; s++) begin
-        if (width == sew_e'(s)) begin
-          for (int unsigned j = 0; j < (MAX_ELEMS_LANE >> s); j++) begin
-            lane_en[l][j]   = i_op.elem_en[l*(MAX_ELEMS_LANE>>s)+j];
-            lane_mask[l][j] = i_op.mask_bits[l*(MAX_ELEMS_LANE>>s)+j];
-          end
-        end
-      end
-    end
   end
 
   // the port selects and the width are copied per lane to keep their load small
@@ -137,9 +123,8 @@ module aly_alu_cluster
         rd_b_pick_r[l]   <= b_pick;
         rd_b_scalar_r[l] <= !(|b_pick);
       end
-      rd_lane_en_r <= lane_en;
-      rd_lane_mask_r <= lane_mask;
       rd_elem_en_r <= i_op.elem_en;
+      rd_mask_bits_r <= i_op.mask_bits;
       rd_tag_r <= i_op.tag;
       rd_dst_r <= i_op.dst;
       rd_last_r <= i_op.last;
@@ -154,6 +139,22 @@ module aly_alu_cluster
       for (int unsigned p = 0; p < VRF_RD_PORTS; p++) begin
         opnd_a[l*LANE_W+:LANE_W] |= i_rd_data[p][l*LANE_W+:LANE_W] & {LANE_W{rd_a_pick_r[l][p]}};
         opnd_b[l*LANE_W+:LANE_W] |= i_rd_data[p][l*LANE_W+:LANE_W] & {LANE_W{rd_b_pick_r[l][p]}};
+      end
+    end
+  end
+
+  // element enables and mask bits of each lane at the element width
+  always_comb begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      lane_en[l]   = '0;
+      lane_mask[l] = '0;
+      for (int unsigned s = 0; s < NUM_SEWS; s++) begin
+        if (rd_width_r[l] == sew_e'(s)) begin
+          for (int unsigned j = 0; j < (MAX_ELEMS_LANE >> s); j++) begin
+            lane_en[l][j]   = rd_elem_en_r[l*(MAX_ELEMS_LANE>>s)+j];
+            lane_mask[l][j] = rd_mask_bits_r[l*(MAX_ELEMS_LANE>>s)+j];
+          end
+        end
       end
     end
   end
@@ -183,8 +184,8 @@ module aly_alu_cluster
         ex_vxrm_r[l] <= rd_vxrm_r;
         ex_vm_r[l] <= rd_vm_r;
       end
-      ex_lane_en_r <= rd_lane_en_r;
-      ex_lane_mask_r <= rd_lane_mask_r;
+      ex_lane_en_r <= lane_en;
+      ex_lane_mask_r <= lane_mask;
       ex_elem_en_r <= rd_elem_en_r;
       ex_tag_r <= rd_tag_r;
       ex_dst_r <= rd_dst_r;
