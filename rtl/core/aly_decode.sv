@@ -2,23 +2,23 @@ module aly_decode
   import aly_pkg::*;
   import aly_decode_pkg::*;
 (
-    input  logic       [       31:0] i_bits,
-    input  opv_desc_t                i_desc,
-    input  mem_width_t               i_mem_width,
-    input  logic       [       63:0] i_rs1,
-    input  logic       [       63:0] i_rs2,
-    input  logic       [        2:0] i_frm,
-    input  logic       [CP_ID_W-1:0] i_id,
-    input  vtype_t                   i_vtype,
-    input  logic       [   VL_W-1:0] i_vl,
-    input  logic       [   VL_W-1:0] i_vstart,
-    input  logic       [        1:0] i_vxrm,
-    output insn_t                    o_insn,
-    output logic                     o_vset,
-    output logic                     o_fof,
-    output logic                     o_csr,
-    output logic                     o_csr_write,
-    output logic       [       63:0] o_csr_operand
+    input  logic      [       31:0] i_bits,
+    input  opv_desc_t               i_desc,
+    input  mem_desc_t               i_mem_desc,
+    input  logic      [       63:0] i_rs1,
+    input  logic      [       63:0] i_rs2,
+    input  logic      [        2:0] i_frm,
+    input  logic      [CP_ID_W-1:0] i_id,
+    input  vtype_t                  i_vtype,
+    input  logic      [   VL_W-1:0] i_vl,
+    input  logic      [   VL_W-1:0] i_vstart,
+    input  logic      [        1:0] i_vxrm,
+    output insn_t                   o_insn,
+    output logic                    o_vset,
+    output logic                    o_fof,
+    output logic                    o_csr,
+    output logic                    o_csr_write,
+    output logic      [       63:0] o_csr_operand
 );
 
   localparam int unsigned CNT_W = VL_W + 1;
@@ -246,15 +246,15 @@ module aly_decode
   logic        [      3:0] mem_factor;
   logic        [      8:0] mem_ops;
 
-  // the width field is decoded a stage early
-  assign mem_width_ok = i_mem_width.ok;
-  assign mem_width_eew = i_mem_width.eew;
+  // the fields that need only the instruction bits are decoded a stage early
+  assign mem_width_ok = i_mem_desc.width_ok;
+  assign mem_width_eew = i_mem_desc.width_eew;
 
   assign mem_indexed = mop[0];
-  assign mem_whole = (mop == MOP_UNIT) && (vs2 == LUMOP_WHOLE);
-  assign mem_mask = (mop == MOP_UNIT) && (vs2 == LUMOP_MASK);
-  assign mem_fof = is_load && (mop == MOP_UNIT) && (vs2 == LUMOP_FOF);
-  assign mem_fields = {1'b0, nf} + 4'd1;
+  assign mem_whole = i_mem_desc.whole;
+  assign mem_mask = i_mem_desc.mask;
+  assign mem_fof = i_mem_desc.fof;
+  assign mem_fields = i_mem_desc.fields;
   assign mem_segment = (nf != 3'd0) && !mem_whole;
   assign mem_data_eew = mem_indexed ? sew : mem_width_eew;
 
@@ -332,14 +332,14 @@ module aly_decode
   assign mem_chunk_eew = mem_wide_index ? mem_width_eew : mem_data_eew;
 
   always_comb begin
-    if (mem_whole) mem_evl = CNT_W'({mem_fields, 6'd0} >> mem_width_eew);
+    if (mem_whole) mem_evl = CNT_W'(i_mem_desc.whole_evl);
     else if (mem_mask) mem_evl = ceil_shift(vl_ext, 4'd3);
     else mem_evl = vl_ext;
   end
 
   assign mem_chunks = ceil_shift(mem_evl, 4'd5 - {2'b00, mem_chunk_eew});
   // a legal access has at most 16 chunks, so five bits of the count are enough
-  assign mem_factor = mem_whole ? 4'd1 : mem_fields;
+  assign mem_factor = i_mem_desc.factor;
   assign mem_ops = {4'd0, mem_chunks[4:0]} * {5'd0, mem_factor};
   assign mem_nops = (vstart_ext >= mem_evl) ? '0 : mem_ops;
 

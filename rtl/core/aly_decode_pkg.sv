@@ -185,26 +185,40 @@ package aly_decode_pkg;
     return sum[VL_W:0];
   endfunction
 
-  // element width of a load or store width field
+  // fields of a load or store that need only the instruction bits
   typedef struct packed {
-    logic ok;
-    sew_e eew;
-  } mem_width_t;
+    logic       width_ok;
+    sew_e       width_eew;
+    logic       whole;
+    logic       mask;
+    logic       fof;
+    logic [3:0] fields;
+    logic [3:0] factor;
+    logic [9:0] whole_evl;
+  } mem_desc_t;
 
-  function automatic mem_width_t mem_width(logic [2:0] funct3);
-    mem_width_t width;
-    width.ok = 1'b1;
-    case (funct3)
-      3'b000: width.eew = SEW8;
-      3'b101: width.eew = SEW16;
-      3'b110: width.eew = SEW32;
-      3'b111: width.eew = SEW64;
+  function automatic mem_desc_t mem_desc(logic [31:0] insn);
+    mem_desc_t desc;
+    logic unit_stride;
+    desc.width_ok = 1'b1;
+    case (insn[14:12])
+      3'b000: desc.width_eew = SEW8;
+      3'b101: desc.width_eew = SEW16;
+      3'b110: desc.width_eew = SEW32;
+      3'b111: desc.width_eew = SEW64;
       default: begin
-        width.eew = SEW8;
-        width.ok  = 1'b0;
+        desc.width_eew = SEW8;
+        desc.width_ok  = 1'b0;
       end
     endcase
-    return width;
+    unit_stride = insn[27:26] == MOP_UNIT;
+    desc.whole = unit_stride && (insn[24:20] == LUMOP_WHOLE);
+    desc.mask = unit_stride && (insn[24:20] == LUMOP_MASK);
+    desc.fof = (insn[6:0] == OPC_LOAD_FP) && unit_stride && (insn[24:20] == LUMOP_FOF);
+    desc.fields = {1'b0, insn[31:29]} + 4'd1;
+    desc.factor = desc.whole ? 4'd1 : desc.fields;
+    desc.whole_evl = 10'({desc.fields, 6'd0} >> desc.width_eew);
+    return desc;
   endfunction
 
 endpackage

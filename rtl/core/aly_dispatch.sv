@@ -93,47 +93,47 @@ module aly_dispatch
   );
 
   // speculative and architectural vector state
-  vtype_t                   spec_vtype_r;
-  logic       [   VL_W-1:0] spec_vl_r;
-  logic       [   VL_W-1:0] spec_vstart_r;
-  logic       [        1:0] spec_vxrm_r;
-  vtype_t                   spec_vtype_nxt;
-  logic       [   VL_W-1:0] spec_vl_nxt;
-  logic       [   VL_W-1:0] spec_vstart_nxt;
-  logic       [        1:0] spec_vxrm_nxt;
-  vtype_t                   arch_vtype_r;
-  logic       [   VL_W-1:0] arch_vl_r;
-  logic       [   VL_W-1:0] arch_vstart_r;
-  logic       [        1:0] arch_vxrm_r;
-  logic                     arch_vxsat_r;
-  vtype_t                   arch_vtype_nxt;
-  logic       [   VL_W-1:0] arch_vl_nxt;
-  logic       [   VL_W-1:0] arch_vstart_nxt;
-  logic       [        1:0] arch_vxrm_nxt;
-  logic                     arch_vxsat_nxt;
+  vtype_t                  spec_vtype_r;
+  logic      [   VL_W-1:0] spec_vl_r;
+  logic      [   VL_W-1:0] spec_vstart_r;
+  logic      [        1:0] spec_vxrm_r;
+  vtype_t                  spec_vtype_nxt;
+  logic      [   VL_W-1:0] spec_vl_nxt;
+  logic      [   VL_W-1:0] spec_vstart_nxt;
+  logic      [        1:0] spec_vxrm_nxt;
+  vtype_t                  arch_vtype_r;
+  logic      [   VL_W-1:0] arch_vl_r;
+  logic      [   VL_W-1:0] arch_vstart_r;
+  logic      [        1:0] arch_vxrm_r;
+  logic                    arch_vxsat_r;
+  vtype_t                  arch_vtype_nxt;
+  logic      [   VL_W-1:0] arch_vl_nxt;
+  logic      [   VL_W-1:0] arch_vstart_nxt;
+  logic      [        1:0] arch_vxrm_nxt;
+  logic                    arch_vxsat_nxt;
 
   // decode stage
-  logic                     dec_valid_r;
-  logic       [       31:0] dec_bits_r;
-  opv_desc_t                dec_desc_r;
-  mem_width_t               dec_mem_width_r;
-  logic       [       63:0] dec_rs1_r;
-  logic       [       63:0] dec_rs2_r;
-  logic       [        2:0] dec_frm_r;
-  logic       [CP_ID_W-1:0] dec_id_r;
-  logic       [STAMP_W-1:0] dec_stamp_r;
-  insn_t                    dec_insn;
-  logic                     dec_vset;
-  logic                     dec_fof;
-  logic                     dec_csr;
-  logic                     dec_csr_write;
-  logic       [       63:0] dec_csr_operand;
-  logic                     dec_advance;
+  logic                    dec_valid_r;
+  logic      [       31:0] dec_bits_r;
+  opv_desc_t               dec_desc_r;
+  mem_desc_t               dec_mem_desc_r;
+  logic      [       63:0] dec_rs1_r;
+  logic      [       63:0] dec_rs2_r;
+  logic      [        2:0] dec_frm_r;
+  logic      [CP_ID_W-1:0] dec_id_r;
+  logic      [STAMP_W-1:0] dec_stamp_r;
+  insn_t                   dec_insn;
+  logic                    dec_vset;
+  logic                    dec_fof;
+  logic                    dec_csr;
+  logic                    dec_csr_write;
+  logic      [       63:0] dec_csr_operand;
+  logic                    dec_advance;
 
   aly_decode u_decode (
       .i_bits       (dec_bits_r),
       .i_desc       (dec_desc_r),
-      .i_mem_width  (dec_mem_width_r),
+      .i_mem_desc   (dec_mem_desc_r),
       .i_rs1        (dec_rs1_r),
       .i_rs2        (dec_rs2_r),
       .i_frm        (dec_frm_r),
@@ -182,7 +182,7 @@ module aly_dispatch
     else if (dec_advance) dec_valid_r <= 1'b0;
   end
 
-  // the encoding table and the memory width need only the instruction bits, so they run a stage
+  // the encoding table and the memory fields need only the instruction bits, so they run a stage
   // early
   opv_desc_t head_desc;
 
@@ -194,7 +194,7 @@ module aly_dispatch
   always_ff @(posedge i_clk) begin
     if (head_pop) begin
       dec_desc_r <= head_desc;
-      dec_mem_width_r <= mem_width(head_insn[14:12]);
+      dec_mem_desc_r <= mem_desc(head_insn);
       dec_bits_r <= head_insn;
       dec_rs1_r <= head_rs1;
       dec_rs2_r <= head_rs2;
