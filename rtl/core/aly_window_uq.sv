@@ -43,11 +43,11 @@ module aly_window_uq
   assign o_valid = count_r != '0;
   assign o_tag   = tags_r[rd_ptr_r];
 
-  // assertions
+  // assertions, one expression each, which the proof tools also read
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_push && !i_pop |-> count_r != CNT_W'(WINDOW));
+    !(i_push && !i_pop) || (count_r != CNT_W'(WINDOW)));
   a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_pop || o_valid);
 
 endmodule

@@ -29,11 +29,11 @@ module aly_wp1_arb
     end
   end
 
-  // assertions
+  // assertions, one expression each, which the proof tools also read
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ldu_gnt && o_perm_gnt));
   a_grant_on_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ldu_wr.valid || i_perm_wr.valid |-> o_wr.valid);
+    !(i_ldu_wr.valid || i_perm_wr.valid) || o_wr.valid);
 
 endmodule

@@ -46,18 +46,18 @@ module aly_wresv
     end
   end
 
-  // assertions
+  // assertions, one expression each, which the proof tools also read
   for (genvar u = 0; u < FIXED_UNITS; u++) begin : g_assert
     a_slot_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_issue[u] |-> !busy_r[i_lat[u]] && (i_lat[u] != '0));
+      !i_issue[u] || (!busy_r[i_lat[u]] && (i_lat[u] != '0)));
     for (genvar v = u + 1; v < FIXED_UNITS; v++) begin : g_pair
       a_slot_onehot :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_issue[u] && i_issue[v] |-> i_lat[u] != i_lat[v]);
+        !(i_issue[u] && i_issue[v]) || (i_lat[u] != i_lat[v]));
     end
   end
   a_write_reserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> busy_r[0]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_wr_valid || busy_r[0]);
 
 endmodule
