@@ -669,6 +669,14 @@ module aly_window
     end
   end
 
+  logic retire_fault;
+  logic trap_taken;
+  logic result_held;
+
+  assign retire_fault = retire && fault_r[head_r];
+  assign trap_taken   = trap_r && res_valid_r && i_result_ready;
+  assign result_held  = res_valid_r && !i_result_ready;
+
   a_live_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r == live);
 
@@ -696,15 +704,13 @@ module aly_window
     flush_r |=> (valid_r == '0) && (count_r == '0));
   a_trap_after_fault :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    retire && fault_r[head_r] |=> trap_r && res_valid_r && res_exc_r);
+    retire_fault |=> trap_r && res_valid_r && res_exc_r);
   a_no_retire_in_trap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trap_r |-> !retire);
   a_flush_after_trap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    trap_r && res_valid_r && i_result_ready |=> !retire ##1 flush_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trap_taken |=> !retire ##1 flush_r);
   a_result_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    res_valid_r && !i_result_ready |=> res_valid_r && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) result_held |=> res_valid_r && $stable(
       res_id_r
   ));
   a_ldu_behind_barrier :
@@ -750,21 +756,17 @@ module aly_window
   ) || ((valid_r == '0) && (count_r == '0)));
   a_trap_after_fault :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-      retire && fault_r[head_r]
+      retire_fault
   ) || (trap_r && res_valid_r && res_exc_r));
   a_no_retire_in_trap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !trap_r || !retire);
   a_flush_after_trap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-      trap_r && res_valid_r && i_result_ready
-  ) || !retire);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(trap_taken) || !retire);
   a_flush_after_trap_2 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-      trap_r && res_valid_r && i_result_ready, 2
-  ) || flush_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(trap_taken, 2) || flush_r);
   a_result_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-      res_valid_r && !i_result_ready
+      result_held
   ) || (res_valid_r && (res_id_r == $past(
       res_id_r
   ))));
