@@ -197,11 +197,12 @@ package aly_decode_pkg;
     logic [9:0] whole_evl;
   } mem_desc_t;
 
-  function automatic mem_desc_t mem_desc(logic [31:0] insn);
+  function automatic mem_desc_t mem_desc(logic [6:0] opcode, logic [2:0] width, logic [1:0] mop,
+                                         logic [4:0] lumop, logic [2:0] nf);
     mem_desc_t desc;
     logic unit_stride;
     desc.width_ok = 1'b1;
-    case (insn[14:12])
+    case (width)
       3'b000: desc.width_eew = SEW8;
       3'b101: desc.width_eew = SEW16;
       3'b110: desc.width_eew = SEW32;
@@ -211,13 +212,13 @@ package aly_decode_pkg;
         desc.width_ok  = 1'b0;
       end
     endcase
-    unit_stride = insn[27:26] == MOP_UNIT;
-    desc.whole = unit_stride && (insn[24:20] == LUMOP_WHOLE);
-    desc.mask = unit_stride && (insn[24:20] == LUMOP_MASK);
-    desc.fof = (insn[6:0] == OPC_LOAD_FP) && unit_stride && (insn[24:20] == LUMOP_FOF);
-    desc.fields = {1'b0, insn[31:29]} + 4'd1;
+    unit_stride = mop == MOP_UNIT;
+    desc.whole = unit_stride && (lumop == LUMOP_WHOLE);
+    desc.mask = unit_stride && (lumop == LUMOP_MASK);
+    desc.fof = (opcode == OPC_LOAD_FP) && unit_stride && (lumop == LUMOP_FOF);
+    desc.fields = {1'b0, nf} + 4'd1;
     desc.factor = desc.whole ? 4'd1 : desc.fields;
-    desc.whole_evl = 10'({desc.fields, 6'd0} >> desc.width_eew);
+    desc.whole_evl = {desc.fields, 6'd0} >> desc.width_eew;
     return desc;
   endfunction
 

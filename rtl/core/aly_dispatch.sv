@@ -194,7 +194,9 @@ module aly_dispatch
   always_ff @(posedge i_clk) begin
     if (head_pop) begin
       dec_desc_r <= head_desc;
-      dec_mem_desc_r <= mem_desc(head_insn);
+      dec_mem_desc_r <= mem_desc(
+          head_insn[6:0], head_insn[14:12], head_insn[27:26], head_insn[24:20], head_insn[31:29]
+      );
       dec_bits_r <= head_insn;
       dec_rs1_r <= head_rs1;
       dec_rs2_r <= head_rs2;
