@@ -706,39 +706,6 @@ module aly_vpu
   logic unused;
   assign unused = ^{i_apb_pprot};
 
-`ifdef ALY_VPU_DEBUG
-  // simulation trace of allocation, retire, flush and register write requests
-  // counts from time zero like the harness, so it starts from its declaration, not from reset
-  /* verilator lint_off PROCASSINIT */
-  int unsigned dbg_cycle_r = 0;
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge i_clk) begin
-    if (i_rst_n && disp_valid && win_insn_ready) begin
-      $display("DBG A %0d tag %0d id %0d insn %08x ill %0d unit %0d nops %0d vl %0d vstart %0d",
-               dbg_cycle_r, u_window.tail_r, win_insn.id, win_insn.bits, win_insn.illegal,
-               win_insn.unit, win_insn.nops, win_insn.vl, win_insn.vstart);
-    end
-    if (i_rst_n && u_window.retire) begin
-      $display("DBG R %0d tag %0d id %0d insn %08x fault %0d", dbg_cycle_r, u_window.head_r,
-               u_window.insn_r[u_window.head_r].id, u_window.insn_r[u_window.head_r].bits,
-               u_window.fault_r[u_window.head_r]);
-    end
-    if (flush) begin
-      $display("DBG F %0d", dbg_cycle_r);
-    end
-    for (int unsigned p = 0; p < VRF_WR_PORTS; p++) begin
-      if (i_rst_n && wr[p].valid) begin
-        $display("DBG W %0d p %0d tag %0d eg %0d mode %0d.%0d.%0d sew %0d done %0d.%0d en %h %h",
-                 dbg_cycle_r, p, wr[p].tag, wr[p].dst.eg, wr[p].dst.mode, wr[p].dst.half,
-                 wr[p].dst.midx, wr[p].sew, wr[p].dst.eg_done, wr[p].last, wr[p].elem_en,
-                 wr[p].data);
-      end
-    end
-    dbg_cycle_r <= dbg_cycle_r + 1;
-  end
-`endif
-
   // assertions
   property p_one_fixed_writer;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
