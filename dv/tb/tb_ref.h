@@ -23,7 +23,6 @@ class Reference {
   Reference(const Reference&) = delete;
   Reference& operator=(const Reference&) = delete;
   ~Reference();
-  static bool linked();
   bool started() const { return started_; }
   void start(const aly::ModelConfig& config, const SparseMemory& image, const std::vector<std::pair<uint64_t, uint64_t>>& ranges);
   aly::Result execute(const aly::Issue& issue);
@@ -43,6 +42,8 @@ class Reference {
   void write8(uint64_t addr, uint8_t value);
   void inject_ecc_error(uint64_t addr);
   void clear_ecc_errors();
+  void set_pmp(const aly::ModelConfig& mirror);
+  void abort_next(uint32_t element);
 
  private:
   bool started_ = false;
