@@ -67,7 +67,7 @@ Units
      - One EG op per unit per cycle, one retire per cycle
    * - ``aly_vrf``
      - Four 128-bit lane slices in flops, 3 reads and 2 writes per lane, v0 shadow, spread, gather and mask packing
-     - Read data registered, writes visible to reads from the next cycle
+     - Read data registered, writes visible to reads in the same cycle
    * - ``aly_alu``
      - Per-lane integer and fixed-point ALU with a combinational shifter
      - Write 3 cycles after issue (operand pick and widening, then execution)
@@ -181,9 +181,8 @@ Each lane slice has three read and two write ports, so no bank conflict exists.
 Read ports are granted per cycle across all units, oldest first. Write port 0
 serves the fixed-latency pipes (ALU, multiplier, divider, FPU), which reserve their
 write cycle at issue. Write port 1 serves the load unit and the permutation unit,
-oldest first, and both buffer their output. A write is visible to reads from the cycle
-after it is presented. The scoreboard releases a reader of an EG only after the write
-has been presented, so no read needs the write of its own cycle. The v0 shadow feeds the window's element enables.
+oldest first, and both buffer their output. A write is forwarded to a read of the
+same word in the same cycle. The v0 shadow feeds the window's element enables.
 Load data reaches write port 1 only from the load unit's realignment register.
 
 Write barrier

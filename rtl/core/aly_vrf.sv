@@ -209,15 +209,6 @@ module aly_vrf
         (i_wr[p].elem_en[BIT_IDX_W-1:0] <= i_wr[p].elem_en[2*BIT_IDX_W-1:BIT_IDX_W]));
   end
 
-  // no read meets a write to its EG in the cycle the write is presented
-  for (genvar r = 0; r < VRF_RD_PORTS; r++) begin : g_rd_check
-    for (genvar p = 0; p < VRF_WR_PORTS; p++) begin : g_wr
-      a_no_read_of_new_write :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (i_rd[r].valid && wr_valid[p] && (wr_eg[p] == i_rd[r].eg)) |-> (wr_bits[p] == '0));
-    end
-  end
-
   a_wr_disjoint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_wr[0].valid && i_wr[1].valid && (wr_eg[0] == wr_eg[1]))

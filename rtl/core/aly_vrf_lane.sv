@@ -63,15 +63,16 @@ module aly_vrf_lane
     end
   end
 
-  // reads with the held write forwarded
-  // a write is not forwarded in its own cycle, because the scoreboard releases a reader only after
-  // the write has been presented (checked by a_no_read_of_new_write); the request arrives late, so
-  // the forward compares run beside the one-hot row select and a single merge follows it
+  // reads with the held and the new write forwarded
+  // the request arrives late in the cycle, so the forward compares run beside the one-hot row
+  // select and a single merge follows it
   // a held write to v0 is in its row already and forwards the same value again
-  logic [NUM_EGS-1:0] rd_sel  [VRF_RD_PORTS];
-  logic [ LANE_W-1:0] rd_row  [VRF_RD_PORTS];
-  logic [ LANE_W-1:0] fwd_mask[VRF_RD_PORTS];
-  logic [ LANE_W-1:0] fwd_data[VRF_RD_PORTS];
+  logic [NUM_EGS-1:0] rd_sel      [VRF_RD_PORTS];
+  logic [ LANE_W-1:0] rd_row      [VRF_RD_PORTS];
+  logic [ LANE_W-1:0] fwd_new_mask[VRF_RD_PORTS];
+  logic [ LANE_W-1:0] fwd_new_data[VRF_RD_PORTS];
+  logic [ LANE_W-1:0] fwd_mask    [VRF_RD_PORTS];
+  logic [ LANE_W-1:0] fwd_data    [VRF_RD_PORTS];
 
   always_comb begin
     for (int unsigned r = 0; r < VRF_RD_PORTS; r++) begin
@@ -87,14 +88,22 @@ module aly_vrf_lane
 
   always_comb begin
     for (int unsigned r = 0; r < VRF_RD_PORTS; r++) begin
+      fwd_new_mask[r] = '0;
+      fwd_new_data[r] = '0;
       fwd_mask[r] = '0;
       fwd_data[r] = '0;
       for (int unsigned p = 0; p < VRF_WR_PORTS; p++) begin
+        if (i_wr_valid[p] && (i_wr_eg[p] == i_rd_eg[r])) begin
+          fwd_new_mask[r] |= i_wr_bits[p];
+          fwd_new_data[r] |= i_wr_data[p] & i_wr_bits[p];
+        end
         if (held_valid_r[p] && (held_eg_r[p] == i_rd_eg[r])) begin
           fwd_mask[r] |= held_bits_r[p];
           fwd_data[r] |= held_data_r[p] & held_bits_r[p];
         end
       end
+      fwd_data[r] = (fwd_data[r] & ~fwd_new_mask[r]) | fwd_new_data[r];
+      fwd_mask[r] |= fwd_new_mask[r];
       o_rd_word[r] = (rd_row[r] & ~fwd_mask[r]) | fwd_data[r];
     end
   end

@@ -16,8 +16,6 @@ module tb_vrf;
   int                 errors;
   int                 reads_checked;
   int                 through_hits;
-  logic               last_valid    [VRF_WR_PORTS];
-  logic    [EG_IDX_W-1:0] last_eg   [VRF_WR_PORTS];
   int                 mode_count    [           4];
 
   aly_vrf u_dut (
@@ -163,7 +161,6 @@ module tb_vrf;
     int reg_index[VRF_WR_PORTS];
     logic [VLEN-1:0] bits[VRF_WR_PORTS];
     logic [VLEN-1:0] values[VRF_WR_PORTS];
-    logic [EG_IDX_W-1:0] written_eg[VRF_WR_PORTS];
 
     @(negedge clk);
     check_outputs();
@@ -184,48 +181,23 @@ module tb_vrf;
     end
     for (int p = 0; p < VRF_WR_PORTS; p++) begin
       place(wr[p], reg_index[p], bits[p], values[p]);
-      written_eg[p] = EG_IDX_W'(2 * reg_index[p] + int'(bits[p][VLEN-1:EG_W] != '0));
     end
     if (wr[0].valid && wr[1].valid && reg_index[0] == reg_index[1] && (bits[0] & bits[1]) != '0) begin
       wr[1].valid = 1'b0;
     end
 
-    // half the reads aim at the EGs written in the cycle before, which the held copy forwards
     for (int r = 0; r < VRF_RD_PORTS; r++) begin
       rd[r].valid = ($urandom_range(0, 4) != 0);
       rd[r].eg = EG_IDX_W'($urandom_range(0, NUM_EGS - 1));
       if ($urandom_range(0, 1) == 0) begin
-        rd[r].eg = last_eg[$urandom_range(0, 1)];
+        rd[r].eg = wr[$urandom_range(0, 1)].dst.eg;
+        rd[r].eg[0] = 1'($urandom());
       end
       rd[r].spread = 2'($urandom());
       rd[r].part   = 3'($urandom_range(0, (1 << rd[r].spread) - 1));
     end
 
-    // a write is visible from the next cycle on, and the window never reads an EG in the cycle it
-    // is written
-    for (int r = 0; r < VRF_RD_PORTS; r++) begin
-      for (int p = 0; p < VRF_WR_PORTS; p++) begin
-        if (wr[p].valid && (written_eg[p] == rd[r].eg) && (bits[p] != '0)) begin
-          rd[r].valid = 1'b0;
-        end
-      end
-    end
-
-    for (int r = 0; r < VRF_RD_PORTS; r++) begin
-      int reg_r;
-      int row_r;
-      reg_r = int'(rd[r].eg) / 2;
-      row_r = int'(rd[r].eg) % 2;
-      expect_valid[r] = rd[r].valid && !reset;
-      expect_data[r] =
-          spread_view(model[reg_r][row_r*EG_W+:EG_W], int'(rd[r].spread), int'(rd[r].part));
-      for (int p = 0; p < VRF_WR_PORTS; p++) begin
-        if (!reset && rd[r].valid && last_valid[p] && (last_eg[p] == rd[r].eg)) begin
-          through_hits++;
-        end
-      end
-    end
-
+    // writes land before the reads of the same cycle
     if (reset) begin
       for (int v = 0; v < NUM_VREGS; v++) model[v] = '0;
     end else begin
@@ -236,9 +208,19 @@ module tb_vrf;
         end
       end
     end
-    for (int p = 0; p < VRF_WR_PORTS; p++) begin
-      last_valid[p] = wr[p].valid && !reset && (bits[p] != '0);
-      last_eg[p] = written_eg[p];
+    for (int r = 0; r < VRF_RD_PORTS; r++) begin
+      int reg_r;
+      int row_r;
+      reg_r = int'(rd[r].eg) / 2;
+      row_r = int'(rd[r].eg) % 2;
+      expect_valid[r] = rd[r].valid && !reset;
+      expect_data[r] =
+          spread_view(model[reg_r][row_r*EG_W+:EG_W], int'(rd[r].spread), int'(rd[r].part));
+      for (int p = 0; p < VRF_WR_PORTS; p++) begin
+        if (!reset && rd[r].valid && wr[p].valid && reg_index[p] == reg_r && bits[p][row_r*EG_W+:EG_W] != '0) begin
+          through_hits++;
+        end
+      end
     end
   endtask
 
@@ -254,11 +236,7 @@ module tb_vrf;
       expect_valid[r] = 1'b0;
       rd[r] = '0;
     end
-    for (int p = 0; p < VRF_WR_PORTS; p++) begin
-      wr[p] = '0;
-      last_valid[p] = 1'b0;
-      last_eg[p] = '0;
-    end
+    for (int p = 0; p < VRF_WR_PORTS; p++) wr[p] = '0;
     rst_n = 1'b0;
     for (int v = 0; v < NUM_VREGS; v++) model[v] = '0;
 
@@ -293,10 +271,10 @@ module tb_vrf;
     end
     if (through_hits == 0) begin
       errors++;
-      $display("ERROR no read of the EG written the cycle before");
+      $display("ERROR no write-through read exercised");
     end
     $display(
-        "vrf seed %0d: %0d reads checked, %0d after a write, writes full %0d narrow %0d mask %0d bits %0d, %0d errors",
+        "vrf seed %0d: %0d reads checked, %0d write-through, writes full %0d narrow %0d mask %0d bits %0d, %0d errors",
         seed, reads_checked, through_hits, mode_count[0], mode_count[1], mode_count[2],
         mode_count[3], errors);
     $display("test-vrf: %s", errors == 0 ? "PASS" : "FAIL");
