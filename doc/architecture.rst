@@ -70,7 +70,7 @@ Units
      - Read data registered, writes visible to reads in the same cycle
    * - ``aly_alu``
      - Per-lane integer and fixed-point ALU with a combinational shifter
-     - Write 2 cycles after issue
+     - Write 3 cycles after issue (operand pick and widening, then execution)
    * - ``aly_mul``
      - Per-lane 64x64 multiplier and multiply-add, fixed-point multiply, divider
      - Write 4 cycles after issue; divide latency fixed per SEW
@@ -139,6 +139,9 @@ destination overlaps the group and each older reader of its destination.
   reader has read it.
 * Write after write: EG e may be written once every recorded older writer that
   covers e has written it.
+
+Read progress is recorded in the cycle after the op issues, which releases a younger
+writer one cycle after the read it waits for.
 
 Recording every overlapping writer, not only the latest, matters when groups of
 different LMUL overlap: a vadd to v9 that finishes early must not release a reader
