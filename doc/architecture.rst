@@ -199,6 +199,14 @@ or acknowledged on AXI. The barrier gates writes, not reads:
 * A store writes memory, and any AXI access is issued, only when no older memory
   instruction is unchecked.
 
+A load reports checked in the cycle its last read returns, when no element has
+faulted, and not after its last register write. Nothing later can make such a load
+trap: the watchdog stops counting for it, and its writes only drain the hold
+buffer. A younger load then writes as soon as write port 1 is free, and arithmetic
+behind the load is no longer held by it. A load with a fault, a fault-only-first
+load that trims vl and a load aborted by the watchdog report with their
+completion instead.
+
 A memory instruction writes its elements in element order and stops at its first
 fault. Arithmetic instructions cannot fault after dispatch, so chaining works
 between arithmetic units and from any producer into store data and indices, while

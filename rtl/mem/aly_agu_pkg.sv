@@ -15,6 +15,7 @@ package aly_agu_pkg;
   localparam int unsigned ALQ_DEPTH = 8;
   localparam int unsigned RSP_PORTS = TCM_BANKS + 2;
   localparam int unsigned CNT_W = 7;
+  localparam int unsigned READS_W = 9;
 
   // request bookkeeping carried through the bank queues and the AXI queues
   typedef struct packed {
@@ -138,6 +139,7 @@ package aly_agu_pkg;
     logic             agu_done;
     logic             load_done;
     logic             aborted;
+    logic             checked;       // a load reported checked ahead of its done
     logic [CNT_W-1:0] outstanding;
     logic [VL_W-1:0]  vstart;
     logic [VL_W-1:0]  cursor;        // one past the highest element sent to memory

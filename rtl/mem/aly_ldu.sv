@@ -59,6 +59,7 @@ module aly_ldu
     // completion
     input  logic       [   WINDOW-1:0]               i_mem_clear,
     input  mem_fault_t [ IQ_DEPTH-1:0]               i_iq_fault,
+    output logic       [RSP_PORTS-1:0]               o_load_rsp,
     output logic       [RSP_PORTS-1:0]               o_load_fault,
     output mem_fault_t [RSP_PORTS-1:0]               o_load_fault_info,
     output logic       [RSP_PORTS-1:0][IQ_IDX_W-1:0] o_load_fault_iq,
@@ -331,6 +332,7 @@ module aly_ldu
 
   always_comb begin
     for (int unsigned p = 0; p < RSP_PORTS; p++) begin
+      o_load_rsp[p]              = rsp_r[p].valid;
       o_load_fault[p]            = rsp_r[p].valid && rsp_r[p].err;
       o_load_fault_iq[p]         = rsp_r[p].meta.iq;
       o_load_fault_info[p].valid = o_load_fault[p];

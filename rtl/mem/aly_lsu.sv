@@ -94,6 +94,8 @@ module aly_lsu
   logic                   head_valid;
   logic                   head_complete;
   mem_fault_t             head_fault;
+  logic                   check_valid;
+  logic       [TAG_W-1:0] check_tag;
 
   aly_agu #(
       .TCM_BASE(TCM_BASE)
@@ -126,6 +128,7 @@ module aly_lsu
   logic                        iq_full;
   logic                        iq_empty;
   logic                        iq_store_busy;
+  logic       [  IQ_DEPTH-1:0] fault_valid;
   logic       [    VL_W-1:0]   alloc_vstart;
   logic       [  WINDOW-1:0]   tag_ordered;
 
@@ -204,6 +207,7 @@ module aly_lsu
   bank_push_t [AGU_SLOTS-1:0]               st_push;
   logic                                     st_maybe;
   logic       [TCM_BANKS-1:0][  BQ_IDX_W:0] bank_free;
+  logic       [RSP_PORTS-1:0]               load_rsp;
   logic       [RSP_PORTS-1:0]               load_fault;
   mem_fault_t [RSP_PORTS-1:0]               load_fault_info;
   logic       [RSP_PORTS-1:0][IQ_IDX_W-1:0] load_fault_iq;
@@ -257,6 +261,7 @@ module aly_lsu
       .i_r              (i_r),
       .i_mem_clear      (i_mem_clear),
       .i_iq_fault       (iq_fault),
+      .o_load_rsp       (load_rsp),
       .o_load_fault     (load_fault),
       .o_load_fault_info(load_fault_info),
       .o_load_fault_iq  (load_fault_iq),
@@ -341,6 +346,8 @@ module aly_lsu
       .i_head_agu_done(head.agu_done),
       .i_head_aborted (head.aborted),
       .i_head_complete(head_complete),
+      .i_check_valid  (check_valid),
+      .i_check_tag    (check_tag),
       .i_alloc_tag    (beat.tag),
       .o_alloc_vstart (alloc_vstart),
       .o_ordered      (tag_ordered),
@@ -380,6 +387,10 @@ module aly_lsu
       .i_unsure       (unsure),
       .i_unsure_iq    (unsure_iq),
       .i_unsure_count (unsure_count),
+      .i_rsp_valid    (load_rsp),
+      .i_rsp_err      (load_fault),
+      .i_rsp_iq       (load_fault_iq),
+      .i_fault_valid  (fault_valid),
       .i_abort_go     (abort_go),
       .i_abort_in_iq  (abort_in_iq),
       .i_abort_tag    (abort_tag),
@@ -391,7 +402,9 @@ module aly_lsu
       .o_head_valid   (head_valid),
       .o_head_idx     (iq_head),
       .o_head_complete(head_complete),
-      .o_store_busy   (iq_store_busy)
+      .o_store_busy   (iq_store_busy),
+      .o_check_valid  (check_valid),
+      .o_check_tag    (check_tag)
   );
 
   // first fault of every instruction
@@ -425,6 +438,12 @@ module aly_lsu
 
   assign head_fault = iq_fault[iq_head];
 
+  always_comb begin
+    for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
+      fault_valid[i] = iq_fault[i].valid;
+    end
+  end
+
   // done, checked and events
   aly_lsu_report u_report (
       .i_clk          (i_clk),
@@ -433,6 +452,8 @@ module aly_lsu
       .i_head_complete(head_complete),
       .i_head         (head),
       .i_head_fault   (head_fault),
+      .i_check_valid  (check_valid),
+      .i_check_tag    (check_tag),
       .i_tcm_rsp      (i_tcm_rsp),
       .o_done         (o_done),
       .o_checked_valid(o_checked_valid),

@@ -36,6 +36,12 @@ module aly_lsu_iq
     input logic [IQ_IDX_W-1:0]            i_unsure_iq,
     input logic [         5:0]            i_unsure_count,
 
+    // read responses
+    input logic [RSP_PORTS-1:0]               i_rsp_valid,
+    input logic [RSP_PORTS-1:0]               i_rsp_err,
+    input logic [RSP_PORTS-1:0][IQ_IDX_W-1:0] i_rsp_iq,
+    input logic [ IQ_DEPTH-1:0]               i_fault_valid,
+
     // abort
     input logic             i_abort_go,
     input logic             i_abort_in_iq,
@@ -52,7 +58,11 @@ module aly_lsu_iq
     output logic                o_head_valid,
     output logic [IQ_IDX_W-1:0] o_head_idx,
     output logic                o_head_complete,
-    output logic                o_store_busy
+    output logic                o_store_busy,
+
+    // loads checked at their last read
+    output logic             o_check_valid,
+    output logic [TAG_W-1:0] o_check_tag
 );
 
   lsu_iq_t [  IQ_DEPTH-1:0]            iq_r;
@@ -62,6 +72,7 @@ module aly_lsu_iq
   logic    [  IQ_IDX_W-1:0]            cur_iq_r;
   logic    [HOLD_IDX_W-1:0]            cur_hold_r;
   logic    [  IQ_DEPTH-1:0][CNT_W-1:0] finished_r;
+  logic    [  IQ_DEPTH-1:0][READS_W-1:0] reads_r;
 
   logic [IQ_IDX_W:0] iq_count;
 
@@ -115,6 +126,67 @@ module aly_lsu_iq
   assign o_head_complete = o_head_valid && o_head.agu_done &&
       (o_head.store ? o_head.outstanding == '0 : o_head.load_done);
 
+  // reads in flight per load, and the responses of this cycle
+  logic [IQ_DEPTH-1:0][READS_W-1:0] returned;
+  logic [IQ_DEPTH-1:0]              rsp_err;
+  logic [IQ_DEPTH-1:0]              check_ready;
+  logic [IQ_DEPTH-1:0]              check_pick;
+  logic                             check_port;
+
+  always_comb begin
+    for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
+      returned[i] = '0;
+      rsp_err[i]  = 1'b0;
+      for (int unsigned p = 0; p < RSP_PORTS; p++) begin
+        if (i_rsp_valid[p] && i_rsp_iq[p] == IQ_IDX_W'(i)) begin
+          returned[i] = returned[i] + READS_W'(1'b1);
+          rsp_err[i]  = rsp_err[i] || i_rsp_err[p];
+        end
+      end
+      check_ready[i] = iq_valid_r[i] && !iq_r[i].store && iq_r[i].agu_done &&
+          !iq_r[i].aborted && !iq_r[i].checked && !i_fault_valid[i] && !rsp_err[i] &&
+          reads_r[i] == returned[i];
+    end
+  end
+
+  // a load is checked in the cycle its last read returns without an error, the oldest first,
+  // and the head's own report keeps the port in the cycle it completes
+  always_comb begin
+    logic found;
+    found      = 1'b0;
+    check_pick = '0;
+    for (int unsigned j = 0; j < IQ_DEPTH; j++) begin
+      logic [IQ_IDX_W-1:0] i;
+      i = o_head_idx + IQ_IDX_W'(j);
+      if (!found && check_ready[i]) begin
+        check_pick[i] = 1'b1;
+        found         = 1'b1;
+      end
+    end
+    check_port    = !(o_head_complete && !o_head.checked) && !i_flush;
+    o_check_valid = found && check_port;
+    o_check_tag   = '0;
+    for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
+      if (check_pick[i]) o_check_tag = iq_r[i].tag;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      reads_r <= '0;
+    end else begin
+      for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
+        logic [READS_W-1:0] reads;
+        reads = reads_r[i] - returned[i];
+        if (i_fire && o_alloc && iq_tail_r[IQ_IDX_W-1:0] == IQ_IDX_W'(i)) reads = '0;
+        if (i_fire && !i_beat.store && o_beat_iq == IQ_IDX_W'(i)) begin
+          reads = reads + READS_W'(i_go_count);
+        end
+        reads_r[i] <= reads;
+      end
+    end
+  end
+
   // entries
   always_ff @(posedge i_clk) begin
     for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
@@ -128,6 +200,7 @@ module aly_lsu_iq
         next.agu_done     = 1'b0;
         next.load_done    = 1'b0;
         next.aborted      = 1'b0;
+        next.checked      = 1'b0;
         next.outstanding  = '0;
         next.vstart       = i_alloc_vstart;
         next.cursor       = i_alloc_vstart;
@@ -151,6 +224,7 @@ module aly_lsu_iq
           next.fof          = 1'b0;
           next.segment      = 1'b0;
           next.load_done    = 1'b1;
+          next.checked      = 1'b0;
           next.outstanding  = '0;
           next.vstart       = i_abort_vstart;
           next.cursor       = i_abort_vstart;
@@ -162,6 +236,7 @@ module aly_lsu_iq
         next.aborted  = 1'b1;
       end
       if (i_hold_done && i_hold_done_iq == IQ_IDX_W'(i)) next.load_done = 1'b1;
+      if (o_check_valid && check_pick[i]) next.checked = 1'b1;
       if (i_unsure && i_unsure_iq == IQ_IDX_W'(i)) begin
         next.unsure = next.unsure + (VL_W + 1)'(i_unsure_count);
       end
@@ -223,9 +298,30 @@ module aly_lsu_iq
   valid_count_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     $countones(iq_valid_r) == 32'(iq_count));
+  check_once_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_check_valid |-> $onehot(check_pick) && (check_pick & iq_valid_r) == check_pick);
+  check_not_faulted_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_head_complete && o_head.checked |-> !i_fault_valid[o_head_idx]);
+  check_port_free_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_check_valid |-> !(o_head_complete && !o_head.checked));
+  reads_overflow_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_fire && !i_beat.store |-> reads_r[o_beat_iq] <= '1 - READS_W'(AGU_SLOTS));
   complete_valid_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     o_head_complete |-> !o_empty);
+  for (genvar i = 0; i < IQ_DEPTH; i++) begin : g_entry_a
+    check_after_reads_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_check_valid && check_pick[i] |-> iq_r[i].agu_done && reads_r[i] == returned[i] &&
+        !rsp_err[i] && !i_fault_valid[i]);
+    reads_underflow_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      iq_valid_r[i] && !iq_r[i].aborted |-> returned[i] <= reads_r[i]);
+  end
   hold_done_valid_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_hold_done |-> iq_valid_r[i_hold_done_iq] && !iq_r[i_hold_done_iq].store);

@@ -15,6 +15,10 @@ module aly_lsu_report
     input mem_fault_t i_head_fault,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // loads checked at their last read
+    input logic             i_check_valid,
+    input logic [TAG_W-1:0] i_check_tag,
+
     // TCM read responses
     input tcm_rsp_t [TCM_BANKS-1:0] i_tcm_rsp,
 
@@ -57,7 +61,8 @@ module aly_lsu_report
     end else begin
       o_done                  <= '0;
       o_event                 <= '0;
-      o_checked_valid         <= 1'b0;
+      o_checked_valid         <= i_check_valid && !i_flush;
+      o_checked_tag           <= i_check_tag;
       o_event.ecc_corrected   <= ecc_corrected;
       o_event.ecc_uncorrected <= ecc_uncorrected;
       if (i_head_complete && !i_flush) begin
@@ -70,8 +75,10 @@ module aly_lsu_report
         o_done.tval      <= wdog ? '0 : i_head_fault.tval;
         o_done.cause     <= fault_real ? cause : CAUSE_NONE;
         o_done.src       <= !fault_real ? FSRC_NONE : wdog ? FSRC_WATCHDOG : i_head_fault.src;
-        o_checked_valid  <= !fault_real;
-        o_checked_tag    <= i_head.tag;
+        if (!fault_real && !i_head.checked) begin
+          o_checked_valid <= 1'b1;
+          o_checked_tag   <= i_head.tag;
+        end
         o_event.watchdog <= i_head.aborted;
         if (fault_real) begin
           o_event.fault   <= 1'b1;
@@ -87,10 +94,15 @@ module aly_lsu_report
     end
   end
 
-  checked_only_done_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_checked_valid |-> o_done.valid);
+  one_report_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_check_valid |-> !(i_head_complete && !i_head.checked));
   checked_no_fault_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_checked_valid |-> !o_done.fault);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_head_complete && i_head.checked |-> !fault_real);
+  early_not_done_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_check_valid && i_head_complete |-> i_head.checked);
   fault_has_cause_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_done.valid && o_done.fault |-> o_done.cause != CAUSE_NONE);

@@ -26,6 +26,10 @@ module aly_lsu_wdog
     input logic             i_head_aborted,
     input logic             i_head_complete,
 
+    // loads checked ahead of their done are no longer watched
+    input logic             i_check_valid,
+    input logic [TAG_W-1:0] i_check_tag,
+
     // per-instruction lookups
     input  logic [ TAG_W-1:0] i_alloc_tag,
     output logic [  VL_W-1:0] o_alloc_vstart,
@@ -81,6 +85,7 @@ module aly_lsu_wdog
       abort_tag_r <= '0;
     end else begin
       if (i_head_complete) mine_r[i_head_tag] <= 1'b0;
+      if (i_check_valid) mine_r[i_check_tag] <= 1'b0;
       if (i_new_valid) mine_r[i_new_tag] <= 1'b1;
       abort_r <= 1'b0;
       if (!watching) begin
@@ -104,7 +109,8 @@ module aly_lsu_wdog
   // abort, the aborted instruction is the oldest, so it is the queue head once allocated
   assign o_abort_in_iq = i_head_valid && i_head_tag == abort_tag_r;
   assign o_abort_go    = abort_r && mine_r[abort_tag_r] && !i_flush &&
-      !(i_head_complete && i_head_tag == abort_tag_r);
+      !(i_head_complete && i_head_tag == abort_tag_r) &&
+      !(i_check_valid && i_check_tag == abort_tag_r);
   assign o_aborting    = aborting_r || o_abort_go;
   assign o_agu_kill    = o_abort_go && !(o_abort_in_iq && i_head_agu_done);
   assign o_abort_close = o_abort_go && o_abort_in_iq && !i_head_store && !i_head_agu_done;
@@ -130,6 +136,9 @@ module aly_lsu_wdog
   abort_known_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     o_abort_go |-> mine_r[abort_tag_r]);
+  checked_not_aborted_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_check_valid |-> !(o_aborting && i_check_tag == abort_tag_r));
   abort_ends_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_head_complete && i_head_aborted |-> o_aborting);

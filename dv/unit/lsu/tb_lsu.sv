@@ -632,7 +632,8 @@ module tb_lsu;
                  x.exp_tval
                  ));
           end
-          if (!done.fault && !checked_valid) fail("done without checked");
+          if (!done.fault && !x.checked) fail("done without checked");
+          if (done.fault && x.checked) fail($sformatf("tag %0d: checked, then faulted", x.tag));
           if (x.cancelled) fail($sformatf("done for cancelled tag %0d", x.tag));
           // a faulting entry stays oldest until the flush
           if (done.fault) flush_wait = 2;
@@ -1375,6 +1376,19 @@ module tb_lsu;
     x.base = TCM_BASE;
     batch.push_back(x);
     run_batch("double-bit error mid-load");
+    // the last read of a load fails, the younger load behind it must not write
+    set_ecc(TCM_BASE + 36864 + 504);
+    x = new_insn(1'b0, MM_UNIT, 3);
+    x.vl = 64;
+    x.dregs = 8;
+    x.base = TCM_BASE + 36864;
+    batch.push_back(x);
+    x = new_insn(1'b0, MM_UNIT, 3);
+    x.vl = 64;
+    x.dregs = 8;
+    x.base = TCM_BASE + 53248;
+    batch.push_back(x);
+    run_batch("double-bit error on the last read");
     // strided narrow load
     x = new_insn(1'b0, MM_STRIDE, 1);
     x.vl = 40;
