@@ -30,10 +30,8 @@ $(LSU_BUILD)/Vtb_lsu: $(LSU_RTL) $(LSU_TB) $(LSU_INC)
 test-lsu: $(LSU_BUILD)/Vtb_lsu
 	@for seed in $(LSU_SEEDS); do $(LSU_BUILD)/Vtb_lsu +seed=$$seed || exit 1; done
 
-# known to fail: segment loads still request once per field, sparse indexed accesses miss
-# the gather bound while the window sends every op, and back-to-back unit-stride loads lose
-# cycles because a load reports checked only with done, after its last register write, so the
-# next load's data fills the hold buffer behind the write barrier
+# known to fail: segment loads still request once per field, and sparse indexed accesses miss
+# the gather bound while the window sends every op
 .PHONY: test-lsu-segload test-lsu-sparse test-lsu-stream
 test-lsu-segload: $(LSU_BUILD)/Vtb_lsu
 	$(LSU_BUILD)/Vtb_lsu +seed=1 +only=seg_load_words
