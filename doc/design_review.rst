@@ -4,8 +4,9 @@ Design review
 The plan was worked through concrete cases before design work started, and again
 later by a second pass over the same plan. Each row gives a case that failed
 against the plan as it then stood, its severity, the fix or the reason for none,
-and the test or run that covers it. Rows 1 to 12 come from the first pass and rows
-13 to 18 from the second. Sections named here are those of the Alytus-VPU
+and the test or run that covers it. Rows 1 to 12 come from the first pass, rows
+13 to 18 from the second, and rows 19 to 24 from the review of the pipelined
+store writes, same-word merging and the FP reduction order. Sections named here are those of the Alytus-VPU
 architecture, the Alytus-VPU interface specification and the Memory ordering
 specification. A test marked planned does not exist yet.
 
@@ -204,3 +205,68 @@ specification. A test marked planned does not exist yet.
        passes an op with no active element in one cycle, but the window still
        sends every op, so a gather with only its last element active takes
        34 or 35 cycles against 22 and the case stays open.
+   * - 19
+     - vluxseg8ei8 at SEW 64: each segment is eight words, two cycles at four requests a
+       cycle, against 8/7 of a cycle when n counts segments. Counting segments made the
+       bound unreachable for every segment of more than four words.
+     - High
+     - n counts every active element moved, s x nf for a segment access of s active
+       segments with nf fields (Budgets, Indexed access). This replaces the count of row 8.
+     - ``make test-bound`` counts n that way for every segment class; the
+       segment classes that miss are listed in ``dv/tests/bound_known.txt``.
+   * - 20
+     - vsuxei8 with vl = 3 and indices 0, 64 and 1. Elements 0 and 2 land in word A,
+       element 1 in word B of the same bank, which holds a double-bit error. Element 2
+       merges into A while A is held for element 0, A is written with it, and B then
+       faults at vstart 1. Memory holds element 2 and the resume writes it again, and the
+       ordered form performs element 2 before element 1.
+     - High
+     - A later request of a store that matches a word held for an earlier element waits
+       until that word is written, unless it is the next element of a consecutive merge
+       (Stores).
+     - ``dv/tests/cases/store_merge_held_dbe.S`` (unordered and ordered forms,
+       double-bit error injected on word B, resumed), ``make test-bankq``.
+   * - 21
+     - vsuxei64 with vl = 2, element 0 to AXI and element 1 a full TCM word. Element 1 is
+       written while element 0's write is in flight, and element 0 then gets SLVERR at
+       vstart 0. Likewise a watchdog abort drops elements 2 and 3 from bank 1 while
+       element 4 is held in bank 0 waiting for them, so the abort never ends or the word
+       stays held.
+     - High
+     - The commit point waits for each earlier element's final outcome, partial reads
+       start only while every earlier element is in TCM, and the pending bytes of later
+       elements are dropped whatever way an element ends unperformed, aborts included
+       (rule M2).
+     - ``dv/tests/cases/scatter_axi_slverr_tcm.S``,
+       ``dv/tests/cases/store_abort_held_merge.S`` (abort time checked against
+       budget + 32, resumed from vstart), ``make test-bankq`` (aborts and cuts), ``make model``.
+   * - 22
+     - Word A is held for element 1 while element 0's read in another bank finds a
+       double-bit error. A DMA full-word write to A in its slot is merged into the held
+       word and acknowledged, and dropping the held merge then loses the DMA's data. A DMA
+       read returns element 1's uncommitted byte.
+     - High
+     - A held word keeps memory's base value apart from the store's pending bytes.
+       Subordinate accesses read and update the base in their own slot, a commit writes
+       base plus pending bytes, and a fault drops only the pending bytes.
+     - ``dv/tests/cases/dma_held_word.S`` (memory compared byte by byte),
+       ``make test-bankq`` (subordinate writes to held words), ``make model``.
+   * - 23
+     - vsoxei64 with every index 0 to a device FIFO register on AXI and vl = 8. Same-word
+       merging makes one write of the last element instead of eight, and vsse64 with
+       stride 0 does the same.
+     - High
+     - Merging applies to TCM elements only, and every strided or indexed AXI element is
+       a transfer of its own. A merged TCM write performs its elements in element order.
+     - ``dv/tests/cases/axi_one_address_stores.S`` (the L2 model counts eight
+       writes in element order for each form).
+   * - 24
+     - vfredusum at FP64 with round to nearest even and vs2 = {1e16, 1, 1, 1, -1e16, 1,
+       1, 1}. Element order gives 3.0 with NX, while any lane tree gives 6.0 exactly, and
+       every register write is compared with Spike.
+     - High
+     - vfredusum and vfwredusum follow the ordered sequence at one element per adder
+       latency. Only vfredmin and vfredmax, whose result and flags do not depend on order,
+       reduce as a tree.
+     - ``dv/tests/cases/fred_order.S``, compared with Spike by ``make spike-check``;
+       ``dv/tests/cases/fred_edges.S`` and ``fred_cycles.S`` (``make test-fred``).
