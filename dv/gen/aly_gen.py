@@ -591,6 +591,10 @@ class Program:
         for reg in range(1, 32):
             if reg not in (5,):
                 emit(f"  li x{reg}, 0")
+        # Spike reads an FP register that was never written as a NaN, as its reset value is not
+        # NaN-boxed to its internal 128 bits
+        for reg in range(32):
+            emit(f"  fmv.d.x f{reg}, x0")
         if self.pmp:
             # region 0 no access, region 1 read only, region 7 the rest; the body runs in U mode
             emit(f"  li t0, {(NOACCESS_PAGE >> 2) | 0x1ff:#x}")
