@@ -1,0 +1,31 @@
+# layout of one unit at a time; the caller sets UNIT, UNIT_NETLIST and UNIT_ROOT
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+export VERILOG_FILES = $(UNIT_NETLIST)
+export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
+export SDC_FILE = $(UNIT_ROOT)/syn/pnr/aly_unit.sdc
+
+# both corners, slow for setup and fast for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# the TCM bank holds two 2048x39 macros
+ifeq ($(UNIT),aly_tcm_bank)
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/fakeram7_2048x39.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export CORE_UTILIZATION = 30
+else
+export CORE_UTILIZATION = 50
+endif
+
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+export HOLD_SLACK_MARGIN = 10
+export SETUP_SLACK_MARGIN = 0
+export SKIP_LAST_GASP = 1
