@@ -15,3 +15,5 @@ synth:
 	@command -v $(GATESYN) >/dev/null || { echo "synth: gatesyn not found"; exit 1; }
 	mkdir -p $(SYNTH_DIR)
 	cd $(SYNTH_DIR) && TMPDIR=/tmp $(GATESYN) $(REPO)/tools/synth.tcl $(REPO) $(ASAP7_LIB_DIR) $(JOBS)
+
+include tools/pnr.mk

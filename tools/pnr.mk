@@ -1,0 +1,36 @@
+# layout of the units one at a time: synthesis, place and route under the stock flow,
+# then equivalence of the routed netlist with the RTL
+
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+PNR_DIR := $(BUILD)/pnr
+PNR_CORES ?= $(JOBS)
+PNR_UNITS ?= aly_csr aly_axi aly_tcm_bank aly_alu aly_mul aly_vrf_lane aly_dispatch aly_window \
+	aly_agu aly_stu aly_perm aly_fpu
+
+.PHONY: pnr pnr-report $(PNR_UNITS:%=pnr-%)
+
+pnr: $(PNR_UNITS:%=pnr-%)
+	$(MAKE) -s pnr-report
+
+pnr-report:
+	python3 syn/pnr/report.py $(PNR_DIR) $(PNR_UNITS)
+
+# each unit: netlist, layout, equivalence; a failed step leaves its log and stops that unit
+$(PNR_UNITS:%=pnr-%): pnr-%:
+	@for tool in $(GATESYN) $(LAYPNR) $(EQCHECK); do \
+	  command -v $$tool >/dev/null || { echo "pnr: $$tool not found"; exit 1; }; done
+	rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/eq
+	cd $(PNR_DIR)/$* && TMPDIR=/tmp $(GATESYN) $(REPO)/tools/synth_unit.tcl $(REPO) $(ASAP7_LIB_DIR) \
+	  $(PNR_CORES) $* $(PNR_DIR)/$* > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
+	cd $(PNR_DIR)/$* && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(REPO)/syn/pnr/config.mk \
+	  UNIT=$* UNIT_NETLIST=$(PNR_DIR)/$*/net.v UNIT_ROOT=$(REPO) WORK_HOME=$(PNR_DIR)/$*/flow \
+	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
+	cd $(PNR_DIR)/$* && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(REPO)/syn/pnr/config.mk \
+	  UNIT=$* UNIT_NETLIST=$(PNR_DIR)/$*/net.v UNIT_ROOT=$(REPO) WORK_HOME=$(PNR_DIR)/$*/flow \
+	  OPENROAD_EXE=$$(command -v $(LAYPNR)) RUN_SCRIPT=$(REPO)/syn/pnr/corners.tcl RUN_LOG_NAME_STEM=corners run \
+	  > corners.out 2>&1 || { tail -20 corners.out; exit 1; }
+	cp $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/eq/routed.v
+	cp $(PNR_DIR)/$*/ref.v $(PNR_DIR)/$*/ref.v.boxes $(PNR_DIR)/$*/eq/
+	REPO=$(REPO) UNIT=$* LIBDIR=$(ASAP7_LIB_DIR) python3 $(REPO)/tools/eq_job.py > $(PNR_DIR)/$*/eq.yaml
+	cd $(PNR_DIR)/$* && $(EQCHECK) --config eq.yaml > eq.log 2>&1; echo "eqcheck exit $$?" >> eq.log

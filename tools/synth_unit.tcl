@@ -1,0 +1,30 @@
+# synthesis of one unit for its layout, with the hints and the reference that the
+# equivalence check of the routed netlist reads
+# arguments: repository, ASAP7 Liberty folder, threads, unit, output folder
+lassign $argv repo libdir threads unit out
+
+set libs [concat \
+  [glob $libdir/asap7sc7p5t_AO_RVT_SS_nldm_*.lib.gz] \
+  [glob $libdir/asap7sc7p5t_INVBUF_RVT_SS_nldm_*.lib.gz] \
+  [glob $libdir/asap7sc7p5t_OA_RVT_SS_nldm_*.lib.gz] \
+  [glob $libdir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_*.lib.gz] \
+  [glob $libdir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib] \
+  [glob $libdir/fakeram7_2048x39.lib]]
+read_liberty $libs
+set_thread_count $threads
+
+set files {}
+set list [open $repo/rtl/aly_vpu.f]
+foreach line [split [read $list] "\n"] {
+  if {$line ne ""} { lappend files $repo/$line }
+}
+close $list
+read_rtl -top $unit -ignore_assertions -blackbox fakeram7_2048x39 $files
+set_design_rules -same_polarity
+set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
+read_sdc $repo/syn/pnr/aly_unit.sdc
+write_reference -findings $out/ref.found $out/ref.v
+synthesize -effort 2 -stages $out/stages
+report_results
+report_checks -path_count 5
+write_netlist $out/net.v
