@@ -4,9 +4,11 @@ create_clock -name clk -period $clock_period [get_ports i_clk]
 set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 10 [get_clocks clk]
 
-# a unit's neighbours leave it 40 percent of the cycle. The earliest arrival is a
-# neighbouring register's clock insertion delay plus its clock-to-output at the fast corner
-set io_max [expr {$clock_period * 0.6}]
+# the logic outside a unit takes 40 percent of the cycle on each side, so a path from an
+# input to a register or from a register to an output keeps 60 percent, and a path that
+# crosses the unit from port to port keeps 20. The earliest arrival is a neighbouring
+# register's clock insertion delay plus its clock-to-output at the fast corner
+set io_max [expr {$clock_period * 0.4}]
 set io_min 80
 set unit_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports i_clk]]
 set_input_delay -max $io_max -clock clk $unit_inputs
