@@ -718,7 +718,7 @@ module tb_lsu;
     end
   end
 
-  // TCM banks: two-cycle reads and full writes, partial writes hold the bank a slot longer
+  // TCM banks: two-cycle reads, full and held-word writes, partial writes hold the bank a slot longer
   typedef struct {
     longint unsigned due;
     tcm_rsp_t        rsp;
@@ -753,9 +753,10 @@ module tb_lsu;
             for (int k = 0; k < 8; k++) p.rsp.rdata[k*8+:8] = tcm_mem[offset+k];
             p.rsp.err       = ecc_bad_model[offset/8];
             p.rsp.corrected = $urandom_range(15) == 0;
-          end else if (tcm_req[b].wstrb == 8'hff) begin
+          end else if (tcm_req[b].wstrb == 8'hff || tcm_req[b].held) begin
+            // a held word is written whole, its strobes name the store's own bytes
             for (int k = 0; k < 8; k++) tcm_mem[offset+k] = tcm_req[b].wdata[k*8+:8];
-            for (int k = 0; k < 8; k++) byte_writes[offset+k]++;
+            for (int k = 0; k < 8; k++) if (tcm_req[b].wstrb[k]) byte_writes[offset+k]++;
             ecc_bad_model[offset/8] = 1'b0;
             bank_writes[offset/8]++;
           end else begin

@@ -1,7 +1,9 @@
   // segment, per-field PMP and sparse-mask cases, included by tb_lsu
 
-  // TCM requests per word while counting is on
+  // TCM requests per word while counting is on; a store word enters its bank queue once and
+  // costs the bank a read when partial and a write, fewer when later words merge into it
   int unsigned word_reqs[TCM_SIZE/8];
+  int unsigned word_pushes[TCM_SIZE/8];
   bit          count_reqs = 1'b0;
 
   always @(posedge clk) begin
@@ -9,6 +11,13 @@
       for (int b = 0; b < TCM_BANKS; b++) begin
         if (tcm_req[b].valid && tcm_ready[b]) begin
           word_reqs[longint'(tcm_req[b].addr)*8+b]++;
+        end
+      end
+      if (u_dut.u_ldu.u_queue.i_push_go && !flush) begin
+        for (int k = 0; k < aly_agu_pkg::AGU_SLOTS; k++) begin
+          aly_agu_pkg::bank_push_t p;
+          p = u_dut.u_ldu.u_queue.i_push[k];
+          if (p.valid && p.req.we) word_pushes[longint'(p.req.word)*8+p.bank]++;
         end
       end
     end
@@ -21,6 +30,7 @@
 
   function automatic void clear_counts();
     for (int unsigned w = 0; w < TCM_SIZE / 8; w++) word_reqs[w] = 0;
+    for (int unsigned w = 0; w < TCM_SIZE / 8; w++) word_pushes[w] = 0;
     for (int unsigned a = 0; a < TCM_SIZE; a++) byte_writes[a] = 0;
   endfunction
 
@@ -56,13 +66,22 @@
     foreach (want[w]) total_want += want[w];
     for (int unsigned w = 0; w < TCM_SIZE / 8; w++) begin
       int unsigned expect_count;
-      total_got += word_reqs[w];
+      int unsigned got;
+      got = x.store ? word_pushes[w] : word_reqs[w];
+      total_got += got;
       expect_count = want.exists(w) ? want[w] : 0;
-      if (word_reqs[w] != expect_count) begin
+      if (got != expect_count) begin
         bad++;
         if (bad < 4) begin
-          fail($sformatf("%s: word %h got %0d requests, expected %0d", name, w * 8,
-                         word_reqs[w], expect_count));
+          fail($sformatf("%s: word %h got %0d requests, expected %0d", name, w * 8, got,
+                         expect_count));
+        end
+      end
+      if (x.store && word_reqs[w] > 2 * word_pushes[w]) begin
+        bad++;
+        if (bad < 4) begin
+          fail($sformatf("%s: word %h took %0d bank slots for %0d queued words", name, w * 8,
+                         word_reqs[w], word_pushes[w]));
         end
       end
     end
