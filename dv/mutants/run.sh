@@ -89,9 +89,9 @@ open(path, "w").write("\n".join(lines))
       gate="$gate $copy/$f"
     done
     mkdir -p "$copy/equiv"
-    printf '[gold]\nread_slang%s --top %s --ignore-assertions\nprep -top %s\n\n[gate]\nread_slang%s --top %s --ignore-assertions\nprep -top %s\n\n[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n' \
+    printf '[gold]\nread_slang%s --top %s --ignore-assertions\nprep -top %s\n\n[gate]\nread_slang%s --top %s --ignore-assertions\nprep -top %s\n\n[strategy sat]\nuse sat\ndepth 2\n\n[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n' \
       "$gold" "$top" "$top" "$gate" "$top" "$top" > "$copy/equiv/m$id.eqy"
-    if (cd "$copy/equiv" && timeout "$limit" eqy -f "m$id.eqy" > eqy.out 2>&1) &&
+    if (cd "$copy/equiv" && timeout "$limit" eqy -j 2 -f "m$id.eqy" > eqy.out 2>&1) &&
       grep -q "DONE (PASS" "$copy/equiv/eqy.out"; then
       echo "mutant $id ($unit $file:$line): survived $test, proved equivalent by eqy"
       rm -rf "$copy"
