@@ -1,4 +1,5 @@
 rtl/pkg/aly_pkg.sv
+rtl/core/aly_alu_pkg.sv
 rtl/core/aly_perm_pkg.sv
 rtl/core/aly_decode_pkg.sv
 rtl/core/aly_fpu_pkg.sv
@@ -36,7 +37,7 @@ rtl/core/aly_mul_tree.sv
 rtl/core/aly_perm_xbar.sv
 rtl/core/aly_perm_compress.sv
 rtl/core/aly_perm_red.sv
-rtl/core/aly_perm_fred.sv
+rtl/core/aly_perm_fsum.sv
 rtl/core/aly_perm_mask.sv
 rtl/core/aly_perm.sv
 rtl/core/aly_rdport_alloc.sv

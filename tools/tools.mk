@@ -26,3 +26,5 @@ synth-unit:
 	@command -v $(GATESYN) >/dev/null || { echo "synth-unit: gatesyn not found"; exit 1; }
 	mkdir -p $(SYNTH_DIR)-$(UNIT)
 	cd $(SYNTH_DIR)-$(UNIT) && TMPDIR=/tmp $(GATESYN) $(REPO)/tools/synth_unit.tcl $(REPO) $(ASAP7_LIB_DIR) $(JOBS) $(UNIT) $(UNIT_FILES)
+
+include tools/pnr.mk

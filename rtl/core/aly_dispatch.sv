@@ -116,6 +116,7 @@ module aly_dispatch
   logic                    dec_valid_r;
   logic      [       31:0] dec_bits_r;
   opv_desc_t               dec_desc_r;
+  mem_desc_t               dec_mem_desc_r;
   logic      [       63:0] dec_rs1_r;
   logic      [       63:0] dec_rs2_r;
   logic      [        2:0] dec_frm_r;
@@ -132,6 +133,7 @@ module aly_dispatch
   aly_decode u_decode (
       .i_bits       (dec_bits_r),
       .i_desc       (dec_desc_r),
+      .i_mem_desc   (dec_mem_desc_r),
       .i_rs1        (dec_rs1_r),
       .i_rs2        (dec_rs2_r),
       .i_frm        (dec_frm_r),
@@ -180,7 +182,8 @@ module aly_dispatch
     else if (dec_advance) dec_valid_r <= 1'b0;
   end
 
-  // the encoding table needs only the instruction bits, so it runs a stage early
+  // the encoding table and the memory fields need only the instruction bits, so they run a stage
+  // early
   opv_desc_t head_desc;
 
   aly_decode_opv u_opv (
@@ -191,11 +194,14 @@ module aly_dispatch
   always_ff @(posedge i_clk) begin
     if (head_pop) begin
       dec_desc_r <= head_desc;
+      dec_mem_desc_r <= mem_desc(
+          head_insn[6:0], head_insn[14:12], head_insn[27:26], head_insn[24:20], head_insn[31:29]
+      );
       dec_bits_r <= head_insn;
-      dec_rs1_r  <= head_rs1;
-      dec_rs2_r  <= head_rs2;
-      dec_frm_r  <= head_frm;
-      dec_id_r   <= head_id;
+      dec_rs1_r <= head_rs1;
+      dec_rs2_r <= head_rs2;
+      dec_frm_r <= head_frm;
+      dec_id_r <= head_id;
       dec_stamp_r <= head_stamp;
     end
   end
