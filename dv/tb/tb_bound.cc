@@ -3,7 +3,9 @@
 #include "Valy_vpu__Dpi.h"
 #include "tb_decode.h"
 
-#include <set>
+#include <cstdarg>
+#include <string>
+#include <vector>
 
 namespace tb {
 
@@ -19,6 +21,16 @@ bool is_vector_memory(uint32_t insn) {
   unsigned opcode = insn & 0x7f;
   unsigned width = field(insn, 14, 12);
   return (opcode == 0x07 || opcode == 0x27) && (width == 0 || width >= 5);
+}
+
+std::string printed(const char* format, ...) __attribute__((format(printf, 1, 2)));
+std::string printed(const char* format, ...) {
+  char text[512];
+  va_list args;
+  va_start(args, format);
+  std::vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  return text;
 }
 
 bool is_indexed(uint32_t insn) { return is_vector_memory(insn) && (field(insn, 26, 26) == 1); }
@@ -108,9 +120,13 @@ void StoreWatch::sample(Valy_vpu* top, bool in_reset) {
       uint32_t insn = entry.insn;
       bool whole = field(insn, 27, 26) == 0 && field(insn, 24, 20) == 8;
       entry.dump = whole && entry.rs1 >= DUMP_BASE && entry.rs1 < DUMP_BASE + DUMP_SIZE;
+      // AXI elements keep their place in the numbering, so no merge can reach across one
       if (!entry.dump)
-        for (auto& write : ref_.mem_writes)
-          if (in_tcm(write.addr)) entry.writes.push_back(write);
+        for (size_t k = 0; k < ref_.mem_writes.size(); k++)
+          if (in_tcm(ref_.mem_writes[k].addr)) {
+            entry.writes.push_back(ref_.mem_writes[k]);
+            entry.places.push_back(unsigned(k));
+          }
       expected_.push_back(std::move(entry));
     }
   }
@@ -146,110 +162,124 @@ void StoreWatch::check(const Expected& expected) {
 
   // model writes per byte in element order; a segment counts as one element
   std::map<uint64_t, std::deque<Byte>> bytes;
-  size_t remaining = 0;
+  size_t total = 0;
   if (expected.dump) {
     for (uint64_t addr = expected.rs1; addr < expected.rs1 + 64ull * fields; addr++) bytes[addr].push_back({0, 0});
-    remaining = 64ull * fields;
+    total = 64ull * fields;
   } else {
     unsigned group = whole ? 1 : fields;
     for (size_t k = 0; k < expected.writes.size(); k++) {
       const MemWrite& write = expected.writes[k];
-      for (unsigned i = 0; i < write.size; i++) bytes[write.addr + i].push_back({uint8_t(write.data >> (8 * i)), unsigned(k / group)});
-      remaining += write.size;
+      unsigned element = expected.places[k] / group;
+      for (unsigned i = 0; i < write.size; i++) bytes[write.addr + i].push_back({uint8_t(write.data >> (8 * i)), element});
+      total += write.size;
     }
   }
-  size_t total = remaining;
 
-  // words each element writes, to tell consecutive elements of one word apart from the rest
-  std::map<unsigned, std::set<uint64_t>> element_words;
+  // elements of each word in element order, with their bytes in that word
+  struct Part {
+    unsigned element;
+    uint8_t mask;
+    uint64_t data;
+  };
+  std::map<uint64_t, std::vector<Part>> parts;
   for (auto& entry : bytes)
-    for (auto& byte : entry.second) element_words[byte.element].insert(entry.first & ~7ull);
+    for (auto& byte : entry.second) {
+      std::vector<Part>& list = parts[entry.first & ~7ull];
+      unsigned lane = entry.first & 7;
+      auto it = list.begin();
+      while (it != list.end() && it->element < byte.element) ++it;
+      if (it == list.end() || it->element != byte.element) it = list.insert(it, {byte.element, 0, 0});
+      it->mask |= uint8_t(1u << lane);
+      it->data = (it->data & ~(0xffull << (8 * lane))) | (uint64_t(byte.value) << (8 * lane));
+    }
 
-  // consume the performed writes in the order the banks took them; one write performs a run of consecutive
-  // elements of one word in element order, so each byte takes the value of the last element of the run
+  // a write performs a run of consecutive elements of one word in element order, the later element's
+  // bytes winning, so each word's writes must split its elements into such runs; equal values can hide
+  // where a run ends, so every split is tried
   std::map<unsigned, std::pair<uint64_t, uint64_t>> span;
-  while (remaining && !performed_.empty()) {
-    BankWrite write = performed_.front();
-    performed_.pop_front();
-    std::deque<Byte>* queue[8];
-    unsigned low = ~0u;
-    for (unsigned i = 0; i < 8; i++) {
-      auto it = bytes.find(write.addr + i);
-      queue[i] = it == bytes.end() ? nullptr : &it->second;
-      if (!(write.strb >> i & 1)) continue;
-      if (!queue[i] || queue[i]->empty()) {
-        mismatch(expected, "byte %#llx written (%02x, bank %u, cycle %llu) more often than the model writes it",
-                 (unsigned long long)(write.addr + i), uint8_t(write.data >> (8 * i)), write.bank, (unsigned long long)write.cycle);
-        return;
+  std::string problem;
+  auto solve = [&](size_t count) {
+    span.clear();
+    problem.clear();
+    std::map<uint64_t, std::vector<BankWrite>> writes;
+    for (size_t i = 0; i < count; i++) {
+      const BankWrite& write = performed_[i];
+      if (!parts.count(write.addr)) {
+        problem = printed("write to %#llx (strobe %02x, bank %u, cycle %llu) that the store does not write",
+                         (unsigned long long)write.addr, write.strb, write.bank, (unsigned long long)write.cycle);
+        return false;
       }
-      low = std::min(low, queue[i]->front().element);
+      writes[write.addr].push_back(write);
     }
+    for (auto& word : parts) {
+      const std::vector<Part>& list = word.second;
+      const std::vector<BankWrite>& taken = writes[word.first];
+      size_t n = list.size(), m = taken.size();
+      if (m == 0) {
+        problem = printed("word %#llx never written (%zu of %zu bytes, element %u first)", (unsigned long long)word.first, n,
+                         total, list.front().element);
+        return false;
+      }
+      std::vector<std::vector<int>> from(m + 1, std::vector<int>(n + 1, -1));
+      from[0][0] = 0;
+      for (size_t i = 0; i < m; i++) {
+        const BankWrite& write = taken[i];
+        for (size_t j = 0; j < n; j++) {
+          if (from[i][j] < 0) continue;
+          uint8_t mask = 0;
+          uint64_t data = 0;
+          for (size_t k = j; k < n; k++) {
+            if (k > j && list[k].element != list[k - 1].element + 1) break;
+            mask |= list[k].mask;
+            for (unsigned lane = 0; lane < 8; lane++)
+              if (list[k].mask >> lane & 1)
+                data = (data & ~(0xffull << (8 * lane))) | (list[k].data & (0xffull << (8 * lane)));
+            if (mask & ~write.strb) break;
+            bool same = true;
+            for (unsigned lane = 0; lane < 8; lane++)
+              if ((mask >> lane & 1) && uint8_t(data >> (8 * lane)) != uint8_t(write.data >> (8 * lane))) same = false;
+            if (mask == write.strb && (same || expected.dump)) from[i + 1][k + 1] = int(j);
+          }
+        }
+      }
+      if (from[m][n] < 0) {
+        problem = printed("the %zu writes to %#llx (first at cycle %llu, bank %u) are no split of its %zu elements (element %u "
+                         "first) into runs of consecutive elements in element order (order, value, merge or count wrong)",
+                         m, (unsigned long long)word.first, (unsigned long long)taken.front().cycle, taken.front().bank, n,
+                       list.front().element);
+        return false;
+      }
+      for (size_t i = m, j = n; i > 0; i--) {
+        size_t start = size_t(from[i][j]);
+        for (size_t k = start; k < j; k++) {
+          auto found = span.find(list[k].element);
+          if (found == span.end()) {
+            span[list[k].element] = {taken[i - 1].cycle, taken[i - 1].cycle};
+          } else {
+            found->second.first = std::min(found->second.first, taken[i - 1].cycle);
+            found->second.second = std::max(found->second.second, taken[i - 1].cycle);
+          }
+        }
+        j = start;
+      }
+    }
+    return true;
+  };
 
-    // equal byte values can hide a merge, so the longest run is taken unless the word is written again soon
-    bool again = false;
-    size_t look = 0;
-    for (auto it = performed_.begin(); it != performed_.end() && look < 256 && !again; ++it, ++look) again = it->addr == write.addr;
-
-    // the runs low..high that this write can perform
-    std::set<unsigned> candidates;
-    for (unsigned i = 0; i < 8; i++)
-      if (queue[i])
-        for (auto& byte : *queue[i])
-          if (byte.element >= low) candidates.insert(byte.element);
-    size_t position[8] = {};   // entries of each byte with element at most high
-    unsigned high = ~0u;
-    for (unsigned candidate : candidates) {
-      bool consecutive = true;
-      for (auto it = element_words.upper_bound(low); it != element_words.end() && it->first <= candidate && consecutive; ++it)
-        consecutive = it->second.count(write.addr) != 0;
-      if (!consecutive) break;
-      bool fits = true;
-      for (unsigned i = 0; i < 8; i++) {
-        if (queue[i])
-          while (position[i] < queue[i]->size() && (*queue[i])[position[i]].element <= candidate) position[i]++;
-        if (!(write.strb >> i & 1))
-          fits = fits && position[i] == 0;
-        else
-          fits = fits && position[i] && (expected.dump || (*queue[i])[position[i] - 1].value == uint8_t(write.data >> (8 * i)));
-      }
-      if (fits) {
-        high = candidate;
-        if (again) break;
-      }
-    }
-    if (high == ~0u) {
-      mismatch(expected, "write to %#llx (strobe %02x, data %016llx, bank %u, cycle %llu) is no run of consecutive elements from "
-               "element %u in element order (order, value or merge wrong)",
-               (unsigned long long)write.addr, write.strb, (unsigned long long)write.data, write.bank, (unsigned long long)write.cycle,
-               low);
-      return;
-    }
-    for (unsigned i = 0; i < 8; i++) {
-      if (!(write.strb >> i & 1)) continue;
-      while (!queue[i]->empty() && queue[i]->front().element <= high) {
-        unsigned element = queue[i]->front().element;
-        queue[i]->pop_front();
-        remaining--;
-        auto found = span.find(element);
-        if (found == span.end())
-          span[element] = {write.cycle, write.cycle};
-        else
-          found->second.second = write.cycle;
-      }
-    }
-  }
-  if (remaining) {
-    uint64_t first = 0;
-    unsigned element = 0;
-    for (auto& entry : bytes)
-      if (!entry.second.empty()) {
-        first = entry.first;
-        element = entry.second.front().element;
-        break;
-      }
-    mismatch(expected, "%zu of %zu bytes never written, first %#llx (element %u)", remaining, total, (unsigned long long)first, element);
+  // the store's writes are granted by its result, but the next store can start writing before that result,
+  // so the longest run of writes from the oldest on that the store accounts for is taken
+  size_t granted = 0;
+  while (granted < performed_.size() && performed_[granted].cycle <= expected.cycle) granted++;
+  size_t count = granted;
+  bool solved = solve(count);
+  while (!solved && count) solved = solve(--count);
+  if (!solved) {
+    solve(granted);
+    mismatch(expected, "%s", problem.c_str());
     return;
   }
+  performed_.erase(performed_.begin(), performed_.begin() + count);
 
   // ordered scatter: no byte of an element is taken before every earlier element is taken
   if (ordered && !expected.dump) {

@@ -41,9 +41,9 @@ class PortOrder {
   Entry taken_;
 };
 
-// checks every vector store against the reference model's element writes: each byte of a TCM element
-// is written exactly once, writes to one byte keep element order, and ordered scatters keep element
-// order across words
+// checks every vector store against the reference model's element writes: the writes to each TCM word
+// perform its elements once each, as runs of consecutive elements in element order with the later
+// element's bytes winning, and ordered scatters keep element order across words
 class StoreWatch {
  public:
   explicit StoreWatch(Reference& reference);
@@ -68,6 +68,7 @@ class StoreWatch {
     uint64_t rs1;
     bool dump;
     std::vector<MemWrite> writes;
+    std::vector<unsigned> places;   // each write's place among all the model's writes of the store
   };
   void check(const Expected& expected);
   void mismatch(const Expected& expected, const char* format, ...) __attribute__((format(printf, 3, 4)));
