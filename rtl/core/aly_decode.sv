@@ -4,6 +4,7 @@ module aly_decode
 (
     input  logic      [       31:0] i_bits,
     input  opv_desc_t               i_desc,
+    input  mem_desc_t               i_mem_desc,
     input  logic      [       63:0] i_rs1,
     input  logic      [       63:0] i_rs2,
     input  logic      [        2:0] i_frm,
@@ -245,25 +246,15 @@ module aly_decode
   logic        [      3:0] mem_factor;
   logic        [      8:0] mem_ops;
 
-  always_comb begin
-    mem_width_ok = 1'b1;
-    case (funct3)
-      3'b000: mem_width_eew = SEW8;
-      3'b101: mem_width_eew = SEW16;
-      3'b110: mem_width_eew = SEW32;
-      3'b111: mem_width_eew = SEW64;
-      default: begin
-        mem_width_eew = SEW8;
-        mem_width_ok  = 1'b0;
-      end
-    endcase
-  end
+  // the fields that need only the instruction bits are decoded a stage early
+  assign mem_width_ok = i_mem_desc.width_ok;
+  assign mem_width_eew = i_mem_desc.width_eew;
 
   assign mem_indexed = mop[0];
-  assign mem_whole = (mop == MOP_UNIT) && (vs2 == LUMOP_WHOLE);
-  assign mem_mask = (mop == MOP_UNIT) && (vs2 == LUMOP_MASK);
-  assign mem_fof = is_load && (mop == MOP_UNIT) && (vs2 == LUMOP_FOF);
-  assign mem_fields = {1'b0, nf} + 4'd1;
+  assign mem_whole = i_mem_desc.whole;
+  assign mem_mask = i_mem_desc.mask;
+  assign mem_fof = i_mem_desc.fof;
+  assign mem_fields = i_mem_desc.fields;
   assign mem_segment = (nf != 3'd0) && !mem_whole;
   assign mem_data_eew = mem_indexed ? sew : mem_width_eew;
 
@@ -341,14 +332,14 @@ module aly_decode
   assign mem_chunk_eew = mem_wide_index ? mem_width_eew : mem_data_eew;
 
   always_comb begin
-    if (mem_whole) mem_evl = CNT_W'({mem_fields, 6'd0} >> mem_width_eew);
+    if (mem_whole) mem_evl = CNT_W'(i_mem_desc.whole_evl);
     else if (mem_mask) mem_evl = ceil_shift(vl_ext, 4'd3);
     else mem_evl = vl_ext;
   end
 
   assign mem_chunks = ceil_shift(mem_evl, 4'd5 - {2'b00, mem_chunk_eew});
   // a legal access has at most 16 chunks, so five bits of the count are enough
-  assign mem_factor = mem_whole ? 4'd1 : mem_fields;
+  assign mem_factor = i_mem_desc.factor;
   assign mem_ops = {4'd0, mem_chunks[4:0]} * {5'd0, mem_factor};
   assign mem_nops = (vstart_ext >= mem_evl) ? '0 : mem_ops;
 

@@ -185,4 +185,41 @@ package aly_decode_pkg;
     return sum[VL_W:0];
   endfunction
 
+  // fields of a load or store that need only the instruction bits
+  typedef struct packed {
+    logic       width_ok;
+    sew_e       width_eew;
+    logic       whole;
+    logic       mask;
+    logic       fof;
+    logic [3:0] fields;
+    logic [3:0] factor;
+    logic [9:0] whole_evl;
+  } mem_desc_t;
+
+  function automatic mem_desc_t mem_desc(logic [6:0] opcode, logic [2:0] width, logic [1:0] mop,
+                                         logic [4:0] lumop, logic [2:0] nf);
+    mem_desc_t desc;
+    logic unit_stride;
+    desc.width_ok = 1'b1;
+    case (width)
+      3'b000: desc.width_eew = SEW8;
+      3'b101: desc.width_eew = SEW16;
+      3'b110: desc.width_eew = SEW32;
+      3'b111: desc.width_eew = SEW64;
+      default: begin
+        desc.width_eew = SEW8;
+        desc.width_ok  = 1'b0;
+      end
+    endcase
+    unit_stride = mop == MOP_UNIT;
+    desc.whole = unit_stride && (lumop == LUMOP_WHOLE);
+    desc.mask = unit_stride && (lumop == LUMOP_MASK);
+    desc.fof = (opcode == OPC_LOAD_FP) && unit_stride && (lumop == LUMOP_FOF);
+    desc.fields = {1'b0, nf} + 4'd1;
+    desc.factor = desc.whole ? 4'd1 : desc.fields;
+    desc.whole_evl = {desc.fields, 6'd0} >> desc.width_eew;
+    return desc;
+  endfunction
+
 endpackage

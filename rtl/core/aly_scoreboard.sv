@@ -58,6 +58,9 @@ module aly_scoreboard
   vec_t                                          writer;
   vec_t                                          retire_mask;
   logic [ UNITS-1:0][  GROUPS-1:0][   EGP_W-1:0] rd_after;
+  logic [ UNITS-1:0]                             rd_issue_r;
+  logic [ UNITS-1:0][   TAG_W-1:0]               rd_tag_r;
+  logic [ UNITS-1:0][  GROUPS-1:0][   EGP_W-1:0] rd_after_r;
 
   function automatic logic overlap(logic [EG_IDX_W-1:0] a_base, logic [EGP_W-1:0] a_end,
                                    logic [EG_IDX_W-1:0] b_base, logic [EGP_W-1:0] b_end);
@@ -142,6 +145,23 @@ module aly_scoreboard
     end
   end
 
+  // read progress is recorded a cycle late, which only holds a younger writer back a cycle longer
+  // and keeps the issue decision off the pointer enables
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      rd_issue_r <= '0;
+    end else begin
+      rd_issue_r <= i_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned u = 0; u < UNITS; u++) begin
+      rd_tag_r[u] <= i_cand[u].tag;
+    end
+    rd_after_r <= rd_after;
+  end
+
   // state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -194,10 +214,10 @@ module aly_scoreboard
         wr_ptr_r[i_alloc_tag]   <= EGP_W'(i_alloc_insn.dst.base);
       end
 
-      // reads advance at issue
+      // reads advance in the cycle after issue
       for (int unsigned u = 0; u < UNITS; u++) begin
-        if (i_issue[u]) begin
-          rd_ptr_r[i_cand[u].tag] <= rd_after[u];
+        if (rd_issue_r[u]) begin
+          rd_ptr_r[rd_tag_r[u]] <= rd_after_r[u];
         end
       end
 
@@ -273,13 +293,52 @@ module aly_scoreboard
   end
 
   // assertions
+
+  // every older writer still in flight that overlaps a source group or the destination is recorded
+  logic [WINDOW-1:0] raw_missing;
+  logic [WINDOW-1:0] waw_missing;
+
+  always_comb begin
+    for (int unsigned t = 0; t < WINDOW; t++) begin
+      raw_missing[t] = 1'b0;
+      waw_missing[t] = 1'b0;
+      for (int unsigned w = 0; w < WINDOW; w++) begin
+        logic in_flight;
+        in_flight = i_valid[t] && i_valid[w] && !i_complete[w] && dst_valid_r[w] &&
+            ((TAG_W'(w) - i_retire_tag) < (TAG_W'(t) - i_retire_tag));
+        for (int unsigned g = 0; g < GROUPS; g++) begin
+          if (in_flight && src_valid_r[t][g] && !raw_r[t][g][w] && overlap(
+                  src_base_r[t][g], src_end_r[t][g], dst_base_r[w], dst_end_r[w]
+              )) begin
+            raw_missing[t] = 1'b1;
+          end
+        end
+        if (in_flight && dst_valid_r[t] && !waw_r[t][w] && overlap(
+                dst_base_r[t], dst_end_r[t], dst_base_r[w], dst_end_r[w]
+            )) begin
+          waw_missing[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_raw_recorded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) raw_missing == '0);
+  a_waw_recorded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) waw_missing == '0);
+  // written as one expression each, which the proof tools also read
+  for (genvar u = 0; u < UNITS; u++) begin : g_rd_assert
+    a_read_progress_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !rd_issue_r[u] || (i_valid[rd_tag_r[u]] && !(i_alloc && (i_alloc_tag == rd_tag_r[u]))));
+  end
   a_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !i_valid[i_alloc_tag]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_alloc || !i_valid[i_alloc_tag]);
   a_retire_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_retire |-> i_valid[i_retire_tag] && i_complete[i_retire_tag]);
+    !i_retire || (i_valid[i_retire_tag] && i_complete[i_retire_tag]));
   a_no_self_dep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc |-> !new_waw[i_alloc_tag] && !new_war[i_alloc_tag]);
+    !i_alloc || (!new_waw[i_alloc_tag] && !new_war[i_alloc_tag]));
 
 endmodule

@@ -632,7 +632,8 @@ module tb_lsu;
                  x.exp_tval
                  ));
           end
-          if (!done.fault && !checked_valid) fail("done without checked");
+          if (!done.fault && !x.checked) fail("done without checked");
+          if (done.fault && x.checked) fail($sformatf("tag %0d: checked, then faulted", x.tag));
           if (x.cancelled) fail($sformatf("done for cancelled tag %0d", x.tag));
           // a faulting entry stays oldest until the flush
           if (done.fault) flush_wait = 2;
@@ -717,7 +718,7 @@ module tb_lsu;
     end
   end
 
-  // TCM banks: two-cycle reads and full writes, partial writes hold the bank a slot longer
+  // TCM banks: two-cycle reads, full and held-word writes, partial writes hold the bank a slot longer
   typedef struct {
     longint unsigned due;
     tcm_rsp_t        rsp;
@@ -752,9 +753,10 @@ module tb_lsu;
             for (int k = 0; k < 8; k++) p.rsp.rdata[k*8+:8] = tcm_mem[offset+k];
             p.rsp.err       = ecc_bad_model[offset/8];
             p.rsp.corrected = $urandom_range(15) == 0;
-          end else if (tcm_req[b].wstrb == 8'hff) begin
+          end else if (tcm_req[b].wstrb == 8'hff || tcm_req[b].held) begin
+            // a held word is written whole, its strobes name the store's own bytes
             for (int k = 0; k < 8; k++) tcm_mem[offset+k] = tcm_req[b].wdata[k*8+:8];
-            for (int k = 0; k < 8; k++) byte_writes[offset+k]++;
+            for (int k = 0; k < 8; k++) if (tcm_req[b].wstrb[k]) byte_writes[offset+k]++;
             ecc_bad_model[offset/8] = 1'b0;
             bank_writes[offset/8]++;
           end else begin
@@ -1375,6 +1377,19 @@ module tb_lsu;
     x.base = TCM_BASE;
     batch.push_back(x);
     run_batch("double-bit error mid-load");
+    // the last read of a load fails, the younger load behind it must not write
+    set_ecc(TCM_BASE + 36864 + 504);
+    x = new_insn(1'b0, MM_UNIT, 3);
+    x.vl = 64;
+    x.dregs = 8;
+    x.base = TCM_BASE + 36864;
+    batch.push_back(x);
+    x = new_insn(1'b0, MM_UNIT, 3);
+    x.vl = 64;
+    x.dregs = 8;
+    x.base = TCM_BASE + 53248;
+    batch.push_back(x);
+    run_batch("double-bit error on the last read");
     // strided narrow load
     x = new_insn(1'b0, MM_STRIDE, 1);
     x.vl = 40;
