@@ -87,9 +87,8 @@ specification. A test marked planned does not exist yet.
    * - 7
      - vsoxei16 at SEW 16 with 256 elements in distinct words of bank 0 needs a
        read and a write slot per element, 586 cycles against a bound of 313.
-       As built, a store releases no later element while a partial-word write
-       of it is in flight, so narrow scatters take about 5.3 cycles per element
-       for every index pattern (1371 cycles for this case).
+       With the pipelined partial-word writes of rows 20 to 22 this case takes
+       604 cycles, inside the design's own figure of ceil(16n/7) + 20 = 606.
      - High
      - None. One-port macros with a 64 + 8 bit word cannot merge a narrow element
        without a read. The miss is listed among the known target misses with its measured
@@ -101,8 +100,8 @@ specification. A test marked planned does not exist yet.
        request per field, 512 bank requests and 586 cycles against 94.
      - Medium
      - Segment accesses request once per 64-bit word a segment touches, so each
-       segment uses each bank at most once and n counts segments. Built for
-       segment stores. Segment loads still request once per field.
+       segment uses each bank at most once (n is counted as row 19 says). Built
+       for segment stores. Segment loads still request once per field.
      - ``make test-lsu`` (requests per word for segment stores, and the failing
        ``make test-lsu-segload`` for loads), ``make test-bound`` (segment classes,
        the load classes listed as misses).
