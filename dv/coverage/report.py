@@ -112,6 +112,9 @@ def measure(points, files, rules, repo):
         if source not in files:
             continue
         if kind == "line":
+            # a point whose first line is excluded leaves with every line it spans
+            if excluded(rules, source, line, text_of):
+                continue
             for number in span(lines_spanned):
                 if not excluded(rules, source, number, text_of):
                     lines[(source, number)] = lines.get((source, number), 0) + count
