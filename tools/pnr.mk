@@ -23,7 +23,7 @@ $(PNR_UNITS:%=pnr-%): pnr-%:
 	rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/eq
 	cd $(PNR_DIR)/$* && TMPDIR=/tmp $(GATESYN) $(REPO)/tools/synth_layout.tcl $(REPO) $(ASAP7_LIB_DIR) \
 	  $(PNR_CORES) $* $(PNR_DIR)/$* > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
-	cd $(PNR_DIR)/$* && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(REPO)/syn/pnr/config.mk \
+	cd $(PNR_DIR)/$* && TMPDIR=/tmp $(MAKE) -j 1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(REPO)/syn/pnr/config.mk \
 	  UNIT=$* UNIT_NETLIST=$(PNR_DIR)/$*/net.v UNIT_ROOT=$(REPO) WORK_HOME=$(PNR_DIR)/$*/flow \
 	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
 	cd $(PNR_DIR)/$* && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(REPO)/syn/pnr/config.mk \
