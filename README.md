@@ -86,14 +86,14 @@ scatters.
 |---|---|---|---|
 | Clock, whole design at the ASAP7 slow corner (synthesis estimate with wires, clock tree and port buffers, before placement) | 2.60 ns | 3.857 ns estimated (missed by 1,257 ps), 974,257 cells (118,857 registers), 162,471 um2; the previous build estimated 2.618 ns | `make synth` |
 | Units placed and routed alone at 2.60 ns, slow and fast corners | no negative slack, no DRC, every net routed, routed netlist equal to RTL | aly_csr, aly_axi and aly_mul clean (table below); the other units not run on this build | `make pnr` |
-| Fault report, worst cycles after the later of becoming oldest and detection | 16 | not measured over the whole suite on this build; 3 cycles (WCL_FAULT) on the previous build | `make test-top` |
-| Watchdog abort, worst cycles over the budget, hung AXI target | 32 | 15 cycles for an abort in the middle of held merges (`store_abort_held_merge.S`); 23 cycles with a hung AXI target on the previous build | `make test-top` |
+| Fault report, worst cycles after the later of becoming oldest and detection | 16 | 3 cycles (WCL_FAULT, worst over the run) | `make test-top` |
+| Watchdog abort, worst cycles over the budget, hung AXI target | 32 | 25 cycles (worst over the run) | `make test-top` |
 | AXI transactions in flight | 8 reads, 8 writes | 8 reads, 8 writes (`axi_backpressure.S`) | `make test-top` |
 | Matrix-vector product, FMA lanes busy from first load to last commit | 85% | 93.9% (FMA_BUSY 1024 of 1090 cycles) | `make test-matvec` |
 | Indexed access wholly in TCM, cycles from issue, every class at its largest n | ceil(8n/7) + 20 | 1150 of 1296 classes met; 122 listed misses and 23 classes that miss on this build, now listed | `make test-bound` |
 | Narrow scatters in distinct words of one bank (512 SEW-8 elements) | design figure ceil(16n/7) + 20 = 1191 | 1024 cycles (one bank), 1189 (one stride) | `make test-bound` |
 | FP sums, issue to retire, SEW 64 LMUL 8 vl 64 and SEW 32 LMUL 8 vl 128 | | vfredusum 318 and 650, vfredosum 322 and 645, vfredmin 16 and 23, vfredmax 18 and 25 cycles | `make test-fred` |
-| Top-level programs | | not run to the end on this build: the 31 programs run before the run was stopped passed, and the store-path, matrix-vector and FP reduction programs passed on their own | `make test-top` |
+| Top-level programs | | 118 passed, 0 failed, no known failure, on the simulator's build | `make test-top` |
 | Line and branch coverage, per unit | 90% | not measured over the whole suite on this build; unit testbenches alone: ALU 98.9% of lines and 96.8% of branches, AXI 94.7% and 94.7%, APB registers 100% and 100%, decode 99.6% and 99.0%, bank queues 100% and 97.8% | `make coverage` |
 | Proofs | | AXI manager bounded at depth 20, bank queues and store release bounded at depth 9 | `make formal` |
 | Planted faults killed by their unit tests | | not run on this build (out of CI, see the known issues); 35 live rows, rows 39 and 40 killed, rows 21, 37, 41 and 42 proved equivalent by eqy, rows 6 and 9 waived | `make mutants` |
