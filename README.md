@@ -105,7 +105,7 @@ Units placed and routed alone (`make pnr`, worst slack in ps with wires from the
 |---|---|---|---|---|---|---|---|---|---|
 | aly_csr | 5,615 | 674 | 1134.5 | 18.3 | 1192.9 | 16.6 | 0 | 0 | proved |
 | aly_axi | 5,164 | 635 | 124.0 | 10.4 | 300.7 | 23.0 | 0 | 0 | proved |
-| aly_mul | 20,837 | 2,366 | 94.8 | 27.3 | 535.7 | 16.6 | 0 | 0 | proved |
+| aly_mul | 20,444 | 2,312 | 210.9 | 26.5 | 862.0 | 20.7 | 0 | 0 | proved |
 
 The whole design is about 950,000 cells, so it is placed and routed unit by unit
 from one flow configuration (`syn/pnr/config.mk`) and one constraint file
@@ -113,8 +113,7 @@ from one flow configuration (`syn/pnr/config.mk`) and one constraint file
 the window and dispatch, the permutation unit, the address generator and store unit,
 one TCM bank with its macros, the AXI manager and the APB block. The constraints
 leave 40% of the cycle outside a unit on each side of it and time the reset, whose
-buffer tree the layout builds. aly_mul was routed with 60% of the cycle outside the
-unit on each side and has not been run again with 40%.
+buffer tree the layout builds.
 
 ## Known issues
 
