@@ -85,7 +85,7 @@ scatters.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Clock, whole design at the ASAP7 slow corner (synthesis estimate with wires, clock tree and port buffers, before placement) | 2.60 ns | 3.857 ns estimated (missed by 1,257 ps), 974,257 cells (118,857 registers), 162,471 um2; the previous build estimated 2.618 ns | `make synth` |
-| Units placed and routed alone at 2.60 ns, slow and fast corners | no negative slack, no DRC, every net routed, routed netlist equal to RTL | aly_csr, aly_axi and aly_mul clean (table below); the other units not run on this build | `make pnr` |
+| Units placed and routed alone at 2.60 ns, slow and fast corners | no negative slack, no DRC, every net routed, routed netlist equal to RTL | aly_csr, aly_axi, aly_mul and aly_dispatch clean (table below); the other units not run on this build | `make pnr` |
 | Fault report, worst cycles after the later of becoming oldest and detection | 16 | 3 cycles (WCL_FAULT, worst over the run) | `make test-top` |
 | Watchdog abort, worst cycles over the budget, hung AXI target | 32 | 25 cycles (worst over the run) | `make test-top` |
 | AXI transactions in flight | 8 reads, 8 writes | 8 reads, 8 writes (`axi_backpressure.S`) | `make test-top` |
@@ -106,6 +106,7 @@ Units placed and routed alone (`make pnr`, worst slack in ps with wires from the
 | aly_csr | 5,615 | 674 | 1134.5 | 18.3 | 1192.9 | 16.6 | 0 | 0 | proved |
 | aly_axi | 5,164 | 635 | 124.0 | 10.4 | 300.7 | 23.0 | 0 | 0 | proved |
 | aly_mul | 20,444 | 2,312 | 210.9 | 26.5 | 862.0 | 20.7 | 0 | 0 | proved |
+| aly_dispatch | 7,179 | 864 | 335.1 | 24.7 | 404.0 | 20.5 | 0 | 0 | proved |
 
 The whole design is about 950,000 cells, so it is placed and routed unit by unit
 from one flow configuration (`syn/pnr/config.mk`) and one constraint file
@@ -141,7 +142,7 @@ Features not built yet:
   (seed 220000) disagrees: a store to an answering L2 range after a watchdog abort
   traps in the design and not in the reference model, which is not yet resolved.
   `make spike-check` was not run over every directed program on this build.
-- `make pnr` has placed and routed three units on this build (table above). The
+- `make pnr` has placed and routed four units on this build (table above). The
   other units, the gate-level top-level test and the reset check of the synthesized
   netlist (`dv/gate/tb_gate_reset.sv`) have not been run.
 - `make formal` proves every property bounded: the AXI manager at depth 20 with
