@@ -33,4 +33,4 @@ $(PNR_UNITS:%=pnr-%): pnr-%:
 	cp $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/eq/routed.v
 	cp $(PNR_DIR)/$*/ref.v $(PNR_DIR)/$*/ref.v.boxes $(PNR_DIR)/$*/eq/
 	REPO=$(REPO) UNIT=$* LIBDIR=$(ASAP7_LIB_DIR) python3 $(REPO)/tools/eq_job.py > $(PNR_DIR)/$*/eq.yaml
-	cd $(PNR_DIR)/$* && $(EQCHECK) --config eq.yaml > eq.log 2>&1; echo "eqcheck exit $$?" >> eq.log
+	cd $(PNR_DIR)/$* && $(EQCHECK) --config eq.yaml > eq.log 2>&1; echo "equivalence exit $$?" >> eq.log
