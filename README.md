@@ -107,6 +107,7 @@ Units placed and routed alone (`make pnr`, worst slack in ps with wires from the
 | aly_axi | 5,164 | 635 | 124.0 | 10.4 | 300.7 | 23.0 | 0 | 0 | proved |
 | aly_mul | 20,444 | 2,312 | 210.9 | 26.5 | 862.0 | 20.7 | 0 | 0 | proved |
 | aly_dispatch | 7,179 | 864 | 335.1 | 24.7 | 404.0 | 20.5 | 0 | 0 | proved |
+| aly_alu | 5,949 | 476 | -499.8 | 255.8 | -4.1 | 201.7 | 0 | 0 | not run (no clock) |
 
 The whole design is about 950,000 cells, so it is placed and routed unit by unit
 from one flow configuration (`syn/pnr/config.mk`) and one constraint file
@@ -114,7 +115,10 @@ from one flow configuration (`syn/pnr/config.mk`) and one constraint file
 the window and dispatch, the permutation unit, the address generator and store unit,
 one TCM bank with its macros, the AXI manager and the APB block. The constraints
 leave 40% of the cycle outside a unit on each side of it and time the reset, whose
-buffer tree the layout builds.
+buffer tree the layout builds. aly_alu has no registers of its own (the cluster
+holds its pipeline registers), so all of its paths cross it from port to port and get
+20% of the cycle, which it misses; the equivalence job names a clock the unit lacks.
+The lane should be taken with its cluster registers instead.
 
 ## Known issues
 
@@ -142,8 +146,10 @@ Features not built yet:
   (seed 220000) disagrees: a store to an answering L2 range after a watchdog abort
   traps in the design and not in the reference model, which is not yet resolved.
   `make spike-check` was not run over every directed program on this build.
-- `make pnr` has placed and routed four units on this build (table above). The
-  other units, the gate-level top-level test and the reset check of the synthesized
+- `make pnr` has placed and routed five units on this build (table above), four of
+  them clean. aly_alu misses at the slow corner because it is a combinational stage
+  without its cluster registers. The other units (the TCM bank's run stopped on a
+  wrong library path, now fixed), the gate-level top-level test and the reset check of the synthesized
   netlist (`dv/gate/tb_gate_reset.sv`) have not been run.
 - `make formal` proves every property bounded: the AXI manager at depth 20 with
   bursts of up to four beats, the bank queues and the store release at depth 9, which
