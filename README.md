@@ -85,7 +85,7 @@ scatters.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Clock, whole design at the ASAP7 slow corner (synthesis estimate with wires, clock tree and port buffers, before placement) | 2.60 ns | 3.857 ns estimated (missed by 1,257 ps), 974,257 cells (118,857 registers), 162,471 um2; the previous build estimated 2.618 ns | `make synth` |
-| Units placed and routed alone at 2.60 ns, slow and fast corners | no negative slack, no DRC, every net routed, routed netlist equal to RTL | aly_csr, aly_axi, aly_mul and aly_dispatch clean (table below); the other units not run on this build | `make pnr` |
+| Units placed and routed alone at 2.60 ns, slow and fast corners | no negative slack, no DRC, every net routed, routed netlist equal to RTL | aly_csr, aly_axi, aly_mul and aly_dispatch clean, aly_alu alone misses (table below); the other units not run on this build | `make pnr` |
 | Fault report, worst cycles after the later of becoming oldest and detection | 16 | 3 cycles (WCL_FAULT, worst over the run) | `make test-top` |
 | Watchdog abort, worst cycles over the budget, hung AXI target | 32 | 25 cycles (worst over the run) | `make test-top` |
 | AXI transactions in flight | 8 reads, 8 writes | 8 reads, 8 writes (`axi_backpressure.S`) | `make test-top` |
