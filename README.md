@@ -43,13 +43,13 @@ the known-issues list below.
 ## Running
 
 ```
-make ci           # lint, test, elab, coverage, formal and mutants: the command CI runs (.ci/run)
+make ci           # lint, test, elab, coverage and formal: the command CI runs (.ci/run)
 make test         # unit testbenches, model self-tests, top-level programs, quick bound run
 make lint         # Verilator -Wall and slang
 make elab         # elaboration check for latches, loops and driver faults
 make coverage     # line and branch coverage per unit against 90%, and the test plan's cover points
 make formal       # bounded proofs of the AXI manager, the bank queues and the store release
-make mutants      # the planted faults of dv/mutants/mutants.tsv against their tests
+make mutants      # the planted faults of dv/mutants/mutants.tsv against their tests (outside CI)
 make synth        # whole-design synthesis and timing at the slow corner
 make pnr          # synthesis, place and route and equivalence of each unit (outside CI)
 make test-bound   # indexed-access latency, every class at its largest n (make test-bound-full: every n)
