@@ -95,7 +95,7 @@ scatters.
 | FP sums, issue to retire, SEW 64 LMUL 8 vl 64 and SEW 32 LMUL 8 vl 128 | | vfredusum 318 and 650, vfredosum 322 and 645, vfredmin 16 and 23, vfredmax 18 and 25 cycles | `make test-fred` |
 | Top-level programs | | 118 passed, 0 failed, no known failure, on the simulator's build | `make test-top` |
 | Line and branch coverage, per unit | 90% | not measured over the whole suite on this build; unit testbenches alone: ALU 98.9% of lines and 96.8% of branches, AXI 94.7% and 94.7%, APB registers 100% and 100%, decode 99.6% and 99.0%, bank queues 100% and 97.8% | `make coverage` |
-| Proofs | | AXI manager bounded at depth 20, bank queues and store release bounded at depth 9 | `make formal` |
+| Proofs | | AXI manager bounded at depth 20, bank queues and store release bounded at depth 9, all passing, 216 s side by side | `make formal` |
 | Planted faults killed by their unit tests | | not run on this build (out of CI, see the known issues); 35 live rows, rows 39 and 40 killed, rows 21, 37, 41 and 42 proved equivalent by eqy, rows 6 and 9 waived | `make mutants` |
 | CI, `.ci/run` on 8 cores | 30 minutes | not measured on this build | `make ci` |
 
