@@ -209,8 +209,11 @@ void test_faults() {
   expect(!r.exc, "strided 64-bit store needs no read");
   env.model->inject_ecc_error(kTcm + 0x48);
   env.vset(32, 0, 2);
-  r = env.run(mem(true, 1, kStride, true, 2, 1, 32, 6), kTcm + 0x48, 4);
+  r = env.run(mem(true, 1, kStride, true, 2, 1, 32, 6), kTcm + 0x48, 8);
   expect(r.exc && r.vstart == 0, "strided narrow store reads the word");
+  env.model->inject_ecc_error(kTcm + 0x48);
+  r = env.run(mem(true, 1, kStride, true, 2, 1, 32, 6), kTcm + 0x48, 4);
+  expect(!r.exc, "consecutive narrow elements filling the word merge and need no read");
   env.model->clear_ecc_errors();
 }
 
