@@ -2,6 +2,7 @@
 
 #include "tb_decode.h"
 #include "tb_ecc.h"
+#include "tb_tcm.h"
 
 namespace tb {
 
@@ -145,6 +146,7 @@ void Core::restore(const ScalarState& state) {
 void Core::sample(Valy_vpu* top, bool in_reset) {
   if (in_reset) {
     store_seen_at_ = cycle;
+    undrained_at_ = cycle;
     if (!reset_settled) return;
     if (top->o_cp_issue_ready) fail("issue ready asserted during reset");
     if (top->o_cp_result_valid) fail("result valid asserted during reset");
@@ -161,6 +163,7 @@ void Core::sample(Valy_vpu* top, bool in_reset) {
     }
   if (store_open) store_seen_at_ = cycle;
   store_drained_ = top->o_cp_store_drained;
+  if (!store_drained_) undrained_at_ = cycle;
   if (store_uncommitted && store_drained_) fail("store drained high while an issued store is not committed");
   if (!store_open && !store_drained_ && cycle - store_seen_at_ > 64 && vector_idle() && state_ != State::kDone)
     fail("store drained low with no store outstanding for 64 cycles");
@@ -352,40 +355,28 @@ void Core::check_program_result(Entry& entry, const aly::Result& dut) {
 // harness sequences: state dumps at faults and at the end, memory compares
 
 void Core::queue_memory_compare(uint64_t base, uint64_t size) {
-  for (uint64_t addr = base; addr < base + size;) {
-    unsigned beats = 32;
-    uint64_t page_end = (addr | 0xfff) + 1;
-    if (addr + beats * 8 > page_end) beats = (page_end - addr) / 8;
-    if (addr + beats * 8 > base + size) beats = (base + size - addr) / 8;
-    if (!beats) break;
-    SubTransfer transfer;
-    transfer.addr = addr;
-    transfer.beats = beats;
-    for (unsigned i = 0; i < beats; i++) {
-      transfer.data.push_back(0);
-      transfer.strb.push_back(0);
-      transfer.expect.push_back(ecc_double_at(addr + i * 8 - TCM_BASE) ? 2 : 0);
-    }
-    transfer.done = [this](const SubTransfer& t, const std::vector<uint64_t>& data, const std::vector<int>& resp) {
-      for (unsigned beat = 0; beat < data.size() && beat < resp.size(); beat++) {
-        if (resp[beat] != 0) continue;
-        for (unsigned i = 0; i < 8; i++) {
-          uint64_t addr = t.addr + beat * 8 + i;
-          uint8_t got = uint8_t(data[beat] >> (8 * i));
-          uint8_t expected = ref_.read8(addr);
-          if (got != expected) {
-            fail("TCM byte %#llx: %02x, model %02x", (unsigned long long)addr, got, expected);
-            return;
-          }
+  Pending step;
+  step.wait = true;
+  step.drained = true;
+  step.action = [this, base, size]() {
+    for (uint64_t addr = base & ~7ull; addr < base + size; addr += 8) {
+      // a word with a double-bit error reads as SLVERR through the port, so its bytes are not compared
+      if (ecc_double_at(addr - TCM_BASE)) continue;
+      uint64_t word = 0;
+      if (!tcm_backdoor().read(addr - TCM_BASE, word)) {
+        fail("TCM word %#llx: check bits are not those of its data %016llx", (unsigned long long)addr, (unsigned long long)word);
+        return;
+      }
+      for (unsigned i = 0; i < 8; i++) {
+        uint8_t got = uint8_t(word >> (8 * i)), expected = ref_.read8(addr + i);
+        if (got != expected) {
+          fail("TCM byte %#llx: %02x, model %02x", (unsigned long long)(addr + i), got, expected);
+          return;
         }
       }
-    };
-    Pending step;
-    step.wait = addr == base;
-    step.action = [this, transfer]() { sub_.push(transfer); };
-    harness_.push_back(step);
-    addr += beats * 8;
-  }
+    }
+  };
+  harness_.push_back(step);
 }
 
 void Core::queue_dump(bool at_end, bool memory_fault) {
@@ -439,33 +430,52 @@ void Core::queue_dump(bool at_end, bool memory_fault) {
   };
   harness_.push_back(restore_vstart);
 
-  for (int part = 0; part < 4; part++) {
-    SubTransfer piece;
-    piece.addr = DUMP_BASE + part * 512;
-    piece.beats = 64;
-    for (int i = 0; i < 64; i++) {
-      piece.data.push_back(0);
-      piece.strb.push_back(0);
-      piece.expect.push_back(0);
-    }
-    piece.done = [this, part](const SubTransfer&, const std::vector<uint64_t>& data, const std::vector<int>&) {
-      if (!ref_.started()) return;
-      for (int reg = 0; reg < 8; reg++) {
-        int index = part * 8 + reg;
-        const uint8_t* expected = ref_.vreg(index);
-        for (int byte = 0; byte < 64; byte++) {
-          unsigned beat = reg * 8 + byte / 8;
-          uint8_t got = beat < data.size() ? uint8_t(data[beat] >> (8 * (byte % 8))) : 0;
-          if (got != expected[byte]) {
-            fail("v%d byte %d: %02x, model %02x", index, byte, got, expected[byte]);
-            break;
-          }
+  // registers through the port at the end, where it also reads what the vector side has just stored, and
+  // through the backdoor at faults
+  auto check_registers = [this](const std::vector<uint64_t>& data) {
+    if (!ref_.started()) return;
+    for (int index = 0; index < 32; index++) {
+      const uint8_t* expected = ref_.vreg(index);
+      for (int byte = 0; byte < 64; byte++) {
+        unsigned word = index * 8 + byte / 8;
+        uint8_t got = word < data.size() ? uint8_t(data[word] >> (8 * (byte % 8))) : 0;
+        if (got != expected[byte]) {
+          fail("v%d byte %d: %02x, model %02x", index, byte, got, expected[byte]);
+          break;
         }
       }
-    };
+    }
+  };
+  auto dump = std::make_shared<std::vector<uint64_t>>(DUMP_SIZE / 8, 0);
+  if (at_end) {
+    for (int part = 0; part < 4; part++) {
+      SubTransfer piece;
+      piece.addr = DUMP_BASE + part * 512;
+      piece.beats = 64;
+      for (int i = 0; i < 64; i++) {
+        piece.data.push_back(0);
+        piece.strb.push_back(0);
+        piece.expect.push_back(0);
+      }
+      piece.done = [dump, part, check_registers](const SubTransfer&, const std::vector<uint64_t>& data, const std::vector<int>&) {
+        for (size_t beat = 0; beat < data.size() && beat < 64; beat++) (*dump)[part * 64 + beat] = data[beat];
+        if (part == 3) check_registers(*dump);
+      };
+      Pending step;
+      step.wait = part == 0;
+      step.action = [this, piece]() { sub_.push(piece); };
+      harness_.push_back(step);
+    }
+  } else {
     Pending step;
-    step.wait = part == 0;
-    step.action = [this, piece]() { sub_.push(piece); };
+    step.wait = true;
+    step.drained = true;
+    step.action = [this, dump, check_registers]() {
+      for (uint64_t word = 0; word < DUMP_SIZE / 8; word++)
+        if (!tcm_backdoor().read(DUMP_BASE - TCM_BASE + word * 8, (*dump)[word]))
+          fail("TCM word %#llx: check bits are not those of its data", (unsigned long long)(DUMP_BASE + word * 8));
+      check_registers(*dump);
+    };
     harness_.push_back(step);
   }
 
@@ -499,6 +509,13 @@ void Core::run_harness() {
   while (!harness_.empty()) {
     Pending& step = harness_.front();
     if (step.wait && (!vector_idle() || !sub_.idle())) return;
+    if (step.drained && cycle < undrained_at_ + DRAINED_CYCLES) {
+      // the macros are read only once every store write has reached them
+      if (!drained_wait_from_) drained_wait_from_ = cycle;
+      if (cycle - drained_wait_from_ < DRAINED_WAIT_LIMIT) return;
+      fail("store drained low for %llu cycles with no vector instruction outstanding", (unsigned long long)DRAINED_WAIT_LIMIT);
+    }
+    drained_wait_from_ = 0;
     if (step.vector) {
       if (offer_ || inflight_.size() >= settings.max_inflight) return;
       Entry entry;

@@ -92,6 +92,7 @@ class Core {
     std::function<void(const aly::Result&)> on_result;
     std::function<void()> action;
     bool wait = false;               // wait for every result and the subordinate port before this step
+    bool drained = false;            // and for store drained to have been high for a few cycles
   };
 
   // execution
@@ -157,6 +158,10 @@ class Core {
   bool sub_failed_ = false;
   bool store_drained_ = false;
   uint64_t store_seen_at_ = 0;
+  uint64_t undrained_at_ = 0;
+  uint64_t drained_wait_from_ = 0;
+  static constexpr uint64_t DRAINED_CYCLES = 4;
+  static constexpr uint64_t DRAINED_WAIT_LIMIT = 256;
   bool primed_ = false;
 
   bool issue_valid_ = false, commit_valid_ = false, commit_kill_ = false, result_ready_ = false;

@@ -11,6 +11,7 @@
 #include "tb_l2.h"
 #include "tb_bound.h"
 #include "tb_sub.h"
+#include "tb_tcm.h"
 #include "verilated.h"
 
 using namespace tb;
@@ -368,25 +369,13 @@ int main(int argc, char** argv) {
     core.log = log;
   }
 
-  // TCM contents through the subordinate port, so every word has valid check bits
+  // TCM contents written into the macros once the check bits are learned from a few subordinate writes
   bool preload_done = false;
+  uint64_t learned_at = 0;
   auto queue_preload = [&]() {
-    for (uint64_t offset = 0; offset < TCM_SIZE; offset += 256) {
-      SubTransfer transfer;
-      transfer.write = true;
-      transfer.addr = TCM_BASE + offset;
-      transfer.beats = 32;
-      for (unsigned beat = 0; beat < 32; beat++) {
-        uint64_t word = 0;
-        for (unsigned i = 0; i < 8; i++) word |= uint64_t(tcm_image[offset + beat * 8 + i]) << (8 * i);
-        transfer.data.push_back(word);
-        transfer.strb.push_back(0xff);
-      }
-      transfer.expect = {0};
-      if (offset + 256 == TCM_SIZE)
-        transfer.done = [&](const SubTransfer&, const std::vector<uint64_t>&, const std::vector<int>&) { preload_done = true; };
-      sub.push(std::move(transfer));
-    }
+    auto writes = tcm_backdoor().learning_writes(rng);
+    writes.back().done = [&](const SubTransfer&, const std::vector<uint64_t>&, const std::vector<int>&) { learned_at = cycle + 4; };
+    for (auto& transfer : writes) sub.push(std::move(transfer));
   };
 
   bool started = false;
@@ -496,6 +485,15 @@ int main(int argc, char** argv) {
     if (reset_left) reset_left--;
     cycle++;
 
+    if (!preload_done && learned_at && cycle >= learned_at) {
+      std::string reason;
+      if (!tcm_backdoor().learn(reason)) {
+        fail("%s", reason.c_str());
+        break;
+      }
+      tcm_backdoor().load(tcm_image);
+      preload_done = true;
+    }
     if (!started && preload_done && sub.idle()) {
       started = true;
       start_cycle = cycle;
