@@ -5,7 +5,6 @@ TB_BUILD := build/test-top
 TB_CASES := dv/tests/cases
 TB_GEN := dv/gen/aly_gen.py
 TB_LD := dv/gen/aly.ld
-TB_BIN := $(TB_BUILD)/obj/Valy_vpu
 
 VERILATOR ?= verilator
 RISCV_CC ?= riscv64-unknown-elf-gcc
@@ -34,11 +33,6 @@ TB_TOP_BIN ?= $(TB_SIM_BIN)
 
 .PHONY: test-top test-top-build spike-check
 
-$(TB_BIN): $(TB_BIN_DEPS)
-	@mkdir -p $(TB_BUILD)
-	$(VERILATOR) $(TB_VFLAGS) -Mdir $(TB_BUILD)/obj $(TB_RTL) $(TB_SV) $(abspath $(TB_SRCS) $(TB_MODEL_SRCS)) \
-		> $(TB_BUILD)/build.log 2>&1 || (tail -40 $(TB_BUILD)/build.log; exit 1)
-
 $(TB_SIM_BIN): $(TB_BIN_DEPS)
 	@mkdir -p $(dir $@)
 	$(SIM_VERILATE) $(TB_VFLAGS) -Mdir $(dir $@) $(TB_RTL) $(TB_SV) $(abspath $(TB_SRCS) $(TB_MODEL_SRCS)) \
@@ -51,8 +45,8 @@ test-top: $(TB_TOP_BIN)
 		--ld $(TB_LD) --cc $(RISCV_CC) --classes "$(TB_CLASSES)" --jobs $(TB_JOBS) \
 		--known dv/tests/known_failures.txt --results $(TB_BUILD)/results.txt
 
-spike-check: $(TB_BIN)
-	python3 $(TB_DIR)/run_top.py --bin $(TB_BIN) --build $(TB_BUILD)/spike --cases $(TB_CASES) --gen $(TB_GEN) \
+spike-check: $(TB_TOP_BIN)
+	python3 $(TB_DIR)/run_top.py --bin $(TB_TOP_BIN) --build $(TB_BUILD)/spike --cases $(TB_CASES) --gen $(TB_GEN) \
 		--ld $(TB_LD) --cc $(RISCV_CC) --classes "$(TB_CLASSES)" --jobs $(TB_JOBS) --spike $(SPIKE)
 
 -include dv/tb/bound.mk
