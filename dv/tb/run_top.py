@@ -359,15 +359,19 @@ def execute(test, args):
     command = [args.bin, "--elf", test.elf, "--seed", str(test.seed or 1), "--log", trace] + test.harness_args
     if test.then_elf:
         command += ["--then", test.then_elf]
+    started = time.time()
     try:
         result = run(command, timeout=args.timeout)
         output = result.stdout
         passed = result.returncode == 0
     except subprocess.TimeoutExpired:
         output, passed = f"timed out after {args.timeout} s", False
+    seconds = time.time() - started
     with open(log_file, "w") as handle:
         handle.write(output)
     summary = [line for line in output.splitlines() if "FAIL" in line][:3] or output.strip().splitlines()[-1:]
+    cycles = re.search(r"^cycles (\d+),", output, re.M)
+    summary[-1:] = [f"{line} ({cycles.group(1) + ' cycles, ' if cycles else ''}{seconds:.0f} s)" for line in summary[-1:]]
     utilization = fma_utilization(output)
     reductions = reduction_cycles(output)
     if reductions:
