@@ -12,6 +12,7 @@ void Model::Impl::reset() {
   vstart = 0;
   vxrm = 0;
   vxsat = false;
+  unanswered.clear();
   decode_vtype(1ull << 63);
 }
 
@@ -239,6 +240,15 @@ void Model::set_pmp(const uint8_t cfg[8], const uint64_t addr[8], uint8_t priv) 
 }
 void Model::abort_next(uint32_t element) { impl_->abort_at = element; }
 void Model::set_regions(const std::vector<Region>& regions) { impl_->config.regions = regions; }
+void Model::release_hang(uint64_t addr) {
+  for (Region& region : impl_->config.regions) {
+    if (region.kind == RegionKind::kAxiHang && addr >= region.base && addr - region.base < region.size) {
+      region.kind = RegionKind::kAxiSlverr;
+      impl_->unanswered.erase(region.base);
+    }
+  }
+}
+bool Model::quarantine() const { return !impl_->unanswered.empty(); }
 const ModelConfig& Model::config() const { return impl_->config; }
 uint8_t Model::read8(uint64_t addr) const { return impl_->mem_read8(addr); }
 void Model::write8(uint64_t addr, uint8_t value) { impl_->mem_write8(addr, value); }

@@ -92,6 +92,13 @@ class Model {
   void set_regions(const std::vector<Region>& regions);
   const ModelConfig& config() const;
 
+  // An element that reaches a HANG range times out and puts the AXI port in quarantine, in
+  // which every later AXI element faults at once, until reset or until every hung target that
+  // owes a response has answered. Releasing a target makes it answer its abandoned
+  // transactions and every later access with SLVERR.
+  void release_hang(uint64_t addr);
+  bool quarantine() const;
+
   // the next memory instruction is aborted by the watchdog at this element (tval 0), when the
   // element is at or after vstart and below the element count; elements before it are performed
   void abort_next(uint32_t element);

@@ -62,6 +62,9 @@ struct Model::Impl {
   std::set<uint64_t> ecc_words;
   int64_t abort_at = -1;
 
+  // bases of hung regions that owe a response; the AXI port is in quarantine while any does
+  std::set<uint64_t> unanswered;
+
   // instruction in flight
   uint8_t snapshot[32 * kVlenBytes] = {};
   uint32_t written = 0;
@@ -147,6 +150,7 @@ struct Model::Impl {
   uint8_t mem_read8(uint64_t addr) const;
   void mem_write8(uint64_t addr, uint8_t value);
   RegionKind region_of(uint64_t addr) const;
+  const Region* region_at(uint64_t addr) const;
   bool pmp_allows(uint64_t addr, unsigned size, bool store) const;
 };
 

@@ -11,12 +11,17 @@ enum class Mode { kUnit, kStride, kIndexed, kWhole, kMask, kFirst };
 
 }  // namespace
 
+const Region* Model::Impl::region_at(uint64_t addr) const {
+  for (const Region& region : config.regions) {
+    if (addr >= region.base && addr - region.base < region.size) return &region;
+  }
+  return nullptr;
+}
+
 RegionKind Model::Impl::region_of(uint64_t addr) const {
   if (addr >= config.tcm_base && addr - config.tcm_base < kTcmBytes) return RegionKind::kTcm;
-  for (const Region& region : config.regions) {
-    if (addr >= region.base && addr - region.base < region.size) return region.kind;
-  }
-  return RegionKind::kAxiOkay;
+  const Region* region = region_at(addr);
+  return region ? region->kind : RegionKind::kAxiOkay;
 }
 
 // the lowest-numbered region that matches any byte decides
@@ -186,6 +191,9 @@ void Model::Impl::exec_load_store(bool store) {
         cause = misaligned;
       } else if ((addr >> kPaWidth) != 0 || !pmp_allows(addr, bytes, store)) {
         cause = access;
+      } else if (region_of(addr) != RegionKind::kTcm && !unanswered.empty()) {
+        // quarantine: refused at once, and no transaction is issued
+        cause = access;
       } else {
         for (unsigned b = 0; b < bytes && !cause; ++b) {
           RegionKind kind = region_of(addr + b);
@@ -193,6 +201,7 @@ void Model::Impl::exec_load_store(bool store) {
               kind == RegionKind::kAxiHang) {
             cause = access;
           }
+          if (kind == RegionKind::kAxiHang) unanswered.insert(region_at(addr + b)->base);
         }
         uint64_t word = addr & ~7ull;
         if (!cause && region_of(addr) == RegionKind::kTcm && ecc_words.count(word)) {

@@ -220,6 +220,7 @@ void Core::control_write(uint64_t offset, uint64_t value) {
       return;
     case 0x20:
       l2_.release_hang(value);
+      ref_.release_hang(value);
       return;
     case 0x28:
       dma_data_ = value;

@@ -65,6 +65,12 @@ void Reference::set_pmp(const aly::ModelConfig& mirror) {
   config.priv = mirror.priv;
   if (model_) model_->set_pmp(config.pmp_cfg, config.pmp_addr, config.priv);
 }
+void Reference::release_hang(uint64_t addr) {
+  for (auto& region : config.regions)
+    if (region.kind == aly::RegionKind::kAxiHang && addr >= region.base && addr - region.base < region.size)
+      region.kind = aly::RegionKind::kAxiSlverr;
+  if (model_) model_->release_hang(addr);
+}
 void Reference::abort_next(uint32_t element) {
   if (model_) model_->abort_next(element);
 }

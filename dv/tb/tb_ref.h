@@ -44,6 +44,7 @@ class Reference {
   void clear_ecc_errors();
   void set_pmp(const aly::ModelConfig& mirror);
   void abort_next(uint32_t element);
+  void release_hang(uint64_t addr);
 
  private:
   bool started_ = false;

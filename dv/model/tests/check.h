@@ -118,6 +118,7 @@ void test_reduction();
 void test_perm_rules();
 void test_memory();
 void test_faults();
+void test_quarantine();
 void test_pmp();
 void test_fp();
 void test_softfp_random();

@@ -13,6 +13,7 @@ int main() {
   test_perm_rules();
   test_memory();
   test_faults();
+  test_quarantine();
   test_pmp();
   test_fp();
   test_softfp_random();

@@ -217,6 +217,70 @@ void test_faults() {
   env.model->clear_ecc_errors();
 }
 
+void test_quarantine() {
+  tally.group = "quarantine";
+  aly::ModelConfig config;
+  config.regions.push_back({0x80025000, 0x1000, aly::RegionKind::kAxiHang});
+  config.regions.push_back({0x80026000, 0x1000, aly::RegionKind::kAxiHang});
+  Env env(config);
+
+  env.vset(64, 0, 4);
+  env.fill(2, 1, 0x5a);
+  aly::Result r = env.run(vse(64, 2), 0x80080000);
+  expect(!r.exc && env.load(0x80080000, 8) == 0x5a5a5a5a5a5a5a5a, "answering range written");
+  expect(!env.model->quarantine(), "no quarantine before a timeout");
+
+  // a load that times out, then a store to an answering range
+  r = env.run(vle(64, 4), 0x80025000);
+  expect(r.exc && r.cause == 5 && r.vstart == 0 && r.tval == 0x80025000, "hung target times out");
+  expect(env.model->quarantine(), "quarantine after the timeout");
+  env.mem_writes.clear();
+  env.store(0x80080238, 4, 0);
+  env.vset(32, 0, 4);
+  r = env.run(mem(true, 1, kStride, true, 2, 1, 32, 2), 0x80080238, 4);
+  expect(r.exc && r.cause == 7 && r.vstart == 0 && r.tval == 0x80080238, "store to an answering range refused");
+  expect(env.mem_writes.empty() && env.load(0x80080238, 4) == 0, "refused store writes nothing");
+  r = env.run(vle(32, 4), 0x80081000);
+  expect(r.exc && r.cause == 5 && r.vstart == 0, "load to an answering range refused");
+
+  // TCM elements before an AXI element are performed, masked-off AXI elements never fault
+  env.mem_writes.clear();
+  env.vset(64, 0, 2);
+  r = env.run(mem(true, 1, kStride, true, 2, 1, 64, 2), kTcm + 0x100, 0x80080000 - kTcm - 0x100);
+  expect(r.exc && r.cause == 7 && r.vstart == 1 && r.tval == 0x80080000 && env.mem_writes.size() == 1,
+         "TCM element performed, AXI element refused");
+  env.set_mask(0, 0x1);
+  r = env.run(mem(true, 1, kStride, false, 2, 1, 64, 2), kTcm + 0x100, 0x80080000 - kTcm - 0x100);
+  expect(!r.exc, "masked-off AXI element during the quarantine");
+
+  // fault-only-first trims at the refused element
+  env.vset(64, 0, 4);
+  r = env.run(mem(false, 1, kStride, true, 4, 1, 64, 4), kTcm + 0x200, 0x80080000 - kTcm - 0x208);
+  expect(r.exc && r.vstart == 1, "strided load refused at its AXI element");
+  r = env.run(mem(false, 1, kUnit, true, 0x10, 1, 64, 4), kTcm + 0x1fff0);
+  expect(!r.exc && env.model->vl() == 2, "fault-only-first trimmed at the first AXI element");
+
+  // a second hung target does not join while refused, and release ends the quarantine
+  env.vset(64, 0, 4);
+  r = env.run(vle(64, 4), 0x80026000);
+  expect(r.exc && r.cause == 5, "second hung target refused");
+  env.model->release_hang(0x80025000);
+  expect(!env.model->quarantine(), "release ends the quarantine");
+  r = env.run(vse(64, 2), 0x80080100);
+  expect(!r.exc, "answering range written after the release");
+  r = env.run(vle(64, 4), 0x80025000);
+  expect(r.exc && r.cause == 5 && !env.model->quarantine(), "released target answers with SLVERR");
+
+  // reset ends it too
+  r = env.run(vle(64, 4), 0x80026000);
+  expect(r.exc && env.model->quarantine(), "second hung target times out");
+  env.model->reset();
+  expect(!env.model->quarantine(), "reset ends the quarantine");
+  env.vset(64, 0, 4);
+  r = env.run(vse(64, 2), 0x80080100);
+  expect(!r.exc, "answering range written after reset");
+}
+
 void test_pmp() {
   tally.group = "pmp";
   aly::ModelConfig config;
