@@ -24,6 +24,8 @@ void ecc_inject(uint64_t tcm_offset, bool double_bit) {
 
 void ecc_clear() { flips.clear(); }
 
+void ecc_written(uint32_t macro_number, uint32_t word) { flips.erase(key(macro_number & ~1u, word)); }
+
 bool ecc_double_at(uint64_t tcm_offset) {
   auto it = flips.find(key(2 * ((tcm_offset >> 3) & 7), uint32_t(tcm_offset >> 6)));
   return it != flips.end() && it->second == 0x3;

@@ -2,6 +2,7 @@
 
 #include "Valy_vpu__Dpi.h"
 #include "svdpi.h"
+#include "tb_ecc.h"
 
 namespace tb {
 
@@ -163,7 +164,7 @@ bool TcmBackdoor::read(uint64_t offset, uint64_t& data) {
 }  // namespace tb
 
 // one call from each macro model, at time zero, with the path of the instance bound into it
-extern "C" void aly_ram_backdoor_register(const char* path) {
+extern "C" int aly_ram_backdoor_register(const char* path) {
   std::string macro(path);
   macro = macro.substr(0, macro.rfind('.'));
 
@@ -186,7 +187,12 @@ extern "C" void aly_ram_backdoor_register(const char* path) {
   svScope scope = svGetScopeFromName(macro.c_str());
   if (macro_number >= tb::MACROS || !scope) {
     tb::scope_error = "TCM backdoor: no scope for macro " + macro;
-    return;
+    return -1;
   }
   tb::scopes[macro_number] = scope;
+  return int(macro_number);
+}
+
+extern "C" void aly_ram_backdoor_written(int macro_number, int word) {
+  if (macro_number >= 0) tb::ecc_written(unsigned(macro_number), unsigned(word));
 }
