@@ -45,6 +45,7 @@ struct ProgramConfig {
   bool eager = false;                     // the core offers, commits and takes results at once
   bool watchdog_tcm = false;              // TCM accesses are aborted at an element only the design knows
   unsigned mirror_edge = 0;               // vector memory issues expected in the first cycle the PMP rule allows
+  uint32_t wdog_budget = 0;               // WDOG_BUDGET written before the program starts
 };
 
 ProgramConfig parse_config(const ElfImage& image) {
@@ -90,6 +91,10 @@ ProgramConfig parse_config(const ElfImage& image) {
       config.watchdog_tcm = true;
     } else if (key == "mirror_edge") {
       words >> config.mirror_edge;
+    } else if (key == "wdog_budget") {
+      std::string value;
+      words >> value;
+      config.wdog_budget = uint32_t(std::stoul(value, nullptr, 0));
     }
   }
   return config;
@@ -344,7 +349,8 @@ int main(int argc, char** argv) {
     l2.settings.ready_probability = config.ready_probability;
     l2.settings.valid_probability = config.valid_probability;
   }
-  sub.traffic = options.traffic && config.traffic != 0;
+  bool traffic_wanted = options.traffic && config.traffic != 0;
+  sub.traffic = false;
   sub.saturate = options.saturate;
   StoreWatch store_watch(reference);
   BoundLog bound_log(reference, options.bound);
@@ -391,6 +397,16 @@ int main(int argc, char** argv) {
   bool result_shown = false;
   queue_preload();
   apb.read(0x000, 0x414C5901);
+  if (config.wdog_budget) {
+    RegisterAccess budget;
+    budget.addr = APB_WDOG_BUDGET;
+    budget.write = true;
+    budget.data = config.wdog_budget;
+    budget.done = [](uint32_t, bool error) {
+      if (error) fail("WDOG_BUDGET write refused");
+    };
+    apb.access(std::move(budget));
+  }
 
   // status registers read after the run, and the injected-error reads they must count since the last reset
   uint32_t errcnt[ERRCNT_CAUSES] = {};
@@ -493,8 +509,9 @@ int main(int argc, char** argv) {
       }
       tcm_backdoor().load(tcm_image);
       preload_done = true;
+      sub.traffic = traffic_wanted;
     }
-    if (!started && preload_done && sub.idle()) {
+    if (!started && preload_done && sub.idle() && apb.idle()) {
       started = true;
       start_cycle = cycle;
       core.start(first);
