@@ -12,10 +12,12 @@ READONLY_PAGE = TCM_BASE + 0x5000   # PMP region with R only
 ECC_AREA = TCM_BASE + 0x6000        # words that get injected errors, loads only
 STORE_AREA = TCM_BASE + 0x8000      # 16 KiB, loads and stores
 TB_CTRL = 0x03000000
+TB_APB = 0x03010000
 L2_OKAY = 0x80080000
 L2_SLVERR = 0x20000000
 L2_DECERR = 0x21000000
 L2_HANG = 0x22000000
+WDOG_BUDGET = 65536
 
 ALL_CLASSES = [
     "int", "fixed", "mask", "mem", "vtype", "vstart", "illegal", "misalign", "pmp", "ecc",
@@ -65,6 +67,7 @@ class Program:
         self.lines = []
         self.labels = 0
         self.resume = []
+        self.hang_released = False
         self.sew = 8
         self.lmul = "m1"
         self.vl = 0
@@ -557,6 +560,18 @@ class Program:
         self.emit(f"li t1, {L2_HANG:#x}")
         self.label()
         self.emit(f"vle64.v v8, (t1)")
+        if self.hang_released or self.rng.random() < 0.5:
+            return
+        self.hang_released = True
+        # the target answers what it holds, and the program waits for STATUS.QUARANTINE to clear
+        self.emit(f"li t5, {L2_HANG:#x}")
+        self.emit(f"li t6, {TB_CTRL + 0x20:#x}")
+        self.emit("sd t5, 0(t6)")
+        self.emit(f"li t6, {TB_APB + 0x008:#x}")
+        poll = self.label()
+        self.emit("lwu t5, 0(t6)")
+        self.emit("andi t5, t5, 1")
+        self.emit(f"bnez t5, {poll}")
 
     # program
 
@@ -697,6 +712,9 @@ class Program:
         emit(f"  .ascii \"region {L2_SLVERR:#x} 0x1000000 slverr\\n\"")
         emit(f"  .ascii \"region {L2_DECERR:#x} 0x1000000 decerr\\n\"")
         emit(f"  .ascii \"region {L2_HANG:#x} 0x1000000 hang\\n\"")
+        if "axi" in self.classes:
+            # a strided AXI store of 512 elements, one write at a time, can outlast the reset budget
+            emit(f"  .ascii \"wdog_budget {WDOG_BUDGET}\\n\"")
         emit("")
         return "\n".join(out)
 
