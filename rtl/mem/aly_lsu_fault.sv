@@ -45,8 +45,7 @@ module aly_lsu_fault
 
   // one candidate per bank, two AXI reads, two AXI writes and the abort
   localparam int unsigned CANDS = TCM_BANKS + 5;
-  localparam int unsigned TREE = 1 << $clog2(CANDS);
-  localparam int unsigned CAND_W = $clog2(TREE);
+  localparam int unsigned ORDER_W = VL_W + 3;
 
   mem_fault_t [IQ_DEPTH-1:0] fault_r;
   mem_fault_t [IQ_DEPTH-1:0] fault_nxt;
@@ -74,10 +73,11 @@ module aly_lsu_fault
     abort_fault.field = i_head.segment ? 3'd0 : field;
   end
 
-  // candidates, padded to the tree size so the winner's index never leaves the array
-  logic       [TREE-1:0]               cand_valid;
-  logic       [TREE-1:0][IQ_IDX_W-1:0] cand_iq;
-  mem_fault_t [TREE-1:0]               cand;
+  // candidates
+  logic       [CANDS-1:0]               cand_valid;
+  logic       [CANDS-1:0][IQ_IDX_W-1:0] cand_iq;
+  mem_fault_t [CANDS-1:0]               cand;
+  logic       [CANDS-1:0][ ORDER_W-1:0] cand_order;
 
   always_comb begin
     cand_valid = '0;
@@ -100,18 +100,46 @@ module aly_lsu_fault
     cand_valid[CANDS-1] = abort_fault.valid;
     cand_iq[CANDS-1]    = i_head_idx;
     cand[CANDS-1]       = abort_fault;
+    for (int unsigned c = 0; c < CANDS; c++) begin
+      cand_order[c] = {cand[c].elem, cand[c].field};
+    end
   end
 
-  function automatic mem_fault_t earlier(mem_fault_t a, mem_fault_t b);
-    if (!b.valid) return a;
-    if (!a.valid) return b;
-    return ({b.elem, b.field} < {a.elem, a.field}) ? b : a;
-  endfunction
+  // Every comparison is made once and side by side, ahead of the per-entry selection: a tree
+  // of comparators between the responses and the record does not fit the cycle. The record
+  // cannot take a second cycle either, because the hold buffer writes an EG in the cycle after
+  // its last response, masked by this record.
 
-  // a tree per entry compares elements only, the winning record is selected once at its end
-  logic                                    agu_record;
-  logic                                    agu_alloc;
-  mem_fault_t [IQ_DEPTH-1:0]               other_fault;
+  // pairwise order, the lower index first among equal elements
+  logic [CANDS-1:0][CANDS-1:0] cand_before;
+
+  always_comb begin
+    for (int unsigned a = 0; a < CANDS; a++) begin
+      cand_before[a][a] = 1'b1;
+      for (int unsigned b = a + 1; b < CANDS; b++) begin
+        cand_before[b][a] = cand_order[b] < cand_order[a];
+        cand_before[a][b] = !cand_before[b][a];
+      end
+    end
+  end
+
+  // the beat's slots against the candidates
+  logic [AGU_SLOTS-1:0][ ORDER_W-1:0] slot_order;
+  logic [AGU_SLOTS-1:0][   CANDS-1:0] slot_before_cand;
+
+  always_comb begin
+    for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+      slot_order[k] = {i_beat.slot[k].elem, i_beat.slot[k].field};
+      for (int unsigned c = 0; c < CANDS; c++) begin
+        slot_before_cand[k][c] = slot_order[k] < cand_order[c];
+      end
+    end
+  end
+
+  // per entry: the earliest candidate, then the earlier of it and the record
+  logic                                     agu_record;
+  logic                                     agu_alloc;
+  mem_fault_t [IQ_DEPTH-1:0]                other_fault;
   logic       [IQ_DEPTH-1:0][AGU_SLOTS-1:0] slot_first;
 
   // the beat's own fault is kept from the cycle it is offered, it never moves below that element
@@ -120,41 +148,31 @@ module aly_lsu_fault
 
   always_comb begin
     for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
-      logic       [TREE-1:0]             valid;
-      logic       [TREE-1:0][  VL_W+2:0] elem;
-      logic       [TREE-1:0][CAND_W-1:0] pick;
-      mem_fault_t                        best;
-      mem_fault_t                        base;
-      valid = '0;
-      elem  = '0;
-      pick  = '0;
-      for (int unsigned c = 0; c < CANDS; c++) begin
-        valid[c] = cand_valid[c] && cand_iq[c] == IQ_IDX_W'(i);
-        elem[c]  = {cand[c].elem, cand[c].field};
-        pick[c]  = CAND_W'(c);
-      end
-      for (int unsigned width = TREE / 2; width >= 1; width = width / 2) begin
-        for (int unsigned c = 0; c < width; c++) begin
-          if (!valid[2*c] || (valid[2*c+1] && elem[2*c+1] < elem[2*c])) begin
-            valid[c] = valid[2*c+1];
-            elem[c]  = elem[2*c+1];
-            pick[c]  = pick[2*c+1];
-          end else begin
-            valid[c] = valid[2*c];
-            elem[c]  = elem[2*c];
-            pick[c]  = pick[2*c];
-          end
-        end
-      end
-      best       = cand[pick[0]];
-      best.valid = valid[0];
-      base       = fault_r[i];
+      logic       [  CANDS-1:0] mine;
+      logic       [  CANDS-1:0] win;
+      logic       [  CANDS-1:0] before_base;
+      logic       [ORDER_W-1:0] base_order;
+      logic                     take_cand;
+      mem_fault_t               best;
+      mem_fault_t               base;
+      base = fault_r[i];
       if (agu_alloc && i_tail == IQ_IDX_W'(i)) base = '0;
-      other_fault[i] = earlier(base, best);
+      base_order = {fault_r[i].elem, fault_r[i].field};
+      for (int unsigned c = 0; c < CANDS; c++) begin
+        mine[c]        = cand_valid[c] && cand_iq[c] == IQ_IDX_W'(i);
+        before_base[c] = cand_order[c] < base_order;
+      end
+      best = '0;
+      for (int unsigned c = 0; c < CANDS; c++) begin
+        win[c] = mine[c] && &(~mine | cand_before[c]);
+        if (win[c]) best = best | cand[c];
+      end
+      best.valid     = |mine;
+      take_cand      = |mine && (!base.valid || |(win & before_base));
+      other_fault[i] = take_cand ? best : base;
       for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
-        slot_first[i][k] = !other_fault[i].valid ||
-            {i_beat.slot[k].elem, i_beat.slot[k].field} <
-            {other_fault[i].elem, other_fault[i].field};
+        slot_first[i][k] = take_cand ? |(win & slot_before_cand[k]) :
+            !base.valid || slot_order[k] < base_order;
       end
     end
   end
