@@ -11,7 +11,7 @@ import subprocess
 import sys
 import time
 
-SPIKE_MEMORY = "-m0x3000000:0x1000,0x10000000:0x20000,0x80000000:0x1000000"
+SPIKE_MEMORY = "-m0x3000000:0x1000,0x3010000:0x1000,0x10000000:0x20000,0x80000000:0x1000000"
 SPIKE_ISA = "--isa=rv64gcv_zvl512b"
 NOT_ON_SPIKE = {"ecc", "axihang", "axierr"}
 MARKER_CYCLES, MARKER_BUSY = 0x4D56, 0x4D57
@@ -255,6 +255,7 @@ def compare_with_spike(harness_log, spike_log):
     if not ours:
         return "harness log holds no vector instruction"
     position = 0
+    state = {}
     for index, mine in enumerate(ours):
         if position >= len(theirs):
             return f"harness logged {len(ours)} vector instructions, spike {index}"
@@ -272,8 +273,12 @@ def compare_with_spike(harness_log, spike_log):
                 return f"{where}: trap {mine[3]} differs from spike {reference[3]}"
             continue
         mine_writes, spike_writes = mine[3], reference[3]
-        if mine_writes["v"] != spike_writes["v"]:
+        # spike logs every register of a destination group, also one whose elements are all masked off or
+        # in the tail, so a register that only spike logs must hold its previous value
+        unchanged = all(reg in mine_writes["v"] or state.get(reg, 0) == value for reg, value in spike_writes["v"].items())
+        if not unchanged or any(spike_writes["v"].get(reg) != value for reg, value in mine_writes["v"].items()):
             return f"{where}: vector register writes differ (harness {sorted(mine_writes['v'])}, spike {sorted(spike_writes['v'])})"
+        state.update(spike_writes["v"])
         if spike_writes["x"] and mine_writes["x"] != spike_writes["x"] and spike_writes["x"][1] != 0:
             return f"{where}: scalar result {mine_writes['x']} differs from spike {spike_writes['x']}"
         if mine_writes["mem"] != spike_writes["mem"]:
