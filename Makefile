@@ -14,26 +14,44 @@ $(shell mkdir -p $(BUILD))
 
 .PHONY: all ci lint lint-verilator lint-slang test test-known elab synth pnr model mutants mutants-draw clean
 
-# steps of make ci, in order; each one's time is printed. make mutants is not a step: ten rows
-# drawn in the rewritten store release and hold logic have no result yet (see the README)
+# steps of make ci; make mutants is not a step: ten rows drawn in the rewritten store release and hold
+# logic have no result yet (see the README)
 CI_STEPS := lint test elab coverage formal
 
 all: ci
 
-# the whole check that runs on every landing; the unit testbenches are built once, with coverage
-# counters, and the coverage harness is built while the tests run
+# the whole check that runs on every landing. The steps run side by side on CI_CORES cores: the unit
+# testbenches are built once, with coverage counters, the coverage harness is built while the tests
+# run, and the coverage step then runs the top-level programs on it. Each step prints its time
+CI_CORES ?= $(shell nproc)
+CI_HALF := $(shell echo $$(( ($(CI_CORES) + 1) / 2 )))
+CI_SETTINGS = JOBS=2 TB_JOBS=$(CI_HALF) COV_UNIT_JOBS=$(CI_HALF) COV_TOP_JOBS=$(CI_HALF) COV_RUN_JOBS=$(CI_CORES) \
+	FORMAL_JOBS=$(CI_HALF) COVERAGE=1
+
 ci:
 	@begin=$$(date +%s); \
-	for step in $(CI_STEPS); do \
-	  start=$$(date +%s); \
-	  case $$step in \
-	    test) $(MAKE) -j 3 --output-sync=target test $(COV_TOP_BIN) COVERAGE=1 ;; \
-	    *) $(MAKE) $$step ;; \
-	  esac || { echo "ci: $$step failed after $$(( $$(date +%s) - start )) s"; exit 1; }; \
-	  echo "ci: $$step passed in $$(( $$(date +%s) - start )) s"; \
-	done; \
-	echo "ci: all steps passed in $$(( $$(date +%s) - begin )) s"
-	@echo "tests: $$(cat $(TB_BUILD)/results.txt $(COV_UNIT_RESULTS) | grep -c '^PASS') passed, $$(cat $(TB_BUILD)/results.txt $(COV_UNIT_RESULTS) | grep -c '^FAIL') failed"
+	$(MAKE) --no-print-directory -k -j $(CI_CORES) --output-sync=target $(CI_STEPS:%=ci-%); status=$$?; \
+	echo "ci: $$(if [ $$status -eq 0 ]; then echo all steps passed; else echo failed; fi) in $$(( $$(date +%s) - begin )) s"; \
+	echo "tests: $$(cat $(TB_BUILD)/results.txt $(COV_UNIT_RESULTS) 2>/dev/null | grep -c '^PASS') passed," \
+	  "$$(cat $(TB_BUILD)/results.txt $(COV_UNIT_RESULTS) 2>/dev/null | grep -c '^FAIL') failed"; \
+	exit $$status
+
+# one step of make ci with its time: $(call ci_step,name,make arguments)
+ci_step = start=$$(date +%s); \
+	if $(MAKE) --no-print-directory $(2) $(CI_SETTINGS); then echo "ci: $(1) passed in $$(( $$(date +%s) - start )) s"; \
+	else echo "ci: $(1) failed after $$(( $$(date +%s) - start )) s"; exit 1; fi
+
+.PHONY: $(CI_STEPS:%=ci-%) ci-coverage-harness ci-coverage-top
+ci-lint ci-elab ci-formal:
+	@$(call ci_step,$(@:ci-%=%),$(@:ci-%=%))
+ci-test:
+	@$(call ci_step,test,-j $(CI_HALF) test)
+ci-coverage-harness:
+	@$(call ci_step,coverage harness build,$(COV_TOP_BIN))
+ci-coverage-top: ci-coverage-harness
+	@$(call ci_step,coverage programs,coverage-top)
+ci-coverage: ci-test ci-coverage-top
+	@$(call ci_step,coverage,coverage)
 
 lint: lint-verilator lint-slang
 

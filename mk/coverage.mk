@@ -28,9 +28,10 @@ TCM_TEST_DIR := $(COV_BUILD)/tcm
 VRF_TEST_DIR := $(COV_BUILD)/vrf
 WINDOW_BUILD := $(COV_BUILD)/window
 UNIT_VFLAGS += $(COV_VFLAGS)
-AXI_VFLAGS += $(COV_VFLAGS)
-CSR_VFLAGS += $(COV_VFLAGS)
-WINDOW_VFLAGS += $(COV_VFLAGS)
+UNIT_JOBS := $(JOBS)
+AXI_VFLAGS := $(subst -j 0,-j $(JOBS),$(AXI_VFLAGS)) $(COV_VFLAGS)
+CSR_VFLAGS := $(subst -j 0,-j $(JOBS),$(CSR_VFLAGS)) $(COV_VFLAGS)
+WINDOW_VFLAGS := $(subst -j 0,-j $(JOBS),$(WINDOW_VFLAGS)) $(COV_VFLAGS)
 BANKQ_VERILATOR := $(VERILATOR) $(COV_VFLAGS)
 LSU_VERILATOR := $(VERILATOR) $(COV_VFLAGS)
 test-dispatch: VERILATOR := $(VERILATOR) $(COV_VFLAGS)
@@ -43,8 +44,8 @@ $(COV_UNIT_STAMP): $(wildcard rtl/*/*.sv rtl/*.f dv/unit/*/* dv/models/*.sv dv/m
 	@mkdir -p $(COV_DATA)
 	rm -f $(COV_DATA)/tb_*.dat $@
 	@printf '%s\n' $(UNIT_TESTS) | xargs -P $(COV_UNIT_JOBS) -I UNIT sh -c \
-	  '$(MAKE) -s COVERAGE=1 UNIT > $(COV_BUILD)/UNIT.log 2>&1 && echo "PASS UNIT" || echo "FAIL UNIT"' \
-	  | sort -k 2 > $(COV_UNIT_RESULTS)
+	  'start=$$(date +%s); if $(MAKE) -s COVERAGE=1 UNIT > $(COV_BUILD)/UNIT.log 2>&1; then verdict=PASS; else verdict=FAIL; fi; \
+	   echo "$$verdict UNIT $$(( $$(date +%s) - start )) s"' | sort -k 2 > $(COV_UNIT_RESULTS)
 	@rm -f coverage.dat
 	@cat $(COV_UNIT_RESULTS)
 	@for unit in $$(awk '$$1 == "FAIL" {print $$2}' $(COV_UNIT_RESULTS)); do \
@@ -55,25 +56,38 @@ $(COV_UNIT_STAMP): $(wildcard rtl/*/*.sv rtl/*.f dv/unit/*/* dv/models/*.sv dv/m
 
 coverage-units: $(COV_UNIT_STAMP)
 
+# the counting build of the top-level harness keeps the RTL's loops as loops. Unrolled, with a counter in every
+# copy of the body, they gave 450 MB of C++ (25 CPU-minutes at -O0, and then 100 cycles a second); as loops it is
+# 57 MB, 7 CPU-minutes at -O1 and 1,000 cycles a second. Verilator would also merge the files into one per build
+# job, so each file is compiled on its own
+COV_TOP_JOBS ?= $(TB_JOBS)
+COV_RUN_JOBS ?= $(TB_JOBS)
+COV_TOP_VFLAGS ?= --unroll-count 8 --unroll-stmts 1000 --output-groups 0
+COV_TOP_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
 $(COV_TOP_BIN): $(TB_BIN_DEPS) $(COV_HOOK)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(TB_VFLAGS) $(COV_VFLAGS) -Mdir $(dir $@) $(TB_RTL) $(TB_SV) $(abspath $(TB_SRCS) $(TB_MODEL_SRCS)) \
-		> $(COV_BUILD)/top/build.log 2>&1 || (tail -40 $(COV_BUILD)/top/build.log; exit 1)
+	$(VERILATOR) $(TB_VFLAGS) -j $(COV_TOP_JOBS) $(COV_TOP_VFLAGS) -MAKEFLAGS "$(COV_TOP_OPT)" $(COV_VFLAGS) -Mdir $(dir $@) $(TB_RTL) $(TB_SV) \
+		$(abspath $(TB_SRCS) $(TB_MODEL_SRCS)) > $(COV_BUILD)/top/build.log 2>&1 || (tail -40 $(COV_BUILD)/top/build.log; exit 1)
 
-# the top-level programs of make test on the counting build
-coverage-top: $(COV_TOP_BIN)
+# the top-level programs of make test on the counting build; they run again only when the harness or a
+# program changes
+$(COV_TOP_RESULTS): $(COV_TOP_BIN) $(wildcard $(TB_CASES)/* $(TB_DIR)/run_top.py dv/gen/*.py) $(TB_LD) dv/tests/known_failures.txt
 	@mkdir -p $(COV_DATA)
-	rm -f $(COV_DATA)/aly_vpu*.dat
+	rm -f $(COV_DATA)/aly_vpu*.dat $@
 	python3 $(TB_DIR)/run_top.py --bin $(COV_TOP_BIN) --build $(COV_BUILD)/top --cases $(TB_CASES) --gen $(TB_GEN) \
-		--ld $(TB_LD) --cc $(RISCV_CC) --classes "$(TB_CLASSES)" --jobs $(TB_JOBS) \
-		--known dv/tests/known_failures.txt --results $(COV_TOP_RESULTS)
+		--ld $(TB_LD) --cc $(RISCV_CC) --classes "$(TB_CLASSES)" --jobs $(COV_RUN_JOBS) \
+		--known dv/tests/known_failures.txt --results $@.new
+	mv $@.new $@
+
+coverage-top: $(COV_TOP_RESULTS)
 
 COV_REPORT = python3 $(COV_DIR)/report.py --data $(COV_BUILD)/merged.dat --files $(RTL_F) --units $(COV_DIR)/units.txt \
 	--exclusions $(COV_DIR)/exclusions.txt --known $(COV_DIR)/known_figures.txt \
 	--cover-points $(COV_DIR)/cover_points.txt --cover-misses $(COV_DIR)/cover_misses.txt \
-	--results $(COV_TOP_RESULTS) --results $(COV_UNIT_RESULTS) --traces $(COV_BUILD)/top --report $(COV_BUILD)/report.txt
+	--results $(COV_TOP_RESULTS) --results $(COV_UNIT_RESULTS) --results $(BOUND_RESULTS) --traces $(COV_BUILD)/top --report $(COV_BUILD)/report.txt
 
-coverage: $(COV_UNIT_STAMP) coverage-top
+coverage: $(COV_UNIT_STAMP) coverage-top $(BOUND_RESULTS)
 	verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_DATA)/*.dat
 	verilator_coverage --write-info $(COV_BUILD)/merged.info $(COV_BUILD)/merged.dat
 	$(COV_REPORT)

@@ -465,6 +465,9 @@ def main():
                 continue
         pending.append(test)
 
+    # the largest directed programs run longest, so they start first and the generated ones fill in at the end
+    pending.sort(key=lambda test: -os.path.getsize(test.source) if test.source else 0)
+
     def run_one(test):
         ok, detail = execute(test, args)
         with open(os.path.join(args.build, test.name + ".result"), "w") as handle:

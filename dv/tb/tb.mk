@@ -23,9 +23,9 @@ ifeq ($(TB_MODEL_SRCS),)
 $(error the reference model sources in dv/model are missing)
 endif
 
-TB_VFLAGS := --cc --exe --build -j $(TB_JOBS) -O2 --assert --x-assign unique --x-initial unique \
+TB_VFLAGS := --cc --exe --build -O2 --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style +define+ALY_ERR_INJECT --top-module aly_vpu \
-	-CFLAGS "-std=c++17 -frounding-math" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+	-CFLAGS "-std=c++17 -frounding-math"
 
 # the same harness built by the simulator; the top-level programs of make test run on it
 TB_SIM_BIN := $(TB_BUILD)/sim/Valy_vpu
@@ -35,7 +35,7 @@ TB_TOP_BIN ?= $(TB_SIM_BIN)
 
 $(TB_SIM_BIN): $(TB_BIN_DEPS)
 	@mkdir -p $(dir $@)
-	$(SIM_VERILATE) $(TB_VFLAGS) -Mdir $(dir $@) $(TB_RTL) $(TB_SV) $(abspath $(TB_SRCS) $(TB_MODEL_SRCS)) \
+	$(SIM_VERILATE) $(TB_VFLAGS) -j $(TB_JOBS) -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" -Mdir $(dir $@) $(TB_RTL) $(TB_SV) $(abspath $(TB_SRCS) $(TB_MODEL_SRCS)) \
 		> $(TB_BUILD)/sim-build.log 2>&1 || (tail -40 $(TB_BUILD)/sim-build.log; exit 1)
 
 test-top-build: $(TB_TOP_BIN)
