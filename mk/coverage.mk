@@ -6,11 +6,6 @@ COV_DIR := dv/coverage
 COV_HOOK := $(COV_DIR)/aly_coverage_hook.sv $(COV_DIR)/aly_vpu_cover.sv $(COV_DIR)/aly_coverage_bind.sv \
 	$(abspath $(COV_DIR)/aly_coverage_hook.cc)
 COV_VFLAGS := --coverage-line --coverage-user $(COV_HOOK) -CFLAGS -DALY_COVERAGE_DIR=\\\"$(COV_DATA)\\\"
-# the counting builds keep the RTL's loops as loops. Unrolled, with a counter in every copy of the body, the top-level
-# harness gave 450 MB of C++ (25 CPU-minutes at -O0, and then 100 cycles a second); as loops it is 57 MB, 7 CPU-minutes
-# at -O1 and 1,000 cycles a second. Verilator would also merge the files into one per build job, so each is compiled
-# on its own
-COV_LOOP_VFLAGS := --unroll-count 8 --unroll-stmts 1000 --output-groups 0
 COV_UNIT_STAMP := $(COV_BUILD)/units.stamp
 COV_TOP_BIN := $(COV_BUILD)/top/obj/Valy_vpu
 COV_TOP_RESULTS := $(COV_BUILD)/top/results.txt
@@ -32,14 +27,14 @@ PERM_TEST_DIR := $(COV_BUILD)/perm
 TCM_TEST_DIR := $(COV_BUILD)/tcm
 VRF_TEST_DIR := $(COV_BUILD)/vrf
 WINDOW_BUILD := $(COV_BUILD)/window
-UNIT_VFLAGS += $(COV_VFLAGS) $(COV_LOOP_VFLAGS)
+UNIT_VFLAGS += $(COV_VFLAGS)
 UNIT_JOBS := $(JOBS)
-AXI_VFLAGS := $(subst -j 0,-j $(JOBS),$(AXI_VFLAGS)) $(COV_VFLAGS) $(COV_LOOP_VFLAGS)
-CSR_VFLAGS := $(subst -j 0,-j $(JOBS),$(CSR_VFLAGS)) $(COV_VFLAGS) $(COV_LOOP_VFLAGS)
-WINDOW_VFLAGS := $(subst -j 0,-j $(JOBS),$(WINDOW_VFLAGS)) $(COV_VFLAGS) $(COV_LOOP_VFLAGS)
-BANKQ_VERILATOR := $(VERILATOR) $(COV_VFLAGS) $(COV_LOOP_VFLAGS)
-LSU_VERILATOR := $(VERILATOR) $(COV_VFLAGS) $(COV_LOOP_VFLAGS)
-test-dispatch: VERILATOR := $(VERILATOR) $(COV_VFLAGS) $(COV_LOOP_VFLAGS)
+AXI_VFLAGS := $(subst -j 0,-j $(JOBS),$(AXI_VFLAGS)) $(COV_VFLAGS)
+CSR_VFLAGS := $(subst -j 0,-j $(JOBS),$(CSR_VFLAGS)) $(COV_VFLAGS)
+WINDOW_VFLAGS := $(subst -j 0,-j $(JOBS),$(WINDOW_VFLAGS)) $(COV_VFLAGS)
+BANKQ_VERILATOR := $(VERILATOR) $(COV_VFLAGS)
+LSU_VERILATOR := $(VERILATOR) $(COV_VFLAGS)
+test-dispatch: VERILATOR := $(VERILATOR) $(COV_VFLAGS)
 endif
 
 # every unit test passes with counters on; each run leaves one data file
@@ -61,13 +56,18 @@ $(COV_UNIT_STAMP): $(wildcard rtl/*/*.sv rtl/*.f dv/unit/*/* dv/models/*.sv dv/m
 
 coverage-units: $(COV_UNIT_STAMP)
 
+# the counting build of the top-level harness keeps the RTL's loops as loops. Unrolled, with a counter in every
+# copy of the body, they gave 450 MB of C++ (25 CPU-minutes at -O0, and then 100 cycles a second); as loops it is
+# 57 MB, 7 CPU-minutes at -O1 and 1,000 cycles a second. Verilator would also merge the files into one per build
+# job, so each file is compiled on its own
 COV_TOP_JOBS ?= $(TB_JOBS)
 COV_RUN_JOBS ?= $(TB_JOBS)
+COV_TOP_VFLAGS ?= --unroll-count 8 --unroll-stmts 1000 --output-groups 0
 COV_TOP_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 $(COV_TOP_BIN): $(TB_BIN_DEPS) $(COV_HOOK)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(TB_VFLAGS) -j $(COV_TOP_JOBS) $(COV_LOOP_VFLAGS) -MAKEFLAGS "$(COV_TOP_OPT)" $(COV_VFLAGS) -Mdir $(dir $@) $(TB_RTL) $(TB_SV) \
+	$(VERILATOR) $(TB_VFLAGS) -j $(COV_TOP_JOBS) $(COV_TOP_VFLAGS) -MAKEFLAGS "$(COV_TOP_OPT)" $(COV_VFLAGS) -Mdir $(dir $@) $(TB_RTL) $(TB_SV) \
 		$(abspath $(TB_SRCS) $(TB_MODEL_SRCS)) > $(COV_BUILD)/top/build.log 2>&1 || (tail -40 $(COV_BUILD)/top/build.log; exit 1)
 
 # the top-level programs of make test on the counting build; they run again only when the harness or a
