@@ -59,7 +59,8 @@ coverage-units: $(COV_UNIT_STAMP)
 # the counting build of the top-level harness keeps the RTL's loops as loops. Unrolled, with a counter in every
 # copy of the body, they gave 450 MB of C++ (25 CPU-minutes at -O0, and then 100 cycles a second); as loops it is
 # 57 MB, 7 CPU-minutes at -O1 and 1,000 cycles a second. Verilator would also merge the files into one per build
-# job, so each file is compiled on its own
+# job, so each file is compiled on its own, and it leaves out its own -j under a make jobserver, so the build is
+# kept out of it
 COV_TOP_JOBS ?= $(TB_JOBS)
 COV_RUN_JOBS ?= $(TB_JOBS)
 COV_TOP_VFLAGS ?= --unroll-count 8 --unroll-stmts 1000 --output-groups 0
@@ -67,7 +68,8 @@ COV_TOP_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 $(COV_TOP_BIN): $(TB_BIN_DEPS) $(COV_HOOK)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(TB_VFLAGS) -j $(COV_TOP_JOBS) $(COV_TOP_VFLAGS) -MAKEFLAGS "$(COV_TOP_OPT)" $(COV_VFLAGS) -Mdir $(dir $@) $(TB_RTL) $(TB_SV) \
+	MAKEFLAGS= $(VERILATOR) $(TB_VFLAGS) -j $(COV_TOP_JOBS) $(COV_TOP_VFLAGS) -MAKEFLAGS "$(COV_TOP_OPT)" $(COV_VFLAGS) -Mdir $(dir $@) \
+		$(TB_RTL) $(TB_SV) \
 		$(abspath $(TB_SRCS) $(TB_MODEL_SRCS)) > $(COV_BUILD)/top/build.log 2>&1 || (tail -40 $(COV_BUILD)/top/build.log; exit 1)
 
 # the top-level programs of make test on the counting build; they run again only when the harness or a
