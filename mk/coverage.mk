@@ -37,14 +37,18 @@ LSU_VERILATOR := $(VERILATOR) $(COV_VFLAGS)
 test-dispatch: VERILATOR := $(VERILATOR) $(COV_VFLAGS)
 endif
 
-# every unit test passes with counters on; each run leaves one data file
+# every unit test passes with counters on; each run leaves one data file. The longest builds start first, and
+# each unit's build takes JOBS jobs of its own rather than tokens of a make jobserver
 COV_UNIT_JOBS ?= 4
+COV_UNIT_FIRST := test-fpu test-perm test-alu test-lsu
+COV_UNIT_ORDER := $(filter $(UNIT_TESTS),$(COV_UNIT_FIRST)) $(filter-out $(COV_UNIT_FIRST),$(UNIT_TESTS))
 
 $(COV_UNIT_STAMP): $(wildcard rtl/*/*.sv rtl/*.f dv/unit/*/* dv/models/*.sv dv/model/*.cc dv/model/*.h) $(COV_HOOK)
 	@mkdir -p $(COV_DATA)
 	rm -f $(COV_DATA)/tb_*.dat $@
-	@printf '%s\n' $(UNIT_TESTS) | xargs -P $(COV_UNIT_JOBS) -I UNIT sh -c \
-	  'start=$$(date +%s); if $(MAKE) -s COVERAGE=1 UNIT > $(COV_BUILD)/UNIT.log 2>&1; then verdict=PASS; else verdict=FAIL; fi; \
+	@printf '%s\n' $(COV_UNIT_ORDER) | xargs -P $(COV_UNIT_JOBS) -I UNIT sh -c \
+	  'start=$$(date +%s); if MAKEFLAGS= $(MAKE) -s COVERAGE=1 JOBS=$(JOBS) UNIT > $(COV_BUILD)/UNIT.log 2>&1; \
+	   then verdict=PASS; else verdict=FAIL; fi; \
 	   echo "$$verdict UNIT $$(( $$(date +%s) - start )) s"' | sort -k 2 > $(COV_UNIT_RESULTS)
 	@rm -f coverage.dat
 	@cat $(COV_UNIT_RESULTS)
