@@ -58,7 +58,8 @@ module aly_perm_red
   logic  [       3:0] fold_valid_r;
   ctrl_t [       3:0] fold_ctrl_r;
   logic  [  EG_W-1:0] fold0_r;
-  logic  [EG_W/2-1:0] fold1_r;
+  logic  [EG_W/2-1:0] fold_half;
+  logic  [LANE_W-1:0] fold1_r;
   logic  [LANE_W-1:0] fold2_r;
   logic  [LANE_W-1:0] fold3_r;
   logic  [LANE_W-1:0] lane_fold;
@@ -323,6 +324,33 @@ module aly_perm_red
   end
 
   // fold the accumulator down to one element, then add the start value
+  // two element steps a stage: lanes to one lane, one lane to 16 bits, the last SEW 8 step, and
+  // the start value
+  always_comb begin
+    for (int unsigned l = 0; l < LANES / 2; l++) begin
+      fold_half[l*LANE_W+:LANE_W] = lane_op(
+          fold0_r[l*LANE_W+:LANE_W],
+          fold0_r[(l+LANES/2)*LANE_W+:LANE_W],
+          fold_ctrl_r[0].func,
+          fold_ctrl_r[0].width
+      );
+    end
+  end
+
+  always_comb begin
+    sew_e       sew;
+    logic [7:0] func;
+    sew = fold_ctrl_r[1].width;
+    func = fold_ctrl_r[1].func;
+    lane_fold = fold1_r;
+    if (sew != SEW64) begin
+      lane_fold = lane_op(64'(lane_fold[31:0]), 64'(lane_fold[63:32]), func, sew);
+    end
+    if ((sew == SEW8) || (sew == SEW16)) begin
+      lane_fold = lane_op(64'(lane_fold[15:0]), 64'(lane_fold[31:16]), func, sew);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (s1_valid_r && s1_last_r) begin
       fold0_r <= acc_nxt;
@@ -331,42 +359,21 @@ module aly_perm_red
       fold_ctrl_r[0].invalid <= invalid_nxt;
     end
     if (fold_valid_r[0]) begin
-      for (int unsigned l = 0; l < LANES / 2; l++) begin
-        fold1_r[l*LANE_W+:LANE_W] <= lane_op(
-            fold0_r[l*LANE_W+:LANE_W],
-            fold0_r[(l+LANES/2)*LANE_W+:LANE_W],
-            fold_ctrl_r[0].func,
-            fold_ctrl_r[0].width
-        );
-      end
+      fold1_r <= lane_op(
+          fold_half[LANE_W-1:0], fold_half[EG_W/2-1:LANE_W], fold_ctrl_r[0].func, fold_ctrl_r[0].width
+      );
       fold_ctrl_r[1] <= fold_ctrl_r[0];
     end
     if (fold_valid_r[1]) begin
-      fold2_r <= lane_op(
-          fold1_r[LANE_W-1:0], fold1_r[EG_W/2-1:LANE_W], fold_ctrl_r[1].func, fold_ctrl_r[1].width
-      );
+      fold2_r <= lane_fold;
       fold_ctrl_r[2] <= fold_ctrl_r[1];
     end
     if (fold_valid_r[2]) begin
-      fold3_r <= lane_fold;
+      fold3_r <= fold2_r;
+      if (fold_ctrl_r[2].width == SEW8) begin
+        fold3_r <= lane_op(64'(fold2_r[7:0]), 64'(fold2_r[15:8]), fold_ctrl_r[2].func, SEW8);
+      end
       fold_ctrl_r[3] <= fold_ctrl_r[2];
-    end
-  end
-
-  always_comb begin
-    sew_e       sew;
-    logic [7:0] func;
-    sew = fold_ctrl_r[2].width;
-    func = fold_ctrl_r[2].func;
-    lane_fold = fold2_r;
-    if (sew != SEW64) begin
-      lane_fold = lane_op(64'(lane_fold[31:0]), 64'(lane_fold[63:32]), func, sew);
-    end
-    if ((sew == SEW8) || (sew == SEW16)) begin
-      lane_fold = lane_op(64'(lane_fold[15:0]), 64'(lane_fold[31:16]), func, sew);
-    end
-    if (sew == SEW8) begin
-      lane_fold = lane_op(64'(lane_fold[7:0]), 64'(lane_fold[15:8]), func, sew);
     end
   end
 
