@@ -50,6 +50,9 @@ rtl/core/aly_window_elem.sv
 rtl/core/aly_window_uq.sv
 rtl/core/aly_wp1_arb.sv
 rtl/core/aly_wresv.sv
+rtl/mem/aly_agu_seg.sv
+rtl/mem/aly_agu_check.sv
+rtl/mem/aly_agu_unit.sv
 rtl/mem/aly_agu.sv
 rtl/mem/aly_axi.sv
 rtl/mem/aly_store_hold.sv

@@ -28,7 +28,8 @@ package aly_agu_pkg;
     logic [4:0] final_byte;  // last destination byte taken from the word
     logic partial;
     logic word;  // a whole word of a unit-stride group, addr is its first byte
-    logic seg;  // a word of one segment store, written alone
+    logic seg;  // a word of one segment, stores write it alone, loads spread its fields
+    logic [2:0] field_last;  // last field of a segment word
     logic [JOIN_W-1:0] joined;  // later elements merged into this write
     logic [2:0] size;
     logic [VL_W-1:0] elem;
@@ -80,6 +81,7 @@ package aly_agu_pkg;
     logic [7:0]      wstrb;
     logic [2:0]      field;       // first field in the word
     logic [2:0]      field_hi;    // first field in the upper half of a segment word
+    logic [2:0]      field_last;  // last field in a segment word
   } agu_slot_t;
 
   typedef struct packed {
@@ -90,7 +92,6 @@ package aly_agu_pkg;
     logic [TAG_W-1:0]          tag;
     logic                      store;
     logic                      fof;
-    logic                      segment;
     logic [2:0]                field;
     logic                      chunk_end;   // last field of its segments
     logic                      seg_word;    // words of one segment with its fields merged
@@ -139,13 +140,11 @@ package aly_agu_pkg;
     logic [TAG_W-1:0] tag;
     logic             store;
     logic             fof;
-    logic             segment;
     logic             agu_done;
     logic             load_done;
     logic             aborted;
     logic             checked;       // a load reported checked ahead of its done
     logic [CNT_W-1:0] outstanding;
-    logic [VL_W-1:0]  vstart;
     logic [VL_W-1:0]  cursor;        // one past the highest element sent to memory
     logic [2:0]       cursor_field;
     logic [VL_W:0]    unsure;        // elements of abandoned AXI writes

@@ -231,9 +231,13 @@ module aly_ldu
 
   always_comb begin
     logic [3:0] blocks;
-    blocks    = ({3'd0, alq_head[0].meta.addr[3]} + 4'(group) + 4'd1) >> 1;
-    o_ar.addr = alq_head[0].meta.addr;
-    o_ar.len  = 8'd0;
+    blocks = ({3'd0, alq_head[0].meta.addr[3]} + 4'(group) + 4'd1) >> 1;
+    // a segment word is read as the aligned container of its bytes
+    o_ar.addr = {
+      alq_head[0].meta.addr[PA_WIDTH-1:3],
+      alq_head[0].meta.addr[2:0] & ~3'((4'd1 << alq_head[0].meta.size) - 4'd1)
+    };
+    o_ar.len = 8'd0;
     o_ar.size = alq_head[0].meta.size;
     if (alq_head[0].meta.word) begin
       o_ar.addr = {alq_head[0].meta.addr[PA_WIDTH-1:3], 3'd0};
@@ -359,6 +363,7 @@ module aly_ldu
   // each returned word is shifted into place once, then merged under its byte mask
   logic [RSP_PORTS-1:0][EG_W-1:0] placed;
   logic [RSP_PORTS-1:0][EG_W-1:0] placed_mask;
+  logic [RSP_PORTS-1:0][    63:0] turned;
 
   always_comb begin
     for (int unsigned p = 0; p < RSP_PORTS; p++) begin
@@ -370,14 +375,48 @@ module aly_ldu
       for (int unsigned x = 0; x < EG_BYTES; x++) begin
         placed_mask[p][8*x+:8] = {8{bytes[x]}};
       end
+      // a segment word is rotated so that hold entry h finds its field in slot h mod (8 / EEW)
+      turned[p] = 64'({rsp_r[p].data, rsp_r[p].data} >> (8 * rsp_r[p].meta.shift[2:0]));
     end
+  end
+
+  // a segment word feeds the entries of every field it holds, at the same element
+  logic [HOLD_DEPTH-1:0][RSP_PORTS-1:0]       seg_hit;
+  logic [HOLD_DEPTH-1:0][RSP_PORTS-1:0][63:0] seg_field;
+
+  always_comb begin
+    for (int unsigned h = 0; h < HOLD_DEPTH; h++) begin
+      for (int unsigned p = 0; p < RSP_PORTS; p++) begin
+        logic [HOLD_IDX_W-1:0] d;
+        d = HOLD_IDX_W'(h) - rsp_r[p].meta.hold;
+        seg_hit[h][p] = rsp_r[p].valid && rsp_r[p].meta.seg && d >= rsp_r[p].meta.field &&
+            d <= rsp_r[p].meta.field_last;
+        for (int unsigned i = 0; i < 8; i++) begin
+          case (hold_r[h].eew)
+            SEW8:    seg_field[h][p][8*i+:8] = turned[p][8*h+:8];
+            SEW16:   seg_field[h][p][8*i+:8] = turned[p][16*(h%4)+8*(i%2)+:8];
+            SEW32:   seg_field[h][p][8*i+:8] = turned[p][32*(h%2)+8*(i%4)+:8];
+            default: seg_field[h][p][8*i+:8] = turned[p][8*i+:8];
+          endcase
+        end
+      end
+    end
+  end
+
+  always_comb begin
     for (int unsigned h = 0; h < HOLD_DEPTH; h++) begin
       returned[h] = '0;
       merged[h]   = hold_data_r[h];
       for (int unsigned p = 0; p < RSP_PORTS; p++) begin
         if (rsp_r[p].valid && rsp_r[p].meta.hold == HOLD_IDX_W'(h)) begin
           returned[h] = returned[h] + CNT_W'(1'b1);
-          merged[h]   = (merged[h] & ~placed_mask[p]) | (placed[p] & placed_mask[p]);
+          if (!rsp_r[p].meta.seg) begin
+            merged[h] = (merged[h] & ~placed_mask[p]) | (placed[p] & placed_mask[p]);
+          end
+        end
+        if (seg_hit[h][p]) begin
+          merged[h] = (merged[h] & ~placed_mask[p]) |
+              ({(EG_W / 64) {seg_field[h][p]}} & placed_mask[p]);
         end
       end
     end
@@ -402,8 +441,8 @@ module aly_ldu
   assign head_fault_elem  = i_iq_fault[head.iq].elem;
   assign head_fault_field = i_iq_fault[head.iq].field;
 
-  // the fields of a group of segments are written together, once every field has returned,
-  // because a later field's fault still stops the earlier fields at the faulting segment
+  // the fields of a group of segments are written together once all their words have returned,
+  // which the entry of the first field counts, because a fault stops the fields at its segment
   always_comb begin
     logic found;
     chunk_ready = 1'b1;

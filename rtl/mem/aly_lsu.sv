@@ -150,6 +150,31 @@ module aly_lsu
   logic       [ AGU_SLOTS-1:0] ld_tcm;
   bank_push_t [ AGU_SLOTS-1:0] ld_push;
 
+  // a segment load word counts on the hold entry of field 0 of its chunk and feeds the entries of
+  // the fields it holds. It is turned so that each entry finds its field in a fixed slot, and an
+  // AXI read covers the aligned container of its bytes
+  logic                                 seg_load;
+  logic       [HOLD_IDX_W-1:0]          seg_hold;
+  logic       [ AGU_SLOTS-1:0][    5:0] seg_turn;
+  logic       [ AGU_SLOTS-1:0][    2:0] seg_size;
+
+  assign seg_load = beat.seg_word && !beat.store;
+  assign seg_hold = beat_hold - beat.field;
+
+  always_comb begin
+    for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+      logic [2:0] lo;
+      logic [2:0] hi;
+      lo          = beat.slot[k].addr[2:0];
+      hi          = beat.slot[k].addr_end[2:0];
+      seg_turn[k] = {3'd0, lo - ((seg_hold + beat.slot[k].field) << beat.eew)};
+      seg_size[k] = 3'd3;
+      if (lo[2] == hi[2]) seg_size[k] = 3'd2;
+      if (lo[2:1] == hi[2:1]) seg_size[k] = 3'd1;
+      if (lo == hi) seg_size[k] = 3'd0;
+    end
+  end
+
   always_comb begin
     go        = check.go_tcm | check.go_axi;
     go_count  = '0;
@@ -158,15 +183,16 @@ module aly_lsu
       go_count                = go_count + 3'(go[k]);
       axi_count               = axi_count + 3'(check.go_axi[k]);
       slot_meta[k].iq         = beat_iq;
-      slot_meta[k].hold       = beat_hold;
-      slot_meta[k].shift      = beat.slot[k].shift;
+      slot_meta[k].hold       = seg_load ? seg_hold : beat_hold;
+      slot_meta[k].shift      = seg_load ? seg_turn[k] : beat.slot[k].shift;
       slot_meta[k].first      = beat.slot[k].first;
       slot_meta[k].final_byte = beat.slot[k].final_byte;
       slot_meta[k].partial    = beat.slot[k].wstrb != 8'hff;
-      slot_meta[k].word       = beat.unit || beat.seg_word;
+      slot_meta[k].word       = beat.unit || (beat.seg_word && beat.store);
       slot_meta[k].seg        = beat.seg_word;
       slot_meta[k].joined     = '0;
-      slot_meta[k].size       = {1'b0, beat.eew};
+      slot_meta[k].size       = seg_load ? seg_size[k] : {1'b0, beat.eew};
+      slot_meta[k].field_last = beat.slot[k].field_last;
       slot_meta[k].elem       = beat.slot[k].elem;
       slot_meta[k].field      = beat.slot[k].field;
       slot_meta[k].addr       = beat.slot[k].addr[PA_WIDTH-1:0];
@@ -200,7 +226,7 @@ module aly_lsu
   end
 
   assign fire       = take && accept;
-  assign stop       = check.fault && !beat.segment;
+  assign stop       = check.fault;
   assign hold_alloc = fire && !beat.store && beat.beat_first;
 
   // loads
@@ -238,7 +264,7 @@ module aly_lsu
       .o_hold_full      (hold_full),
       .o_hold_tail      (hold_tail),
       .i_hold_add       (fire && !beat.store),
-      .i_hold_add_idx   (beat_hold),
+      .i_hold_add_idx   (seg_load ? seg_hold : beat_hold),
       .i_hold_add_count (go_count),
       .i_hold_close     (fire && !beat.store && (beat.beat_last || stop)),
       .i_hold_close_idx (beat_hold),

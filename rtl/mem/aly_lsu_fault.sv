@@ -69,9 +69,8 @@ module aly_lsu_fault
         (!i_head.agu_done || (i_head.store && i_stu_abort_valid));
     abort_fault.cause = i_head.store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
     abort_fault.src = FSRC_WATCHDOG;
-    // segment loads are sent field by field, so only vstart is safe
-    abort_fault.elem  = i_head.segment ? i_head.vstart : elem;
-    abort_fault.field = i_head.segment ? 3'd0 : field;
+    abort_fault.elem  = elem;
+    abort_fault.field = field;
   end
 
   // candidates, padded to the tree size so the winner's index never leaves the array

@@ -196,13 +196,11 @@ module aly_lsu_iq
         next.tag          = i_beat.tag;
         next.store        = i_beat.store;
         next.fof          = i_beat.fof;
-        next.segment      = i_beat.segment;
         next.agu_done     = 1'b0;
         next.load_done    = 1'b0;
         next.aborted      = 1'b0;
         next.checked      = 1'b0;
         next.outstanding  = '0;
-        next.vstart       = i_alloc_vstart;
         next.cursor       = i_alloc_vstart;
         next.cursor_field = '0;
         next.unsure       = '0;
@@ -222,11 +220,9 @@ module aly_lsu_iq
           next.tag          = i_abort_tag;
           next.store        = i_abort_store;
           next.fof          = 1'b0;
-          next.segment      = 1'b0;
           next.load_done    = 1'b1;
           next.checked      = 1'b0;
           next.outstanding  = '0;
-          next.vstart       = i_abort_vstart;
           next.cursor       = i_abort_vstart;
           next.cursor_field = '0;
           next.unsure       = '0;

@@ -7,6 +7,9 @@ LSU_RTL := \
 	rtl/mem/aly_agu_pkg.sv \
 	rtl/lib/aly_fifo.sv \
 	rtl/mem/aly_pmp.sv \
+	rtl/mem/aly_agu_seg.sv \
+	rtl/mem/aly_agu_check.sv \
+	rtl/mem/aly_agu_unit.sv \
 	rtl/mem/aly_agu.sv \
 	rtl/mem/aly_store_hold.sv \
 	rtl/mem/aly_bank_queue.sv \
@@ -31,8 +34,8 @@ $(LSU_BUILD)/Vtb_lsu: $(LSU_RTL) $(LSU_TB) $(LSU_INC)
 test-lsu: $(LSU_BUILD)/Vtb_lsu
 	@for seed in $(LSU_SEEDS); do $(LSU_BUILD)/Vtb_lsu +seed=$$seed || exit 1; done
 
-# known to fail: segment loads still request once per field, and sparse indexed accesses miss
-# the gather bound while the window sends every op
+# test-lsu-sparse is known to fail: sparse indexed accesses miss the gather bound while the window
+# sends every op
 .PHONY: test-lsu-segload test-lsu-sparse test-lsu-stream
 test-lsu-segload: $(LSU_BUILD)/Vtb_lsu
 	$(LSU_BUILD)/Vtb_lsu +seed=1 +only=seg_load_words

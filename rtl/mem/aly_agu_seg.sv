@@ -1,0 +1,202 @@
+module aly_agu_seg
+  import aly_pkg::*;
+  import aly_agu_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+    input logic i_clear,
+
+    // shape of the op in stage 1
+    input logic [MAX_ELEMS_EG-1:0] i_elem_en,
+    input logic                    i_indexed,
+    input logic [             1:0] i_size_log,
+    input logic [             1:0] i_wide_log,
+    input sew_e                    i_idx_eew,
+    input logic [             2:0] i_chunk_log,
+    input logic [             6:0] i_seg_bytes,
+    input logic [        VL_W-1:0] i_elem_base,
+    input logic [             4:0] i_part_elems,
+    input logic [        EG_W-1:0] i_index,
+    input logic [            63:0] i_base,
+    input logic [            63:0] i_stride,
+    input logic [            63:0] i_chunk_addr,
+
+    // store fields, one EG per field op
+    input logic            i_capture,
+    input logic [     2:0] i_capture_field,
+    input logic [EG_W-1:0] i_capture_data,
+
+    // walk sequencing
+    input  logic                      i_start,
+    input  logic                      i_step,
+    input  logic                      i_end,
+    output logic                      o_walk,
+    output agu_slot_t [AGU_SLOTS-1:0] o_slot,
+    output logic                      o_more,
+    output logic      [          2:0] o_next_field,
+    output logic                      o_last
+);
+
+  localparam int unsigned SEG_FIELDS = 8;
+  localparam int unsigned SEG_WORDS = 8;
+
+  logic [SEG_FIELDS-1:0][EG_W-1:0] buf_r;
+  logic                            walk_r;
+  logic [           5:0]           seg_j_r;
+  logic                            half_r;
+  logic [          63:0]           addr_r;
+
+  assign o_walk = walk_r;
+
+  // byte position of element j in an operand spread to the wider element
+  function automatic logic [4:0] spread_pos(logic [5:0] j, logic [1:0] wide, logic [1:0] own);
+    logic [5:0] per_lane_log;
+    logic [5:0] lane;
+    logic [5:0] slot;
+    per_lane_log = 6'(3 - wide);
+    lane         = j >> per_lane_log;
+    slot         = j & ((6'd1 << per_lane_log) - 6'd1);
+    return 5'((lane << 3) + (slot << own));
+  endfunction
+
+  // next segment, indexed walks skip inactive segments
+  logic [ 5:0] seg_from;
+  logic [ 5:0] seg_next;
+  logic        seg_any;
+  logic [63:0] next_addr;
+
+  always_comb begin
+    logic [EG_BYTES-1:0] rest;
+    logic [         4:0] src;
+    logic [        63:0] index;
+    seg_from = walk_r ? seg_j_r + 6'd1 : 6'd0;
+    rest     = '0;
+    for (int unsigned x = 0; x < EG_BYTES; x++) begin
+      rest[x] = i_elem_en[x] && x >= unsigned'(32'(seg_from)) && x < (1 << i_chunk_log);
+    end
+    seg_any  = rest != '0;
+    seg_next = seg_from;
+    if (i_indexed) begin
+      seg_next = '0;
+      for (int x = EG_BYTES - 1; x >= 0; x--) begin
+        if (rest[x]) seg_next = 6'(unsigned'(x));
+      end
+    end
+    src   = spread_pos(seg_next, i_wide_log, i_idx_eew);
+    index = 64'(i_index >> (8 * src));
+    if (i_idx_eew == SEW8) index = {56'd0, index[7:0]};
+    if (i_idx_eew == SEW16) index = {48'd0, index[15:0]};
+    if (i_idx_eew == SEW32) index = {32'd0, index[31:0]};
+    if (i_indexed) next_addr = i_base + index;
+    else if (walk_r) next_addr = addr_r + i_stride;
+    else next_addr = i_chunk_addr;
+  end
+
+  // words of the current segment, store fields in place
+  logic [SEG_WORDS-1:0][63:0] seg_wdata;
+  logic [SEG_WORDS-1:0][ 7:0] seg_wstrb;
+  logic [          3:0]       seg_words;
+
+  always_comb begin
+    logic [ SEG_FIELDS-1:0][63:0] value;
+    logic [8*SEG_WORDS-1:0][ 7:0] image;
+    logic [8*SEG_WORDS+7:0][ 7:0] placed;
+    logic [8*SEG_WORDS-1:0]       bytes;
+    logic [8*SEG_WORDS+7:0]       strobes;
+    for (int unsigned f = 0; f < SEG_FIELDS; f++) begin
+      value[f] = 64'(buf_r[f] >> (8 * spread_pos(seg_j_r, i_wide_log, i_size_log)));
+    end
+    image = '0;
+    for (int unsigned f = 0; f < SEG_FIELDS; f++) begin
+      case (i_size_log)
+        2'd0: image[f] = value[f][7:0];
+        2'd1: image[2*f+:2] = value[f][15:0];
+        2'd2: image[4*f+:4] = value[f][31:0];
+        default: image[8*f+:8] = value[f];
+      endcase
+    end
+    bytes     = (64'd1 << i_seg_bytes) - 64'd1;
+    placed    = {64'd0, image} << (8 * addr_r[2:0]);
+    strobes   = {8'd0, bytes} << addr_r[2:0];
+    seg_words = 4'(({4'd0, addr_r[2:0]} + i_seg_bytes + 7'd7) >> 3);
+    for (int unsigned n = 0; n < SEG_WORDS; n++) begin
+      seg_wdata[n] = placed[8*n+:8];
+      seg_wstrb[n] = strobes[8*n+:8];
+    end
+  end
+
+  // one beat: up to four words of the segment, in order
+  always_comb begin
+    logic [2:0] n;
+    logic [2:0] lo_byte;
+    logic [2:0] hi_byte;
+    logic [6:0] start;
+    logic [4:0] pos;
+    o_more       = !half_r && seg_words > 4'd4 && i_elem_en[seg_j_r[4:0]];
+    o_next_field = 3'((7'd32 - {4'd0, addr_r[2:0]}) >> i_size_log);
+    o_last       = !o_more && !seg_any;
+    pos          = 5'((6'(i_part_elems) + seg_j_r) << i_size_log);
+    o_slot       = '0;
+    for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+      n       = {half_r, 2'(k)};
+      lo_byte = '0;
+      hi_byte = '0;
+      for (int b = 7; b >= 0; b--) begin
+        if (seg_wstrb[n][b]) lo_byte = 3'(unsigned'(b));
+      end
+      for (int unsigned b = 0; b < 8; b++) begin
+        if (seg_wstrb[n][b]) hi_byte = 3'(b);
+      end
+      o_slot[k].valid      = seg_wstrb[n] != '0 && i_elem_en[seg_j_r[4:0]];
+      o_slot[k].addr       = {addr_r[63:3] + 61'(n), lo_byte};
+      o_slot[k].addr_end   = {addr_r[63:3] + 61'(n), hi_byte};
+      o_slot[k].misaligned = n == '0 && (addr_r[2:0] & ((3'd1 << i_size_log) - 3'd1)) != '0;
+      o_slot[k].elem       = i_elem_base + VL_W'(seg_j_r);
+      o_slot[k].first      = pos;
+      o_slot[k].final_byte = pos + ((5'd1 << i_size_log) - 5'd1);
+      o_slot[k].wdata      = seg_wdata[n];
+      o_slot[k].wstrb      = seg_wstrb[n];
+      start                = {1'b0, n, lo_byte} - {4'd0, addr_r[2:0]};
+      o_slot[k].field      = 3'(start >> i_size_log);
+      start                = {1'b0, n, hi_byte} - {4'd0, addr_r[2:0]};
+      o_slot[k].field_last = 3'(start >> i_size_log);
+      start                = {1'b0, n, 3'd4} - {4'd0, addr_r[2:0]};
+      o_slot[k].field_hi   = 3'(start >> i_size_log);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_capture) buf_r[i_capture_field] <= i_capture_data;
+    if (i_start) addr_r <= next_addr;
+    else if (i_step && !o_more) addr_r <= next_addr;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_clear) begin
+      walk_r  <= 1'b0;
+      half_r  <= 1'b0;
+      seg_j_r <= '0;
+    end else if (i_start) begin
+      walk_r  <= 1'b1;
+      half_r  <= 1'b0;
+      seg_j_r <= seg_next;
+    end else if (i_end) begin
+      walk_r <= 1'b0;
+      half_r <= 1'b0;
+    end else if (i_step) begin
+      half_r <= o_more;
+      if (!o_more) seg_j_r <= seg_next;
+    end
+  end
+
+  start_idle_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_clear)
+    i_start |-> !walk_r);
+  step_walking_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_clear) i_step |-> walk_r);
+  more_once_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_clear)
+    half_r |-> !o_more);
+
+endmodule
