@@ -278,6 +278,115 @@
     clear_counts();
   endtask
 
+  // a segment load that faults at a middle field writes the fields below it, masked-off segments
+  // are never read, and a fault-only-first form trims vl at a later segment
+  task automatic test_seg_load_fault();
+    insn_c x;
+    insn_c y;
+
+    // PMP: reads granted below the boundary, nothing above it, user mode
+    x = seg_insn(1'b0, MM_UNIT, 2, 4, 0);
+    x.vl = 8;
+    pmp_cfg = '0;
+    pmp_addr = '0;
+    priv = 2'd0;
+    pmp_cfg[0] = 8'h09;
+    pmp_addr[0] = PMP_ADDR_W'((x.base + 16 * 3 + 8) >> 2);
+    pmp_cfg[1] = 8'h08;
+    pmp_addr[1] = PMP_ADDR_W'(64'h1_0000_0000 >> 2);
+    batch.push_back(x);
+    run_batch("segment load PMP fault at field 2");
+    if (x.exp_elem != 3 || x.exp_tval != x.base + 16 * 3 + 8)
+      fail("segment load PMP fault: reference disagrees with the hand count");
+    pmp_open();
+    y = seg_insn(1'b0, MM_UNIT, 2, 4, 0);
+    y.vl = 8;
+    y.vstart = 3;
+    batch.push_back(y);
+    run_batch("segment load resume at segment 3");
+
+    // a double-bit error under the second word of segment 2, whose fields 2 and 3 it holds
+    x = seg_insn(1'b0, MM_STRIDE, 0, 4, 6);
+    x.vl = 6;
+    set_ecc(x.base + 2 * 128 + 2);
+    batch.push_back(x);
+    run_batch("segment load ECC fault at field 2");
+    if (x.exp_elem != 2 || x.exp_tval != x.base + 2 * 128 + 2)
+      fail("segment load ECC fault: reference disagrees with the hand count");
+    clear_ecc(x.base + 2 * 128 + 2);
+
+    // indexed, EEW 64: a masked-off segment sits on a double-bit error, the fault is on field 5
+    // of the segment the mask leaves fourth
+    x = seg_insn(1'b0, MM_IDX_UNORD, 3, 8, 0);
+    x.ieew = 3;
+    x.vl = 6;
+    x.vm = 1'b0;
+    bank0_index(x);
+    for (int unsigned e = 0; e < 8; e++) begin
+      ref_vrf[0][e] = e != 1;
+      vrf[0][e]     = e != 1;
+    end
+    set_ecc(elem_addr(x, 1, 0));
+    set_ecc(elem_addr(x, 1, 7));
+    set_ecc(elem_addr(x, 4, 5));
+    clear_counts();
+    count_reqs = 1'b1;
+    batch.push_back(x);
+    run_batch("indexed segment load ECC fault at field 5");
+    count_reqs = 1'b0;
+    if (x.exp_elem != 4 || x.exp_tval != elem_addr(x, 4, 5))
+      fail("indexed segment load fault: reference disagrees with the hand count");
+    if (word_reqs[(elem_addr(x, 1, 0)-TCM_BASE)/8] != 0 ||
+        word_reqs[(elem_addr(x, 1, 7)-TCM_BASE)/8] != 0)
+      fail("indexed segment load read a masked-off segment");
+    for (int unsigned w = 0; w < TCM_SIZE / 8; w++) begin
+      ecc_bad[w]       = 1'b0;
+      ecc_bad_model[w] = 1'b0;
+    end
+
+    // fault-only-first: a later segment trims vl and keeps its fields below the fault, segment 0
+    // faults
+    for (int unsigned n = 0; n < 2; n++) begin
+      x = new_insn(1'b0, MM_FOF, 1);
+      x.nf = 2;
+      x.vl = 20;
+      x.base = TCM_BASE + 57344 + (n == 0 ? 0 : 32 - 4);
+      pmp_cfg = '0;
+      pmp_addr = '0;
+      priv = 2'd0;
+      pmp_cfg[0] = 8'h09;
+      pmp_addr[0] = PMP_ADDR_W'((TCM_BASE + 57344 + 32) >> 2);
+      pmp_cfg[1] = 8'h08;
+      pmp_addr[1] = PMP_ADDR_W'(64'h1_0000_0000 >> 2);
+      batch.push_back(x);
+      run_batch($sformatf("segment fault-only-first %0d", n));
+      if (n == 0 && (!x.exp_trim || x.exp_elem != 5))
+        fail("segment fault-only-first: reference does not trim at segment 5");
+      if (n == 1 && (!x.exp_fault || x.exp_elem != 0))
+        fail("segment fault-only-first: reference does not fault at segment 0");
+    end
+    pmp_open();
+
+    // AXI: words are read as aligned containers, SLVERR stops the segment at its field
+    x = new_insn(1'b0, MM_STRIDE, 1);
+    x.nf = 2;
+    x.vl = 24;
+    x.stride = 10;
+    x.base = AXI_BASE + 2048 + 2;
+    x.vm = 1'b0;
+    batch.push_back(x);
+    run_batch("strided segment load from AXI");
+    x = new_insn(1'b0, MM_STRIDE, 0);
+    x.nf = 5;
+    x.vl = 16;
+    x.stride = 6;
+    x.base = AXI_ERR_BASE - 6 * 7 - 3;
+    batch.push_back(x);
+    run_batch("segment load from AXI into an error page");
+    if (x.exp_elem != 7 || x.exp_tval != AXI_ERR_BASE)
+      fail("AXI segment load fault: reference disagrees with the hand count");
+  endtask
+
   // a segment across two granting regions is checked field by field
   task automatic test_pmp_straddle();
     for (int unsigned n = 0; n < 16; n++) begin
@@ -472,10 +581,114 @@
     issue_pct     = 80;
   endtask
 
+  // a field of a segment load holds the memory bytes in the dut's registers
+  function automatic bit field_loaded(insn_c x, int unsigned e, int unsigned f);
+    int unsigned     eb;
+    longint unsigned a;
+    eb = 1 << x.eew;
+    a  = elem_addr(x, e, f);
+    for (int unsigned b = 0; b < eb; b++) begin
+      longint unsigned pos;
+      pos = longint'(x.vd + f * x.dregs) * 64 + longint'(e) * eb + b;
+      if (vrf[pos/32][(pos%32)*8+:8] != ref_tcm[a-TCM_BASE+b]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // watchdog aborts of segment loads on slow banks: the fields written form a prefix in
+  // (segment, field) order that ends inside the reported segment, and the resume loads the rest
+  task automatic test_seg_load_watchdog();
+    gnt_pct       = 100;
+    issue_pct     = 100;
+    tcm_slot_mode = 1'b1;
+    for (int unsigned n = 0; n < 18; n++) begin
+      insn_c       x;
+      insn_c       y;
+      mem_mode_e   mode;
+      int unsigned eew;
+      int unsigned waited;
+      int unsigned stop_field;
+      string       name;
+      // fresh destinations, so a field left unwritten never matches memory by accident
+      randomize_regs();
+      mode = n % 3 == 0 ? MM_UNIT : (n % 3 == 1 ? MM_STRIDE : MM_IDX_UNORD);
+      eew  = $urandom_range(3);
+      x    = seg_insn(1'b0, mode, eew, $urandom_range(2, 8),
+                      $urandom_range(7) & ~((1 << eew) - 1) & 7);
+      if (mode == MM_IDX_UNORD) begin
+        x.ieew = 1;
+        bank0_index(x);
+      end
+      x.vm = n % 4 != 3;
+      name = $sformatf("segment load watchdog %0d", n);
+      tcm_ready_pct = $urandom_range(20, 90);
+      ctrl.wdog_budget = $urandom_range(4, 50);
+      x.wdog = 1'b1;
+      x.tag = next_tag;
+      next_tag = (next_tag + 1) % WINDOW;
+      make_ops(x);
+      @(posedge clk);
+      inflight.push_back(x);
+      foreach (x.ops[j]) begin
+        op_queue.push_back(x.ops[j]);
+        op_owner.push_back(x);
+      end
+      waited = 0;
+      while ((inflight.size() != 0 || op_queue.size() != 0 || flush_wait != 0 || flush) &&
+             waited < BATCH_TIMEOUT) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (8) @(posedge clk);
+      ctrl.wdog_budget = WDOG_BUDGET_RESET;
+      if (!x.seen_done) begin
+        fail($sformatf("%s: never completed", name));
+        inflight.delete();
+        op_queue.delete();
+        op_owner.delete();
+        reset_dut(3);
+        sync_models();
+        continue;
+      end
+
+      // the fields written in the reported segment
+      stop_field = 0;
+      if (x.got_fault) begin
+        while (stop_field <= x.nf && field_loaded(x, x.got_elem, stop_field)) stop_field++;
+        if (verbose) begin
+          $display("  %s: abort at segment %0d after field %0d", name, x.got_elem, stop_field);
+        end
+      end
+      y = clone(x);
+      y.wdog = 1'b0;
+      if (x.got_fault) y.vl = x.got_elem;
+      ref_run(y);
+      if (x.got_fault && (x.vm || v0_bit(x.got_elem))) begin
+        for (int unsigned f = 0; f < stop_field; f++) ref_field(x, x.got_elem, f);
+      end
+      compare(name);
+
+      // resume from the reported segment
+      if (x.got_fault) begin
+        y = clone(x);
+        y.wdog = 1'b0;
+        y.vstart = x.got_elem;
+        batch.push_back(y);
+        run_batch({name, " resumed"});
+      end
+    end
+    tcm_slot_mode = 1'b0;
+    tcm_ready_pct = 80;
+    gnt_pct       = 60;
+    issue_pct     = 80;
+  endtask
+
   // the sparse bound needs the window to leave out empty ops, so it runs on its own target
   task automatic test_segment_cases();
     test_seg_words(1'b0);
     test_seg_store_fault();
+    test_seg_load_fault();
     test_pmp_straddle();
     test_seg_watchdog();
+    test_seg_load_watchdog();
   endtask
