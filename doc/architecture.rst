@@ -260,15 +260,29 @@ queue, SRAM access, registered SECDED decode, EG assembly, realignment register,
 register write. A single-bit error is corrected and counted. A double-bit error
 becomes an access fault on that element.
 
+Segment accesses go by segment. The window sends one op per field for each group
+of segments, and the address generator collects the field ops of a group before it
+walks the group segment by segment. Each beat carries the words of one segment, up
+to four, so a segment requests once per 64-bit word that it touches and uses each
+bank at most once. A store merges the fields of a segment into each word before the
+write. A load word counts on the hold-buffer entry of the group's first field, and
+the load unit writes each field of the word into the entry of that field, so the
+group's fields are written back one register group after another once all its words
+have returned. A group of eight fields fills the eight-entry hold buffer, and its
+walk starts only when the group before it has been written. A word below EEW 64 is
+checked per 4-byte half, which no PMP boundary splits, so a fault is found at the
+first field of the failing half. A fault stops the access at that field: the fields
+before it in the same segment are performed and vstart is the segment index. On AXI
+a load word is read as the smallest aligned transfer that holds its bytes, which can
+include bytes of the word outside the segment.
+
 Stores read their data through the normal port allocation and hold checked
 element writes in the store data queue until the store may write memory.
 Unit-stride stores merge into whole words, so only the first and last words of a
-run need a read of their word. Segment stores gather the fields of a chunk first
-and then write segment by segment, one request per 64-bit word that a segment
-touches, so a segment uses each bank at most once. Segment loads still request once
-per field. Consecutive TCM elements of one store that land in the same word leave
-the store data queue as one write, the later element's bytes winning. AXI elements
-are never merged, so a device register sees one access per active element.
+run need a read of their word. Consecutive TCM elements of one store that land in
+the same word leave the store data queue as one write, the later element's bytes
+winning. AXI elements are never merged, so a device register sees one access per
+active element.
 
 Partial-word writes are pipelined. Each bank holds up to four words of the store
 being written (``aly_store_hold``): the base, which is memory's value and which

@@ -101,10 +101,10 @@ specification. A test marked planned does not exist yet.
      - Medium
      - Segment accesses request once per 64-bit word a segment touches, so each
        segment uses each bank at most once (n is counted as row 19 says). Built
-       for segment stores. Segment loads still request once per field.
-     - ``make test-lsu`` (requests per word for segment stores, and the failing
-       ``make test-lsu-segload`` for loads), ``make test-bound`` (segment classes,
-       the load classes listed as misses).
+       for segment loads and stores.
+     - ``make test-lsu`` (requests per word for segment stores, precise field
+       faults of segment loads and stores), ``make test-lsu-segload`` (requests per
+       word for segment loads), ``make test-bound`` (segment classes).
    * - 9
      - A store to an AXI target that never answers is aborted, but the abandoned
        write keeps store drained low and the core's next fence never completes.
