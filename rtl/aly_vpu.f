@@ -53,6 +53,7 @@ rtl/core/aly_wresv.sv
 rtl/mem/aly_agu_seg.sv
 rtl/mem/aly_agu_check.sv
 rtl/mem/aly_agu_unit.sv
+rtl/mem/aly_agu_elem.sv
 rtl/mem/aly_agu.sv
 rtl/mem/aly_axi.sv
 rtl/mem/aly_store_hold.sv

@@ -130,7 +130,6 @@ module aly_agu
   /* verilator lint_off UNUSEDSIGNAL */
   eg_op_t            op;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic   [EG_W-1:0] op_index;
   logic   [EG_W-1:0] op_data;
   logic              op_avail;
   logic   [     1:0] size_log;
@@ -151,7 +150,6 @@ module aly_agu
   logic              empty_op;
 
   assign op = opq_op_r[s1_ptr_r[OPQ_PTR_W-1:0]];
-  assign op_index = index_hold_r;
   assign op_data = opq_data_r[s1_ptr_r[OPQ_PTR_W-1:0]];
   assign op_avail = s1_ptr_r != wr_ptr_r;
   assign indexed = op.mem_mode == MM_IDX_UNORD || op.mem_mode == MM_IDX_ORD;
@@ -203,17 +201,6 @@ module aly_agu
     part_elems = 5'((chunk_r & ((6'd1 << ratio_log) - 6'd1)) << chunk_log);
   end
 
-  // byte position of element j in an operand spread to the wider element
-  function automatic logic [4:0] spread_pos(logic [5:0] j, logic [1:0] wide, logic [1:0] own);
-    logic [5:0] per_lane_log;
-    logic [5:0] lane;
-    logic [5:0] slot;
-    per_lane_log = 6'(3 - wide);
-    lane         = j >> per_lane_log;
-    slot         = j & ((6'd1 << per_lane_log) - 6'd1);
-    return 5'((lane << 3) + (slot << own));
-  endfunction
-
   // unit-stride words of the group
   agu_slot_t [AGU_SLOTS-1:0] unit_slot;
   logic                      unit_last;
@@ -232,29 +219,41 @@ module aly_agu
       .o_restart  (unit_restart)
   );
 
+  // strided and indexed elements of the group
+  agu_slot_t [AGU_SLOTS-1:0] elem_slot;
+  logic                      elem_last;
+  logic      [          5:0] next_j;
+  logic      [          3:0] first_group;
+
+  aly_agu_elem u_elem (
+      .i_elem_en    (op.elem_en),
+      .i_index      (index_hold_r),
+      .i_data       (op_data),
+      .i_indexed    (indexed),
+      .i_size_log   (size_log),
+      .i_wide_log   (wide_log),
+      .i_idx_eew    (op.idx_eew),
+      .i_chunk_log  (chunk_log),
+      .i_elem_base  (elem_base),
+      .i_part_elems (part_elems),
+      .i_field      (field_r),
+      .i_group_j    (group_j_r),
+      .i_group_addr (group_addr_r),
+      .i_group_end  (group_end_r),
+      .i_index_base (index_base_r),
+      .i_index_end  (index_end_r),
+      .i_stride     (stride_r),
+      .i_stride3    (stride3_r),
+      .o_slot       (elem_slot),
+      .o_last       (elem_last),
+      .o_next_j     (next_j),
+      .o_first_group(first_group)
+  );
+
   // beat built by stage 1
-  agu_beat_t       beat;
-  logic      [3:0] first_group;
-  logic      [5:0] next_j;
-  logic            elem_last;
+  agu_beat_t beat;
 
   always_comb begin
-    logic [EG_BYTES-1:0] rest;
-    logic [         5:0] first_rest;
-    logic [        63:0] step;
-    logic [         5:0] j;
-    logic [         4:0] src;
-    logic [         4:0] pos;
-    logic [        63:0] index;
-    logic [        63:0] addr;
-    logic [        63:0] value;
-    step            = '0;
-    j               = '0;
-    src             = '0;
-    pos             = '0;
-    index           = '0;
-    addr            = '0;
-    value           = '0;
     beat            = '0;
     beat.ptr        = s1_ptr_r[OPQ_PTR_W-1:0];
     beat.tag        = op.tag;
@@ -275,22 +274,6 @@ module aly_agu
     beat.beat_first = first_beat_r;
     beat.discard    = op_dead;
 
-    // remaining active elements after this group
-    rest            = '0;
-    for (int unsigned x = 0; x < EG_BYTES; x++) begin
-      rest[x] = op.elem_en[x] && (x >= unsigned'(32'(group_j_r)) + 4) && (x < (1 << chunk_log));
-    end
-    first_rest = 6'd32;
-    for (int x = EG_BYTES - 1; x >= 0; x--) begin
-      if (rest[x]) first_rest = 6'(unsigned'(x));
-    end
-    elem_last   = rest == '0;
-    first_group = '0;
-    for (int g = EG_BYTES / 4 - 1; g >= 0; g--) begin
-      if (op.elem_en[4*g+:4] != '0) first_group = 4'(unsigned'(g));
-    end
-    next_j = indexed ? (first_rest & 6'h3c) : group_j_r + 6'd4;
-
     if (!elem_op) begin
       beat.beat_last = unit_last;
       beat.restart   = unit_restart;
@@ -305,38 +288,12 @@ module aly_agu
     end else begin
       beat.beat_last = elem_last;
       beat.restart   = group_j_r;
-      for (int unsigned m = 0; m < AGU_SLOTS; m++) begin
-        j     = group_j_r + 6'(m);
-        src   = spread_pos(j, wide_log, op.idx_eew);
-        index = 64'(op_index >> (8 * src));
-        if (op.idx_eew == SEW8) index = {56'd0, index[7:0]};
-        if (op.idx_eew == SEW16) index = {48'd0, index[15:0]};
-        if (op.idx_eew == SEW32) index = {32'd0, index[31:0]};
-        step = stride3_r;
-        if (m == 0) step = '0;
-        if (m == 1) step = stride_r;
-        if (m == 2) step = stride_r << 1;
-        addr                    = indexed ? index_base_r + index : group_addr_r + step;
-        beat.slot[m].addr_end   = indexed ? index_end_r + index : group_end_r + step;
-        src                     = spread_pos(j, wide_log, size_log);
-        value                   = 64'(op_data >> (8 * src));
-        pos                     = 5'((6'(part_elems) + j) << size_log);
-        beat.slot[m].valid      = j < (6'd1 << chunk_log) && op.elem_en[j[4:0]];
-        beat.slot[m].addr       = addr;
-        beat.slot[m].misaligned = (addr & (size_bytes - 64'd1)) != '0;
-        beat.slot[m].elem       = elem_base + VL_W'(j);
-        beat.slot[m].shift      = {1'b0, pos} + 6'd8 - {3'd0, addr[2:0]};
-        beat.slot[m].first      = pos;
-        beat.slot[m].final_byte = pos + 5'(size_bytes - 64'd1);
-        beat.slot[m].wdata      = value << {addr[2:0], 3'd0};
-        beat.slot[m].wstrb      = 8'((9'd1 << size_bytes[3:0]) - 9'd1) << addr[2:0];
-        beat.slot[m].field      = field_r;
-        beat.slot[m].field_hi   = field_r;
-        beat.slot[m].field_last = field_r;
-        // the field ops of a segment access are gathered first, its words go out in the walk
-        if (seg_gather) beat.slot[m].valid = 1'b0;
+      beat.slot      = elem_slot;
+      // the field ops of a segment access are gathered first, its words go out in the walk
+      if (seg_gather) begin
+        for (int unsigned m = 0; m < AGU_SLOTS; m++) beat.slot[m].valid = 1'b0;
+        beat.beat_last = 1'b1;
       end
-      if (seg_gather) beat.beat_last = 1'b1;
     end
   end
 

@@ -151,4 +151,15 @@ package aly_agu_pkg;
     logic             axi;           // an element went to the AXI manager
   } lsu_iq_t;
 
+  // byte position of element j in an operand spread to the wider element
+  function automatic logic [4:0] spread_pos(logic [5:0] j, logic [1:0] wide, logic [1:0] own);
+    logic [5:0] per_lane_log;
+    logic [5:0] lane;
+    logic [5:0] slot;
+    per_lane_log = 6'(3 - wide);
+    lane         = j >> per_lane_log;
+    slot         = j & ((6'd1 << per_lane_log) - 6'd1);
+    return 5'((lane << 3) + (slot << own));
+  endfunction
+
 endpackage

@@ -10,6 +10,7 @@ LSU_RTL := \
 	rtl/mem/aly_agu_seg.sv \
 	rtl/mem/aly_agu_check.sv \
 	rtl/mem/aly_agu_unit.sv \
+	rtl/mem/aly_agu_elem.sv \
 	rtl/mem/aly_agu.sv \
 	rtl/mem/aly_store_hold.sv \
 	rtl/mem/aly_bank_queue.sv \
