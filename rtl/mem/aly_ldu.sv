@@ -403,22 +403,29 @@ module aly_ldu
     end
   end
 
+  // the responses of one cycle never share a byte of an entry, so they merge as one AND-OR
+  logic [HOLD_DEPTH-1:0] merge_overlap;
+
   always_comb begin
     for (int unsigned h = 0; h < HOLD_DEPTH; h++) begin
-      returned[h] = '0;
-      merged[h]   = hold_data_r[h];
+      logic [EG_W-1:0] take;
+      logic [EG_W-1:0] fill;
+      returned[h]      = '0;
+      take             = '0;
+      fill             = '0;
+      merge_overlap[h] = 1'b0;
       for (int unsigned p = 0; p < RSP_PORTS; p++) begin
-        if (rsp_r[p].valid && rsp_r[p].meta.hold == HOLD_IDX_W'(h)) begin
-          returned[h] = returned[h] + CNT_W'(1'b1);
-          if (!rsp_r[p].meta.seg) begin
-            merged[h] = (merged[h] & ~placed_mask[p]) | (placed[p] & placed_mask[p]);
-          end
+        logic word_hit;
+        word_hit = rsp_r[p].valid && rsp_r[p].meta.hold == HOLD_IDX_W'(h);
+        if (word_hit) returned[h] = returned[h] + CNT_W'(1'b1);
+        if ((word_hit && !rsp_r[p].meta.seg) || seg_hit[h][p]) begin
+          merge_overlap[h] = merge_overlap[h] || (take & placed_mask[p]) != '0;
+          take             = take | placed_mask[p];
         end
-        if (seg_hit[h][p]) begin
-          merged[h] = (merged[h] & ~placed_mask[p]) |
-              ({(EG_W / 64) {seg_field[h][p]}} & placed_mask[p]);
-        end
+        if (word_hit && !rsp_r[p].meta.seg) fill = fill | (placed[p] & placed_mask[p]);
+        if (seg_hit[h][p]) fill = fill | ({(EG_W / 64) {seg_field[h][p]}} & placed_mask[p]);
       end
+      merged[h] = (hold_data_r[h] & ~take) | fill;
     end
   end
 
@@ -549,6 +556,8 @@ module aly_ldu
     end
   end
 
+  merge_disjoint_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) merge_overlap == '0);
   hold_overflow_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_hold_alloc |-> !o_hold_full);
