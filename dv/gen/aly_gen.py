@@ -518,7 +518,12 @@ class Program:
         op = rng.choice(["vluxei", "vloxei", "vsuxei", "vsoxei"])
         if op.startswith("vs"):
             self.emit("addi t1, s1, 256")
-        self.emit(f"{op}{eew}.v v8, (t1), v{index}{self.mask()}")
+        fields = 1
+        if "seg" in self.classes and rng.random() < 0.4:
+            # the fields stay in v8 to v15, clear of the index group and the mask
+            fields = rng.randrange(2, 8 // LMUL_REGS[self.lmul] + 1) if LMUL_REGS[self.lmul] < 8 else 1
+        form = op if fields == 1 else f"{op[:4]}seg{fields}{op[4:]}"
+        self.emit(f"{form}{eew}.v v8, (t1), v{index}{self.mask()}")
 
     def gen_seg(self):
         rng = self.rng
