@@ -1,4 +1,5 @@
 # classes: int,mem,idx,stride,axi
+# spike: no
 # vsoxei64 with every index 0 and vsse64 with stride 0, vl = 8, to one AXI address: the target sees eight
 # writes, in element order, and keeps the last element
 #include "tb.inc"

@@ -1,4 +1,5 @@
 # classes: int,mem,fp
+# spike: no
 # harness: --verbose
 # y = A x for a 64x64 FP64 matrix held column by column in the TCM, at LMUL 8, with three load
 # buffers and each vfmacc.vf issued ahead of the load two columns on

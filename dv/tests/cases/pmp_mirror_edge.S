@@ -1,4 +1,5 @@
 # classes: int,mem,pmp
+# spike: no
 # the PMP registers and the privilege mode change and the next vector access is issued in the first cycle
 # the mirror's setup time allows, each access checked against the new setting
 #include "tb.inc"

@@ -1,5 +1,6 @@
 # classes: int,mem,idx,perm
-# ordered and unordered scatters whose indices all hit one address, resumed after a fault at element 5
+# ordered and unordered scatters whose indices all hit one address, and one whose element 5 alone lies at
+# 2^40 and faults there after elements 0 to 4 are written
 #include "tb.inc"
   tb_start
   li s1, TCM + 0x8000
@@ -10,14 +11,12 @@
   vsuxei64.v v4, (s1), v8
   addi t1, s1, 8
   vsoxei64.v v4, (t1), v8
-  li t0, 0x3fff8
-  vmv.s.x v8, x0
+  li t0, 1 << 40
   vsetivli x0, 16, e64, m2, tu, ma
-  li t1, 5
-  vmv.v.x v10, t1
-  vmsleu.vv v0, v4, v10
+  vmseq.vi v0, v4, 5
   vmerge.vxm v8, v8, t0, v0
   vsoxei64.v v4, (s1), v8
+  tb_expect_fault 1, 7, 5, 10
   vsetivli x0, 8, e32, m1, ta, ma
   vid.v v2
   vsll.vi v2, v2, 3
