@@ -40,7 +40,7 @@ class Core {
 
   CoreSettings settings;
   std::vector<std::pair<uint64_t, uint64_t>> check_ranges;   // TCM ranges compared at the end
-  std::vector<std::pair<uint64_t, uint64_t>> fault_ranges = {{TCM_BASE + 0x8000, 0x4000}};   // and at memory faults
+  std::vector<std::pair<uint64_t, uint64_t>> fault_ranges;   // and at memory faults
   std::vector<std::pair<uint64_t, uint64_t>> image_ranges;   // loaded at start, copied into the model
   SparseMemory initial;                                       // program images, TCM included
   FILE* log = nullptr;

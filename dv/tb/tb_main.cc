@@ -366,7 +366,8 @@ int main(int argc, char** argv) {
   }
   core.check_ranges = config.checks;
   if (core.check_ranges.empty()) core.check_ranges = {{TCM_BASE, 0x18000}, {TCM_BASE + 0x1C000, 0x3800}};
-  if (!config.fault_checks.empty()) core.fault_ranges = config.fault_checks;
+  // the macros are read directly, so a memory fault compares the whole checked image
+  core.fault_ranges = config.fault_checks.empty() ? core.check_ranges : config.fault_checks;
   core.image_ranges = image_ranges;
   core.initial = core_image;
   FILE* log = nullptr;

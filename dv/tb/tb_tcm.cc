@@ -67,7 +67,7 @@ std::vector<SubTransfer> TcmBackdoor::learning_writes(Rng& rng) {
       uint64_t data = rng.next();
       probe.data.push_back(data);
       probe.strb.push_back(0xff);
-      probes_.push_back({probe.addr - TCM_BASE + beat * 8, data});
+      probes_[probe.addr - TCM_BASE + beat * 8] = data;
     }
     probe.expect = {0};
     list.push_back(probe);

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <map>
 #include <string>
 #include <vector>
 
@@ -31,7 +32,7 @@ class TcmBackdoor {
   Raw base_ = 0;
   Raw columns_[8][256] = {};   // per data byte and value
   unsigned data_bit_[64] = {};
-  std::vector<std::pair<uint64_t, uint64_t>> probes_;   // offset and data of the address probes
+  std::map<uint64_t, uint64_t> probes_;   // data of the address probes by offset, the later burst's where they meet
   bool ready_ = false;
 };
 
