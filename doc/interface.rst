@@ -324,7 +324,10 @@ payload is held until accepted, and the remaining W beats of an open burst are s
 with WSTRB = 0), keeps RREADY and BREADY high, drops late responses, and fails
 every new AXI access at once. Quarantine ends when every abandoned transaction has
 been answered. A target that never answers keeps the port in quarantine until
-reset.
+reset. This also holds for a transaction whose instruction has already ended, such
+as the read of a later element that was issued before an earlier element's error
+response returned. Its timeout raises no fault of its own, because the instruction
+has already trapped at the earlier element, but the port enters quarantine.
 
 AXI4 subordinate
 ----------------
