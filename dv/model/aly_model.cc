@@ -249,6 +249,10 @@ void Model::release_hang(uint64_t addr) {
   }
 }
 bool Model::quarantine() const { return !impl_->unanswered.empty(); }
+void Model::abandon(uint64_t addr) {
+  const Region* region = impl_->region_at(addr);
+  if (region && region->kind == RegionKind::kAxiHang) impl_->unanswered.insert(region->base);
+}
 const ModelConfig& Model::config() const { return impl_->config; }
 uint8_t Model::read8(uint64_t addr) const { return impl_->mem_read8(addr); }
 void Model::write8(uint64_t addr, uint8_t value) { impl_->mem_write8(addr, value); }

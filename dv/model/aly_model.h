@@ -98,6 +98,9 @@ class Model {
   // transactions and every later access with SLVERR.
   void release_hang(uint64_t addr);
   bool quarantine() const;
+  // A transaction to addr outlived its instruction, as a later element's read issued before an
+  // earlier element's error; in a HANG range it keeps the port in quarantine the same way.
+  void abandon(uint64_t addr);
 
   // the next memory instruction is aborted by the watchdog at this element (tval 0), when the
   // element is at or after vstart and below the element count; elements before it are performed

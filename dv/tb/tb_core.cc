@@ -255,6 +255,12 @@ void Core::on_result(Entry& entry, const aly::Result& dut) {
   check_program_result(entry, dut);
   if (dut.exc && dut.cause == 2) illegal_reported++;
 
+  // a read or write to a hung target issued for a later element before the fault outlives its instruction, and
+  // AXI accesses of younger instructions wait for this one, so every such transaction seen so far is this one's
+  if (dut.exc && (dut.cause == 5 || dut.cause == 7)) {
+    for (uint64_t addr : l2_.hung_issued) ref_.abandon(addr);
+    l2_.hung_issued.clear();
+  }
   if (dut.exc) {
     drop_from(0);
     restore(entry.checkpoint);

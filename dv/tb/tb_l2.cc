@@ -56,6 +56,7 @@ void L2Model::release_hang(uint64_t addr) {
 }
 
 void L2Model::reset() {
+  hung_issued.clear();
   reads_.clear();
   writes_.clear();
   error_open_ = close_pending_ = false;
@@ -176,6 +177,7 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     check_request("AR", burst.addr, burst.len, burst.size, burst.burst);
     note("axi AR %#llx len %u size %u", (unsigned long long)burst.addr, burst.len, burst.size);
     reads_.push_back(burst);
+    if (kind_at(burst.addr) == L2Kind::kHang || kind_at(burst.addr) == L2Kind::kHangData) hung_issued.push_back(burst.addr);
     if (reads_.size() > max_reads) max_reads = reads_.size();
     if (reads_.size() > MAXI_OUTSTANDING) fail("axi: %zu reads in flight", reads_.size());
   }
@@ -194,6 +196,7 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     if (close_pending_) error_open_ = close_pending_ = false;
     check_request("AW", burst.addr, burst.len, burst.size, burst.burst);
     note("axi AW %#llx len %u size %u", (unsigned long long)burst.addr, burst.len, burst.size);
+    if (kind_at(burst.addr) == L2Kind::kHang || kind_at(burst.addr) == L2Kind::kHangData) hung_issued.push_back(burst.addr);
     writes_.push_back(burst);
     if (writes_.size() > max_writes) max_writes = writes_.size();
     if (writes_.size() > MAXI_OUTSTANDING) fail("axi: %zu writes in flight", writes_.size());

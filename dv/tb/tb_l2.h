@@ -56,6 +56,8 @@ class L2Model {
     else
       error_open_ = false;
   }
+  // addresses of transactions issued to a hung target, taken by the core model at the next memory fault
+  std::vector<uint64_t> hung_issued;
   unsigned max_reads = 0;
   unsigned max_writes = 0;
   uint64_t beats_read = 0;

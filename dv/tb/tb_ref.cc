@@ -71,6 +71,9 @@ void Reference::release_hang(uint64_t addr) {
       region.kind = aly::RegionKind::kAxiSlverr;
   if (model_) model_->release_hang(addr);
 }
+void Reference::abandon(uint64_t addr) {
+  if (model_) model_->abandon(addr);
+}
 void Reference::abort_next(uint32_t element) {
   if (model_) model_->abort_next(element);
 }

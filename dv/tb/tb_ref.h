@@ -45,6 +45,7 @@ class Reference {
   void set_pmp(const aly::ModelConfig& mirror);
   void abort_next(uint32_t element);
   void release_hang(uint64_t addr);
+  void abandon(uint64_t addr);
 
  private:
   bool started_ = false;

@@ -279,6 +279,18 @@ void test_quarantine() {
   env.vset(64, 0, 4);
   r = env.run(vse(64, 2), 0x80080100);
   expect(!r.exc, "answering range written after reset");
+
+  // a later element's read to a hung target, issued before an earlier element's error, outlives the load
+  env.model->abandon(0x80080000);
+  expect(!env.model->quarantine(), "abandoned transaction to an answering range");
+  env.model->abandon(0x80026008);
+  expect(env.model->quarantine(), "abandoned transaction to a hung target");
+  r = env.run(vse(64, 2), 0x80080100);
+  expect(r.exc && r.cause == 7 && r.vstart == 0, "store refused after an abandoned transaction");
+  env.model->release_hang(0x80026000);
+  expect(!env.model->quarantine(), "release ends it");
+  env.model->abandon(0x80026008);
+  expect(!env.model->quarantine(), "a released target is not hung");
 }
 
 void test_pmp() {
