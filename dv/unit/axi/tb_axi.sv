@@ -72,8 +72,8 @@ module tb_axi;
     bit in_quarantine;
   } bus_beat_t;
 
-  logic clk;
-  logic rst_n;
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
 
   logic i_ar_valid;
   logic o_ar_ready;
@@ -237,7 +237,6 @@ module tb_axi;
       .i_maxi_rlast  (rlast)
   );
 
-  initial clk = 1'b0;
   always #5 clk = ~clk;
 
   // test bookkeeping
