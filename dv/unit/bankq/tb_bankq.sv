@@ -91,6 +91,8 @@ module tb_bankq;
   int unsigned sub_writes;
   int unsigned loads_done;
   int unsigned max_sub_wait;
+  int          abort_delay = -1;
+  int unsigned late_aborts;
 
   function automatic void fail(string msg);
     errors++;
@@ -274,14 +276,16 @@ module tb_bankq;
     last_ordered = -1;
     next         = 0;
     guard        = 0;
-    abort_at     = abort ? $urandom_range(n + 8) : 0;
+    abort_at     = !abort ? 0 : abort_delay >= 0 ? '1 : $urandom_range(n + 8);
     start        = cycle;
     while (answered < n) begin
       @(negedge clk);
+      if (abort && abort_delay >= 0 && next == n && abort_at == '1) abort_at = guard + abort_delay;
       push         = '0;
       push_ordered = '0;
       push_go      = 1'b0;
       drop         = abort && guard == abort_at;
+      if (drop && abort_delay >= 0) late_aborts++;
       if (next < n && !drop && !(abort && guard > abort_at)) begin
         int unsigned taken[BANKS];
         for (int unsigned b = 0; b < BANKS; b++) taken[b] = 0;
@@ -353,6 +357,8 @@ module tb_bankq;
     for (int unsigned b = 0; b < BANKS; b++) begin
       if (commits[b].size() != 0) fail($sformatf("bank %0d wrote %0d words nobody answered", b, commits[b].size()));
     end
+    // without an abort or a failing read every element is written
+    if (!abort && ded_pct == 0 && first_bad < n) fail($sformatf("element %0d of a clean store not written", first_bad));
     if (first_bad < n) begin
       // the window reports the fault and flushes
       flush = 1'b1;
@@ -395,6 +401,16 @@ module tb_bankq;
       run_store($urandom_range(PATTERNS - 1), $urandom_range(1, 40), $urandom_range(1),
                 $urandom_range(100), $urandom_range(4) == 0 ? 30 : 0, $urandom_range(5) == 0, took);
     end
+
+    // aborts a few cycles after the last word is pushed, some after every word has its outcome,
+    // so the store completes without a fault; the next store must be written in full
+    for (int delay = 0; delay < 8; delay++) begin
+      abort_delay = delay;
+      run_store(PAT_FEW_WORDS, 12, 1'b0, 0, 0, 1'b1, took);
+      abort_delay = -1;
+      run_store(PAT_FEW_WORDS, 12, 1'b0, 0, 0, 1'b0, took);
+    end
+    if (late_aborts == 0) fail("no abort landed after the last push");
 
     // throughput with the subordinate port in every slot: partial words need a read and a
     // write slot, full words and consecutive pairs one
