@@ -1363,6 +1363,32 @@ module tb_lsu;
     repeat (2) @(posedge clk);
   endtask
 
+  // the op after a fault that trims vl starts without the advance set-up; here it is a segment
+  // load or store, whose field stride comes from that start
+  task automatic test_fof_then_segment();
+    insn_c x;
+    for (int unsigned store = 0; store < 2; store++) begin
+      priv        = 2'd1;
+      pmp_cfg[0]  = 8'h18;
+      pmp_addr[0] = napot(TCM_BASE + 32768, 256);
+      pmp_cfg[1]  = 8'h1b;
+      pmp_addr[1] = napot(TCM_BASE, TCM_SIZE);
+      repeat (2) @(posedge clk);
+      // the fault falls in the last op of the load, so the next op in the queue is a first op
+      x = new_insn(1'b0, MM_FOF, 1);
+      x.vl = 32;
+      x.dregs = 1;
+      x.base = TCM_BASE + 32768 - 44;
+      batch.push_back(x);
+      x = seg_insn(store[0], MM_UNIT, 1, 3, 0);
+      x.base = TCM_BASE + 1024;
+      batch.push_back(x);
+      run_batch(store ? "fof trims vl, then a segment store" : "fof trims vl, then a segment load");
+      pmp_open();
+      repeat (2) @(posedge clk);
+    end
+  endtask
+
   task automatic test_ecc();
     insn_c x;
     // load hits a double-bit error in the middle
@@ -2066,6 +2092,7 @@ module tb_lsu;
         "seg": test_segment_cases();
         "seg_load_words": test_seg_words(1'b1);
         "sparse": test_sparse();
+        "fof_segment": test_fof_then_segment();
         default: ;
       endcase
       $display("tb_lsu only %s: %0d checks, %0d errors", only, checks, errors);
@@ -2100,6 +2127,7 @@ module tb_lsu;
     test_flush();
     test_reset();
     test_random(40, 8);
+    test_fof_then_segment();
     $display("tb_lsu seed %0d: %0d checks, %0d errors, %0d ops: %s", seed, checks, errors,
              issued_ops, errors == 0 ? "PASS" : "FAIL");
     if (errors != 0) $fatal(1, "tb_lsu failed");
