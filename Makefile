@@ -68,7 +68,7 @@ test-known: $(TEST_UNITS)
 	done
 
 mutants:
-	dv/mutants/run.sh
+	SIM_VERILATE="$(SIM_VERILATE)" dv/mutants/run.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -2,9 +2,10 @@
 """Draw one-line RTL faults for the mutant table.
 
 Lines are drawn with shuf from a fixed random source, so a draw is repeatable.
-Existing rows are never redrawn: a new draw only adds rows for units that have
-none yet. Every row is a deliberate test bug, applied to a copy of the tree by
-run.sh and never to the product.
+A new draw only adds rows for units that have none yet. A row whose line has
+left the code is drawn again with --redraw, keeping its id and kind. Every row
+is a deliberate test bug, applied to a copy of the tree by run.sh and never to
+the product.
 """
 import argparse
 import hashlib
@@ -14,7 +15,7 @@ import subprocess
 import sys
 
 TABLE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "mutants.tsv")
-HEADER = "# deliberate test bugs: each row is applied to a copy of the tree by dv/mutants/run.sh\n"
+HEADER = "# deliberate test bugs, never part of the product: dv/mutants/run.sh applies each row to its own copy of the tree\n"
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 # mutation operators, tried in this order on the drawn line
@@ -88,17 +89,44 @@ def shuffled(items, seed):
     return [items[int(n)] for n in out]
 
 
+def redraw(rows, args):
+    old_row = next((row for row in rows if int(row["id"]) == args.redraw), None)
+    kind = old_row["kind"] if old_row else args.kind
+    if kind is None:
+        sys.exit(f"row {args.redraw} has left the table: give its --kind")
+    taken = {(row["file"], row["old"]) for row in rows}
+    pool = [c for c in candidates(args.files) if c[4] == kind and (c[0], c[2].strip()) not in taken]
+    if not pool:
+        sys.exit(f"no {kind} line left to draw for row {args.redraw}")
+    path, line, old, new, kind = shuffled(pool, f"{args.unit}-{kind}-redraw-{args.redraw}")[0]
+    fields = [str(args.redraw), args.unit, kind, path, str(line), old.strip(), new.strip(), args.test]
+    rows = [row for row in rows if int(row["id"]) != args.redraw] + [dict(zip(COLUMNS, fields))]
+    rows.sort(key=lambda row: int(row["id"]))
+    with open(TABLE, "w") as handle:
+        handle.write(HEADER)
+        handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", required=True)
-    parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--count", type=int, help="rows to draw for a new unit")
     parser.add_argument("--test", required=True, help="make target that must catch the faults")
+    parser.add_argument("--redraw", type=int, help="id of a row whose line is gone")
+    parser.add_argument("--kind", choices=["control", "data"], help="kind of a redrawn row that has left")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
     rows = table_rows()
+    if args.redraw is not None:
+        redraw(rows, args)
+        return
+    if args.count is None:
+        sys.exit("give --count for a new unit")
     if any(row["unit"] == args.unit for row in rows):
-        sys.exit(f"unit {args.unit} already drawn; rows are never redrawn")
+        sys.exit(f"unit {args.unit} already drawn; redraw a row whose line is gone with --redraw")
 
     pool = candidates(args.files)
     control = shuffled([c for c in pool if c[4] == "control"], args.unit + "-control")

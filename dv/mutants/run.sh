@@ -1,35 +1,108 @@
 #!/usr/bin/env bash
-# Apply each row of mutants.tsv to its own copy of the tree and run the row's test there.
-# The rows are deliberate test bugs: the product files are never changed.
+# Every row of mutants.tsv is a deliberate test bug. It is applied to its own copy of the tree,
+# never to the product, and the row's test is run there.
+#
+# A row ends killed (its test fails, or the testbench's cycle watchdog fires), equivalent
+# (survived and proved equal to the product as equivalent.tsv lists) or live (survived). A
+# build error, a wall-clock time-out or a test that fails on the unmutated tree gives no
+# result. The run fails unless every row is killed or equivalent.
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
 repo=$(cd "$here/../.." && pwd)
 work="$repo/build/mutants"
 table="$here/mutants.tsv"
-limit=${MUTANT_TIMEOUT:-900}
-jobs=${MUTANT_JOBS:-$(($(nproc) / 2))}
+proofs="$here/equivalent.tsv"
+# rows side by side; MUTANT_IDS="4 22" runs only those rows
+jobs=${MUTANT_JOBS:-3}
 [ "$jobs" -ge 1 ] || jobs=1
-build_jobs=${MUTANT_BUILD_JOBS:-2}
-# MUTANT_IDS="4 22" runs only those rows
+minimum_rows=30
 
-for tool in make python3 slang verilator eqy; do
-  command -v "$tool" >/dev/null || { echo "mutants: $tool not found"; exit 1; }
-done
-if [ ! -f "$table" ]; then
-  echo "mutants: table missing"
+if [ -z "${SIM_VERILATE:-}" ]; then
+  echo "mutants: SIM_VERILATE is not set; run make mutants"
   exit 1
 fi
+for tool in make python3 yosys timeout ${SIM_VERILATE%% *}; do
+  command -v "$tool" >/dev/null || { echo "mutants: $tool not found"; exit 1; }
+done
+for file in "$table" "$proofs"; do
+  [ -f "$file" ] || { echo "mutants: $file missing"; exit 1; }
+done
+
+# every line of the tables is a comment, the heading or a full row
+bad=$(awk -F'\t' '!/^#/ && !/^id\t/ && !(NF == 8 && $1 ~ /^[0-9]+$/) {print NR}' "$table" | paste -sd, -)
+bad_proofs=$(awk -F'\t' '!/^#/ && !(NF == 4 && $1 ~ /^[0-9]+$/) {print NR}' "$proofs" | paste -sd, -)
+if [ -n "$bad$bad_proofs" ]; then
+  echo "mutants: lines that do not parse: mutants.tsv ${bad:-none}, equivalent.tsv ${bad_proofs:-none}"
+  exit 1
+fi
+rows() {
+  awk -F'\t' -v only="${MUTANT_IDS:-}" '
+    !/^#/ && !/^id\t/ && (only == "" || index(" " only " ", " " $1 " ")) {print}
+  ' "$table"
+}
+row_count=$(rows | wc -l)
+if [ "$row_count" -eq 0 ]; then
+  echo "mutants: no rows selected"
+  exit 1
+fi
+
+begin=$(date +%s)
 rm -rf "$work"
-mkdir -p "$work/tree"
+mkdir -p "$work/tree" "$work/bin" "$work/base" "$work/logs"
 (cd "$repo" && tar --exclude=./build --exclude=./.git -cf - .) | (cd "$work/tree" && tar -xf -)
 
+# the unit makefiles call verilator; here it is the simulator's build, and a failed build leaves
+# a mark so that it is never taken for a kill
+cat > "$work/bin/verilator" <<'EOF'
+#!/usr/bin/env bash
+$SIM_VERILATE "$@" && exit 0
+touch "$MUTANT_MARK"
+exit 1
+EOF
+chmod +x "$work/bin/verilator"
+export PATH="$work/bin:$PATH" SIM_VERILATE
+
+# make arguments of a row's test column, one per line
+make_args() {
+  python3 -c 'import shlex, sys; print("\n".join(shlex.split(sys.argv[1])))' "$1"
+}
+
+# run a test in a tree; prints the exit status and seconds
+run_test() {
+  local tree=$1 test=$2 limit=$3 log=$4
+  local args start rc
+  mapfile -t args < <(make_args "$test")
+  start=$(date +%s)
+  MUTANT_MARK="$tree/build-failed" timeout "$limit" \
+    make -C "$tree" -s VERILATOR=verilator JOBS=1 UNIT_JOBS=1 FPU_JOBS=1 "${args[@]}" > "$log" 2>&1
+  rc=$?
+  echo "$rc $(($(date +%s) - start))"
+}
+export -f make_args run_test
+
+# each test once on the unmutated tree, for its time and to show that it passes there
+base() {
+  local number=$1 test=$2
+  local tree="$work/base/$number"
+  cp -a "$work/tree" "$tree"
+  local rc seconds
+  read -r rc seconds < <(run_test "$tree" "$test" "${MUTANT_TIMEOUT:-900}" "$tree/test.out")
+  printf '%s\t%s\t%s\n' "$test" "$rc" "$seconds" >> "$work/base.tsv"
+}
+export -f base
+export work
+: > "$work/base.tsv"
+rows | cut -f8 | sort -u | awk '{printf "%d\t%s\n", NR, $0}' |
+  while IFS=$'\t' read -r number test; do printf '%s\0%s\0' "$number" "$test"; done |
+  xargs -0 -r -n 2 -P "$jobs" bash -c 'base "$@"' _
+
 one() {
-  local id=$1 unit=$2 file=$3 drawn=$4 old=$5 new=$6 test=$7
+  local id=$1 unit=$2 file=$3 drawn=$4 old=$5 new=$6 test=$7 limit=$8
   local copy="$work/m$id"
-  mkdir -p "$copy"
-  cp -a "$work/tree/." "$copy/"
+  cp -a "$work/tree" "$copy"
+
+  # the drawn line holds unless the file has changed; then the text must be unique
   local line
-  # the drawn line number holds unless the file has moved; then the text must be unique
   line=$(OLD="$old" DRAWN="$drawn" python3 -c '
 import os, sys
 lines = open(sys.argv[1]).read().split("\n")
@@ -38,11 +111,11 @@ if 0 <= drawn < len(lines) and lines[drawn].strip() == os.environ["OLD"]:
     print(drawn + 1)
 else:
     hits = [n for n, text in enumerate(lines) if text.strip() == os.environ["OLD"]]
-    print(hits[0] + 1 if len(hits) == 1 else (-len(hits)))
+    print(hits[0] + 1 if len(hits) == 1 else -len(hits))
 ' "$copy/$file" 2>/dev/null || echo 0)
   if [ "$line" -le 0 ]; then
-    echo "mutant $id ($unit $file): drawn text found $((-line)) times, row needs attention"
-    return 3
+    printf '%s\tno result\t0\t%s: drawn text found %s times\n' "$id" "$file" "$((-line))"
+    return
   fi
   MUT_LINE="$line" MUT_NEW="$new" python3 -c '
 import os, sys
@@ -53,99 +126,101 @@ indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
 lines[index] = indent + os.environ["MUT_NEW"]
 open(path, "w").write("\n".join(lines))
 ' "$copy/$file"
-  if ! make -C "$copy" -s lint-slang > "$copy/lint.out" 2>&1; then
-    echo "mutant $id ($unit $file:$line): does not build"
-    return 3
+
+  local where="$unit $file:$line" rc seconds
+  read -r rc seconds < <(run_test "$copy" "$test" "$limit" "$work/logs/m$id.out")
+  if [ -e "$copy/build-failed" ]; then
+    printf '%s\tno result\t%s\t%s: testbench does not build\n' "$id" "$seconds" "$where"
+    return
   fi
-  timeout "$limit" make -C "$copy" -s JOBS="$build_jobs" TB_JOBS="$build_jobs" "$test" \
-    > "$copy/test.out" 2>&1
-  local rc=$?
-  if [ $rc -eq 124 ]; then
-    echo "mutant $id ($unit $file:$line): wall-clock time-out, not a kill"
-    return 2
+  if [ "$rc" -eq 124 ]; then
+    printf '%s\tno result\t%s\t%s: wall-clock time-out after %s s\n' "$id" "$seconds" "$where" "$limit"
+    return
   fi
-  # a failed compile of the testbench is no kill
-  if [ $rc -ne 0 ] && grep -q -E '^%Error: Exiting due to|\.(cpp|h):[0-9]+:[0-9]+: error:' \
-    "$copy/test.out"; then
-    echo "mutant $id ($unit $file:$line): testbench does not build"
-    return 3
-  fi
-  if [ $rc -ne 0 ]; then
-    echo "mutant $id ($unit $file:$line): killed by $test"
+  if [ "$rc" -ne 0 ]; then
+    printf '%s\tkilled\t%s\t%s: %s fails\n' "$id" "$seconds" "$where" "$test"
     rm -rf "$copy"
-    return 0
+    return
   fi
-  # a survivor listed as equivalent must be proved so again on this copy
+
+  # a survivor listed as equivalent is proved so again on this copy
   local proof
-  proof=$(awk -F'\t' -v id="$id" '$1 == id {print $2 "\t" $3}' "$here/equivalent.tsv" 2>/dev/null)
-  if [ -n "$proof" ]; then
-    local top files gold gate
-    top=${proof%%$'\t'*}
-    files=${proof#*$'\t'}
-    gold=""
-    gate=""
-    for f in $files; do
-      gold="$gold $work/tree/$f"
-      gate="$gate $copy/$f"
-    done
-    mkdir -p "$copy/equiv"
-    printf '[gold]\nread_slang%s --top %s --ignore-assertions\nprep -top %s\n\n[gate]\nread_slang%s --top %s --ignore-assertions\nprep -top %s\n\n[strategy sat]\nuse sat\ndepth 2\n\n[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n' \
-      "$gold" "$top" "$top" "$gate" "$top" "$top" > "$copy/equiv/m$id.eqy"
-    if (cd "$copy/equiv" && timeout "$limit" eqy -j 2 -f "m$id.eqy" > eqy.out 2>&1) &&
-      grep -q "DONE (PASS" "$copy/equiv/eqy.out"; then
-      echo "mutant $id ($unit $file:$line): survived $test, proved equivalent by eqy"
-      rm -rf "$copy"
-      return 4
-    fi
-    echo "mutant $id ($unit $file:$line): survived $test, equivalence proof failed"
-    return 2
+  proof=$(awk -F'\t' -v id="$id" '$1 == id {print $2 "\t" $3}' "$proofs")
+  if [ -z "$proof" ]; then
+    printf '%s\tlive\t%s\t%s: survives %s\n' "$id" "$seconds" "$where" "$test"
+    return
   fi
-  echo "mutant $id ($unit $file:$line): SURVIVED $test"
-  return 2
+  local top=${proof%%$'\t'*} files=${proof#*$'\t'} f side tree
+  mkdir -p "$copy/equiv"
+  {
+    for side in gold gate; do
+      tree="$work/tree"
+      [ "$side" = gold ] || tree="$copy"
+      printf 'read_slang'
+      for f in $files; do printf ' %s' "$tree/$f"; done
+      echo " --top $top --ignore-assertions"
+      echo "hierarchy -top $top"
+      echo "proc"
+      echo "memory"
+      echo "blackbox A:top %n"
+      echo "opt_clean"
+      echo "rename $top $side"
+      echo "design -stash $side"
+    done
+    echo "design -copy-from gold -as gold gold"
+    echo "design -copy-from gate -as gate gate"
+    echo "design -copy-from gold A:blackbox"
+    echo "equiv_make gold gate equiv"
+    echo "hierarchy -top equiv"
+    echo "equiv_struct"
+    echo "equiv_simple -seq 2"
+    echo "equiv_induct"
+    echo "equiv_status -assert"
+  } > "$copy/equiv/m$id.ys"
+  local start
+  start=$(date +%s)
+  # MUTANT_PROOF_TIMEOUT seconds per proof
+  if (cd "$copy/equiv" && timeout "${MUTANT_PROOF_TIMEOUT:-600}" yosys -q -l proof.log "m$id.ys" > /dev/null 2>&1); then
+    printf '%s\tequivalent\t%s\t%s: survives %s, proved equal\n' "$id" "$((seconds + $(date +%s) - start))" "$where" "$test"
+    rm -rf "$copy"
+    return
+  fi
+  printf '%s\tlive\t%s\t%s: survives %s, equivalence proof fails\n' "$id" "$((seconds + $(date +%s) - start))" "$where" "$test"
 }
 export -f one
-export work repo limit here build_jobs
+export proofs
 
-# the longest tests start first
-order() {
-  awk -F'\t' '
-    BEGIN {
-      weight["test-fpu"] = 9; weight["test-lsu"] = 8; weight["test-window"] = 7
-      weight["test-dispatch"] = 6; weight["test-perm"] = 5; weight["test-tcm"] = 4
-    }
-    !/^#/ && !/^id\t/ && NF >= 8 && (only == "" || index(" " only " ", " " $1 " ")) {
-      print (weight[$8] + 0) "\t" $0
-    }
-  ' only="${MUTANT_IDS:-}" "$table" | sort -s -t$'\t' -k1,1nr | cut -f2-
-}
-
-start=$(date +%s)
-results="$work/results.txt"
+# rows whose test is broken on the unmutated tree get no result; the longest tests start first,
+# each with three times its time on the unmutated tree plus a minute (or MUTANT_TIMEOUT seconds)
+results="$work/results.tsv"
 : > "$results"
-order | while IFS=$'\t' read -r id unit kind file line old new test; do
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 7 -P "$jobs" bash -c 'one "$@"; echo "rc $? $1" >> "'"$results"'"' _
+rows | awk -F'\t' -v limit="${MUTANT_TIMEOUT:-}" '
+  FILENAME == ARGV[1] {rc[$1] = $2; seconds[$1] = $3; next}
+  {
+    if (!($8 in rc) || rc[$8] != 0) {
+      printf "%s\tno result\t0\t%s %s: %s fails on the unmutated tree\n", $1, $2, $4, $8 > "/dev/stderr"
+      next
+    }
+    printf "%d\t%s\t%d\n", seconds[$8], $0, (limit != "" ? limit : 3 * seconds[$8] + 60)
+  }
+' "$work/base.tsv" - 2>> "$results" | sort -s -t$'\t' -k1,1nr | cut -f2- |
+  while IFS=$'\t' read -r id unit kind file line old new test limit; do
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test" "$limit"
+  done | xargs -0 -r -n 8 -P "$jobs" bash -c 'one "$@" >> "'"$results"'"' _
 
-rows=$(order | wc -l)
-ids() { awk -v rc="$1" '$2 == rc {print $3}' "$results" | sort -n | paste -sd, -; }
-killed=$(ids 0)
-equivalent=$(ids 4)
-broken=$(ids 3)
-waived=""
-survived=""
-for id in $(awk '$2 == 2 {print $3}' "$results" | sort -n); do
-  if [ -f "$here/waivers.tsv" ] && awk -F'\t' -v id="$id" '$1 == id' "$here/waivers.tsv" | grep -q .; then
-    waived="$waived${waived:+,}$id"
-  else
-    survived="$survived${survived:+,}$id"
-  fi
-done
-count() { [ -z "$1" ] && echo 0 || echo "$1" | tr ',' '\n' | wc -l; }
-echo "mutants: $rows rows in $(( $(date +%s) - start )) s with $jobs jobs"
-echo "  killed $(count "$killed"): $killed"
-echo "  proved equivalent $(count "$equivalent"): $equivalent"
-echo "  waived $(count "$waived"): $waived"
-echo "  survived $(count "$survived"): $survived"
-echo "  need attention $(count "$broken"): $broken"
-[ "$(wc -l < "$results")" -eq "$rows" ] && [ -z "$broken" ] && [ -z "$survived" ] &&
-  [ "$(count "$waived")" -le 2 ]
+sort -t$'\t' -k1,1n "$results" | awk -F'\t' '{printf "row %s %s in %s s, %s\n", $1, $2, $3, $4}'
+count() { awk -F'\t' -v outcome="$1" '$2 == outcome' "$results" | wc -l; }
+ids() { awk -F'\t' -v outcome="$1" '$2 == outcome {print $1}' "$results" | sort -n | paste -sd, -; }
+printf 'mutants: %d rows, %d killed, %d equivalent, %d live, %d no result, %d s with %d jobs\n' \
+  "$row_count" "$(count killed)" "$(count equivalent)" "$(count live)" "$(count 'no result')" \
+  "$(($(date +%s) - begin))" "$jobs"
+[ -z "$(ids live)" ] || echo "mutants: live rows $(ids live)"
+[ -z "$(ids 'no result')" ] || echo "mutants: rows without a result $(ids 'no result')"
+awk -F'\t' '$2 != 0 {print "mutants: " $1 " fails on the unmutated tree"}' "$work/base.tsv"
+
+[ "$(wc -l < "$results")" -eq "$row_count" ] || { echo "mutants: some rows left no result line"; exit 1; }
+if [ -z "${MUTANT_IDS:-}" ] && [ "$row_count" -lt "$minimum_rows" ]; then
+  echo "mutants: the table holds $row_count rows, fewer than $minimum_rows"
+  exit 1
+fi
+[ "$(($(count killed) + $(count equivalent)))" -eq "$row_count" ]
