@@ -144,6 +144,7 @@ module fv_window
     logic             valid;
     logic [TAG_W-1:0] tag;
     logic             last;
+    vrf_dst_t         dst;
   } pipe_op_t;
 
   pipe_op_t [PIPE_SLOTS-1:0] pipe_r;
@@ -152,13 +153,13 @@ module fv_window
   always_comb begin
     pipe_set = pipe_r;
     if (alu_valid && i_alu_ready) begin
-      pipe_set[LAT_ALU] = '{valid: 1'b1, tag: alu_op.tag, last: alu_op.last};
+      pipe_set[LAT_ALU] = '{valid: 1'b1, tag: alu_op.tag, last: alu_op.last, dst: alu_op.dst};
     end
     if (mul_valid && i_mul_ready) begin
-      pipe_set[i_mul_lat[2:0]] = '{valid: 1'b1, tag: mul_op.tag, last: mul_op.last};
+      pipe_set[i_mul_lat[2:0]] = '{valid: 1'b1, tag: mul_op.tag, last: mul_op.last, dst: mul_op.dst};
     end
     if (fpu_valid && i_fpu_ready) begin
-      pipe_set[i_fpu_lat[2:0]] = '{valid: 1'b1, tag: fpu_op.tag, last: fpu_op.last};
+      pipe_set[i_fpu_lat[2:0]] = '{valid: 1'b1, tag: fpu_op.tag, last: fpu_op.last, dst: fpu_op.dst};
     end
   end
 
@@ -187,6 +188,10 @@ module fv_window
     return u_dut.valid_r[tag] && u_dut.issued_r[tag] && !u_dut.complete_r[tag];
   endfunction
 
+  function automatic logic entry_of(logic [TAG_W-1:0] tag, unit_e unit);
+    return open_tag(tag) && u_dut.insn_r[tag].unit == unit;
+  endfunction
+
   function automatic logic group_fits(grp_t group);
     return !group.valid || (7'(group.base) + 7'(group.count) <= 7'(64) && group.count != '0);
   endfunction
@@ -206,20 +211,24 @@ module fv_window
         assume (i_insn.src2.valid && i_insn.nops > $bits(i_insn.nops)'(i_insn.src2.count));
       end
     end
-    // the fixed pipes write port 0 exactly their latency after issue
+    // the fixed pipes write port 0 exactly their latency after issue, to the EG their op names
     assume (i_mul_lat != '0 && i_mul_lat < LAT_W'(PIPE_SLOTS));
     assume (i_fpu_lat != '0 && i_fpu_lat < LAT_W'(PIPE_SLOTS));
     assume (i_wr0.valid == pipe_r[0].valid);
-    if (pipe_r[0].valid) assume (i_wr0.tag == pipe_r[0].tag && i_wr0.last == pipe_r[0].last);
+    if (pipe_r[0].valid) begin
+      assume (i_wr0.tag == pipe_r[0].tag && i_wr0.last == pipe_r[0].last);
+      assume (i_wr0.dst == pipe_r[0].dst);
+    end
     assume (i_wr0.data == '0);
-    // permutations raise no exception, and a memory instruction faults only until checked
-    if (i_perm_done.valid) assume (open_tag(i_perm_done.tag) && !u_dut.is_mem_r[i_perm_done.tag]);
+    // each unit answers only for its own instructions; permutations raise no exception, and a
+    // memory instruction faults only until checked
+    if (i_perm_done.valid) assume (entry_of(i_perm_done.tag, U_PERM));
     assume (!i_perm_done.fault);
     if (i_mem_done.valid) assume (u_dut.is_mem_r[i_mem_done.tag]);
     if (i_mem_done.valid && i_mem_done.fault) assume (!u_dut.checked_r[i_mem_done.tag]);
     // the load unit holds its data until the write barrier has passed the load
-    if (i_ldu_wr.valid) assume (open_tag(i_ldu_wr.tag) && mem_clear[i_ldu_wr.tag]);
-    if (i_perm_wr.valid) assume (open_tag(i_perm_wr.tag));
+    if (i_ldu_wr.valid) assume (entry_of(i_ldu_wr.tag, U_LD) && mem_clear[i_ldu_wr.tag]);
+    if (i_perm_wr.valid) assume (entry_of(i_perm_wr.tag, U_PERM));
     if (i_mem_done.valid) assume (open_tag(i_mem_done.tag));
     if (i_mem_checked_valid) begin
       assume (u_dut.valid_r[i_mem_checked_tag] && u_dut.is_mem_r[i_mem_checked_tag]);
