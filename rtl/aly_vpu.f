@@ -31,6 +31,7 @@ rtl/core/aly_fpu_red.sv
 rtl/core/aly_fpu_rec7_table.sv
 rtl/core/aly_ibuf.sv
 rtl/core/aly_issue_seq.sv
+rtl/core/aly_window_skip.sv
 rtl/core/aly_mul.sv
 rtl/core/aly_mul_cluster.sv
 rtl/core/aly_mul_tree.sv

@@ -2,16 +2,22 @@ module aly_issue_seq
   import aly_pkg::*;
   import aly_window_pkg::*;
 (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
-    input  logic              i_flush,
-    input  logic              i_load_valid,
-    input  logic  [TAG_W-1:0] i_load_tag,
-    input  insn_t             i_load_insn,
-    output logic              o_load_pop,
-    input  logic              i_issue,
-    input  logic              i_drop,
-    output cand_t             o_cand
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  logic                i_flush,
+    input  logic                i_load_valid,
+    input  logic  [  TAG_W-1:0] i_load_tag,
+    input  insn_t               i_load_insn,
+    output logic                o_load_pop,
+    input  logic                i_issue,
+    input  logic                i_drop,
+    input  logic                i_skip,
+    input  logic                i_active,
+    input  logic                i_more,
+    input  logic  [CHUNK_W-1:0] i_next_chunk,
+    output cand_t               o_cand,
+    output logic                o_last,
+    output logic                o_eg_done
 );
 
   cand_t cand_r;
@@ -59,6 +65,31 @@ module aly_issue_seq
     return next;
   endfunction
 
+  // field 0 of chunk t of a sparse memory instruction, with every position derived from t
+  function automatic cand_t chunk_jump(cand_t c, logic [CHUNK_W-1:0] t);
+    cand_t            next;
+    logic [OPI_W-1:0] at;
+    next = c;
+    at = OPI_W'(t) * OPI_W'({1'b0, c.last_field} + 4'd1);
+    next.idx = at;
+    next.remain = c.idx + c.remain - at;
+    next.kidx = OPI_W'(t);
+    next.field = 3'd0;
+    next.field_off = '0;
+    next.src[SLOT_VS2].eg = c.src[SLOT_VS2].base + EG_IDX_W'(t >> c.src[SLOT_VS2].shift);
+    next.src[SLOT_VS2].part = 3'(t) & part_max(c.src[SLOT_VS2].shift);
+    next.src[SLOT_VS2].valid = c.index_valid;
+    next.chunk_eg = c.data_base + EG_IDX_W'(t >> c.data_shift);
+    next.chunk_part = 3'(t) & part_max(c.data_shift);
+    next.src[SLOT_VD].eg = next.chunk_eg;
+    next.src[SLOT_VD].part = next.chunk_part;
+    next.dst.eg = next.chunk_eg;
+    next.dst.midx = 5'(next.chunk_part);
+    next.dst.eg_done = (next.chunk_part == part_max(c.data_shift)) ||
+        (next.remain <= OPI_W'(c.last_field));
+    return next;
+  endfunction
+
   // first op of a newly loaded instruction
   always_comb begin
     // scalar-only fields of the instruction record stay behind
@@ -77,6 +108,7 @@ module aly_issue_seq
     insn = i_load_insn;
     first_op = '0;
     first_op.valid = 1'b1;
+    first_op.fresh = 1'b1;
     first_op.tag = i_load_tag;
     first_op.idx = '0;
     first_op.remain = insn.nops - OPI_W'(1'b1);
@@ -131,6 +163,7 @@ module aly_issue_seq
     whole_elems = VL_W'({1'b0, insn.nf} + 4'd1) << (3'd6 - 3'(insn.mem_eew));
 
     if (first_op.mem) begin
+      first_op.sparse = indexed;
       first_op.bits = 1'b0;
       if (mask_mode) begin
         first_op.wsew = SEW8;
@@ -149,7 +182,8 @@ module aly_issue_seq
       first_op.src[SLOT_VD] = src_from_grp(insn.src3, first_op.data_shift);
       first_op.src[SLOT_VD].valid = insn.src3.valid && (insn.unit == U_ST);
       first_op.chunk_part = 3'd0;
-      first_op.chunk_eg = (insn.unit == U_ST) ? insn.src3.base : insn.dst.base;
+      first_op.data_base = (insn.unit == U_ST) ? insn.src3.base : insn.dst.base;
+      first_op.chunk_eg = first_op.data_base;
       first_op.dst.valid = insn.dst.valid && (insn.unit == U_LD);
       first_op.dst.eg = insn.dst.base;
       first_op.dst.mode = WM_FULL;
@@ -221,6 +255,7 @@ module aly_issue_seq
     logic [EG_IDX_W-1:0] data_eg;
 
     next_op = cand_r;
+    next_op.fresh = 1'b0;
     next_op.idx = cand_r.idx + OPI_W'(1'b1);
     next_op.remain = cand_r.remain - OPI_W'(1'b1);
     data_eg = '0;
@@ -285,12 +320,29 @@ module aly_issue_seq
       next_op.dst.midx = 5'(next_op.chunk_part);
       next_op.dst.eg_done = (next_op.chunk_part == part_max(cand_r.data_shift)) ||
           (next_op.remain <= OPI_W'(cand_r.last_field - next_op.field));
+
+      // a sparse access goes on at the next chunk with an active element
+      if (cand_r.sparse && (cand_r.field == cand_r.last_field)) begin
+        next_op = chunk_jump(cand_r, i_next_chunk);
+        next_op.fresh = 1'b0;
+      end
     end
   end
 
+  // a sparse access ends with the last field of its last active chunk; with no active element at
+  // all it sends one op alone, which the memory pipe needs to report completion
+  assign o_last = (cand_r.remain == '0) || cand_r.lone ||
+      (cand_r.sparse && !i_more && (cand_r.field == cand_r.last_field));
+
+  // a destination EG is complete when no later op that is sent writes it
+  assign o_eg_done = cand_r.dst.eg_done ||
+      (cand_r.sparse && (!i_more ||
+                         ((i_next_chunk >> cand_r.data_shift) !=
+                          CHUNK_W'(cand_r.kidx >> cand_r.data_shift))));
+
   // candidate register
   // a unit may end an instruction before its last op, e.g. a fault-only-first trim
-  assign finish = (i_issue && (cand_r.remain == '0)) || i_drop;
+  assign finish = (i_issue && o_last) || i_drop;
   assign o_load_pop = i_load_valid && !i_flush && (!cand_r.valid || finish);
 
   always_comb begin
@@ -303,6 +355,10 @@ module aly_issue_seq
       cand_nxt.valid = 1'b0;
     end else if (i_issue) begin
       cand_nxt = next_op;
+    end else if (i_skip && i_more) begin
+      cand_nxt = chunk_jump(cand_r, i_next_chunk);
+    end else if (i_skip) begin
+      cand_nxt.lone = 1'b1;
     end
   end
 
@@ -325,6 +381,17 @@ module aly_issue_seq
   a_collect_before_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(cand_r.valid && cand_r.collect) || cand_r.remain != '0);
+  a_skip_sparse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_skip || (cand_r.valid && cand_r.sparse && cand_r.fresh && !cand_r.lone && !i_issue &&
+                !i_active));
+  a_skip_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_skip && i_more) || (OPI_W'(i_next_chunk) > cand_r.kidx));
+  // the window passes over an op without an element before it issues, so each op it sends has one
+  a_sparse_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_issue && cand_r.sparse && !cand_r.lone) || i_active);
   a_collect_no_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(cand_r.valid && cand_r.collect) || (!cand_r.dst.valid && cand_r.src[SLOT_VS2].valid));

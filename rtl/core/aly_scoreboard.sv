@@ -22,10 +22,12 @@ module aly_scoreboard
     input vrf_wr_t [VRF_WR_PORTS-1:0] i_wr,
     input logic    [       UNITS-1:0] i_issue,
     input cand_t   [       UNITS-1:0] i_cand,
+    input logic    [       UNITS-1:0] i_last,
     input logic                       i_retire,
     input logic    [       TAG_W-1:0] i_retire_tag,
 
-    output logic [UNITS-1:0] o_ready
+    output logic [UNITS-1:0] o_ready,
+    output logic [UNITS-1:0] o_mask_ready
 );
 
   typedef logic [WINDOW-1:0] vec_t;
@@ -131,7 +133,7 @@ module aly_scoreboard
         cand_src_t src;
         /* verilator lint_on UNUSEDSIGNAL */
         src = i_cand[u].src[g];
-        if (i_cand[u].remain == '0) begin
+        if (i_last[u]) begin
           rd_after[u][g] = src.bound;
         end else if (src.whole || i_cand[u].mem) begin
           rd_after[u][g] = EGP_W'(src.base);
@@ -141,7 +143,7 @@ module aly_scoreboard
           rd_after[u][g] = EGP_W'(src.eg);
         end
       end
-      rd_after[u][SLOT_V0] = (i_cand[u].remain == '0) ? EGP_W'(EGS_PER_REG) : '0;
+      rd_after[u][SLOT_V0] = i_last[u] ? EGP_W'(EGS_PER_REG) : '0;
     end
   end
 
@@ -243,6 +245,7 @@ module aly_scoreboard
       cand_t cand;
       /* verilator lint_on UNUSEDSIGNAL */
       logic  blocked;
+      logic  mask_blocked;
       vec_t  raw_row;
       cand = i_cand[u];
       blocked = 1'b0;
@@ -262,9 +265,8 @@ module aly_scoreboard
           end
         end
       end
-      if (cand.mask_src) begin
-        blocked = blocked || |(raw_r[cand.tag][SLOT_V0] & ~i_complete);
-      end
+      mask_blocked = cand.mask_src && |(raw_r[cand.tag][SLOT_V0] & ~i_complete);
+      blocked = blocked || mask_blocked;
 
       // write after write and write after read
       if (cand.dst.valid) begin
@@ -289,6 +291,7 @@ module aly_scoreboard
         end
       end
       o_ready[u] = cand.valid && !blocked;
+      o_mask_ready[u] = cand.valid && !mask_blocked;
     end
   end
 

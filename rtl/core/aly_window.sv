@@ -163,6 +163,14 @@ module aly_window
   logic     [FIXED_UNITS-1:0][       LAT_W-1:0] lat;
   logic     [FIXED_UNITS-1:0][ FIXED_UNITS-1:0] fixed_older;
   eg_op_t   [      UNITS-1:0]                   op;
+  logic     [      UNITS-1:0]                   last;
+  logic     [      UNITS-1:0]                   eg_done;
+  logic     [      UNITS-1:0]                   active;
+  logic     [      UNITS-1:0]                   more;
+  logic     [      UNITS-1:0][     CHUNK_W-1:0] next_chunk;
+  logic     [      UNITS-1:0]                   hollow;
+  logic     [      UNITS-1:0]                   skip;
+  logic     [      UNITS-1:0]                   mask_ready;
   logic     [      UNITS-1:0][MAX_ELEMS_EG-1:0] elem_en;
   logic     [      UNITS-1:0][MAX_ELEMS_EG-1:0] mask_bits;
 
@@ -203,7 +211,7 @@ module aly_window
       complete_set[i_mem_done.tag] = 1'b1;
     end
     for (int unsigned u = 0; u < UNITS; u++) begin
-      if (issue[u] && (cand[u].remain == '0)) begin
+      if (issue[u] && last[u]) begin
         issued_set[cand[u].tag] = 1'b1;
       end
     end
@@ -462,7 +470,13 @@ module aly_window
         .o_load_pop  (uq_pop[u]),
         .i_issue     (issue[u]),
         .i_drop      (drop[u]),
-        .o_cand      (cand[u])
+        .i_skip      (skip[u]),
+        .i_active    (active[u]),
+        .i_more      (more[u]),
+        .i_next_chunk(next_chunk[u]),
+        .o_cand      (cand[u]),
+        .o_last      (last[u]),
+        .o_eg_done   (eg_done[u])
     );
 
     aly_window_elem u_elem (
@@ -476,6 +490,25 @@ module aly_window
         .o_elem_en  (elem_en[u]),
         .o_mask_bits(mask_bits[u])
     );
+
+    assign active[u] = elem_en[u] != '0;
+
+    // only indexed accesses pass over chunks without an active element
+    if (u == UQ_MEM) begin : g_skip
+      aly_window_skip u_skip (
+          .i_chunk (cand[u].kidx),
+          .i_wsew  (cand[u].wsew),
+          .i_evl   (cand[u].evl),
+          .i_vstart(cand[u].vstart),
+          .i_vm    (cand[u].vm),
+          .i_v0    (i_v0),
+          .o_more  (more[u]),
+          .o_next  (next_chunk[u])
+      );
+    end else begin : g_no_skip
+      assign more[u] = 1'b0;
+      assign next_chunk[u] = '0;
+    end
   end
 
   aly_scoreboard u_scoreboard (
@@ -493,9 +526,11 @@ module aly_window
       .i_wr          (i_wr),
       .i_issue       (issue),
       .i_cand        (cand),
+      .i_last        (last),
       .i_retire      (retire),
       .i_retire_tag  (head_r),
-      .o_ready       (sb_ready)
+      .o_ready       (sb_ready),
+      .o_mask_ready  (mask_ready)
   );
 
   // issue decision
@@ -509,9 +544,15 @@ module aly_window
     for (int unsigned u = 0; u < UNITS; u++) begin
       logic barrier_ok;
       barrier_ok = (u == UQ_MEM) || o_mem_clear[cand[u].tag];
+
       pre_req[u] = cand[u].valid && barrier_ok && unit_ready[u] && !block &&
                    !complete_r[cand[u].tag];
-      req[u] = pre_req[u] && sb_ready[u];
+
+      // an op without an active element is passed over once the mask is final, in place of an
+      // issue; it is kept out of the port request because the enables come late in the cycle
+      hollow[u] = cand[u].sparse && !cand[u].lone && !active[u];
+      skip[u] = cand[u].valid && hollow[u] && mask_ready[u] && !block && !complete_r[cand[u].tag];
+      req[u] = pre_req[u] && sb_ready[u] && !hollow[u];
       drop[u] = cand[u].valid && complete_r[cand[u].tag];
       port_need[u] = PORT_W'(cand[u].src[SLOT_VS1].valid) + PORT_W'(cand[u].src[SLOT_VS2].valid) +
                      PORT_W'(cand[u].src[SLOT_VD].valid);
@@ -566,9 +607,10 @@ module aly_window
       logic [PORT_W-1:0] next_port;
       op[u] = '0;
       op[u].tag = cand[u].tag;
-      op[u].idx = cand[u].idx;
-      op[u].first = cand[u].idx == '0;
-      op[u].last = cand[u].remain == '0;
+      // memory ops carry their chunk, the fields of a chunk follow each other from field 0
+      op[u].idx = cand[u].mem ? cand[u].kidx : cand[u].idx;
+      op[u].first = cand[u].fresh;
+      op[u].last = last[u];
       op[u].unit = cand[u].unit;
       op[u].func = cand[u].func;
       op[u].sew = cand[u].sew;
@@ -586,7 +628,7 @@ module aly_window
       op[u].dst.mode = cand[u].dst.mode;
       op[u].dst.half = cand[u].dst.half;
       op[u].dst.midx = cand[u].dst.midx;
-      op[u].dst.eg_done = cand[u].dst.eg_done;
+      op[u].dst.eg_done = eg_done[u];
       op[u].vl = cand[u].vl;
       op[u].vstart = cand[u].vstart;
       op[u].mem_mode = cand[u].mem_mode;

@@ -24,6 +24,10 @@ package aly_window_pkg;
   localparam int unsigned PORT_W = $clog2(VRF_RD_PORTS + 1);
   localparam int unsigned FIELD_EGS_W = 5;
 
+  // memory chunks of one instruction: at most 16 EGs of the wider of data and index
+  localparam int unsigned CHUNKS = 16;
+  localparam int unsigned CHUNK_W = $clog2(CHUNKS);
+
   typedef struct packed {
     logic                valid;
     logic [EG_IDX_W-1:0] eg;
@@ -47,6 +51,9 @@ package aly_window_pkg;
   // next EG op of one issue queue, held in a register ahead of the issue decision
   typedef struct packed {
     logic                   valid;
+    logic                   fresh;     // no op of the instruction issued yet
+    logic                   sparse;    // chunks without an active element are not sent
+    logic                   lone;      // sparse, with no active element at all
     logic [TAG_W-1:0]       tag;
     logic [OPI_W-1:0]       idx;
     logic [OPI_W-1:0]       remain;
@@ -61,6 +68,7 @@ package aly_window_pkg;
     logic [2:0]             field;
     logic [2:0]             last_field;
     logic [FIELD_EGS_W-1:0] field_egs;
+    logic [EG_IDX_W-1:0]    data_base;
     logic [EG_IDX_W-1:0]    chunk_eg;
     logic [2:0]             chunk_part;
     logic [1:0]             data_shift;

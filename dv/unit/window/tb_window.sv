@@ -191,6 +191,7 @@ module tb_window;
     bit collect;
     eg_op_t seen;
     bit issued;
+    bit skipped;
     function new();
       for (int s = 0; s < SLOTS; s++) begin
         src_eg[s] = NO_EG;
@@ -202,6 +203,7 @@ module tb_window;
       bits = 0;
       collect = 0;
       issued = 0;
+      skipped = 0;
     endfunction
   endclass
 
@@ -220,8 +222,14 @@ module tb_window;
     int tag;
     int next_op;
     int ops_recv;
+    bit sparse;
+    int fields;
+    int data_log2;
+    bit last_seen;
+    bit fault_hit;
     bit fault;
     int fault_op;
+    int fault_op0;
     int fault_elem;
     cause_e fault_cause;
     longint unsigned fault_tval;
@@ -252,6 +260,11 @@ module tb_window;
       end
       next_op = 0;
       ops_recv = 0;
+      sparse = 0;
+      fields = 1;
+      data_log2 = 0;
+      last_seen = 0;
+      fault_hit = 0;
       fault = 0;
       trim = 0;
       scalar_valid = 0;
@@ -325,6 +338,8 @@ module tb_window;
   int st_killed;
   int st_reads;
   int st_dual_issue;
+  int st_skipped;
+  int st_empty;
 
   function automatic void fail(string msg);
     errors++;
@@ -341,6 +356,8 @@ module tb_window;
       h = h ^ (h >> 17);
       h = h ^ (h << 5);
       value[k*32+:32] = h;
+      // about one bit in sixteen, so that masked memory accesses have chunks without an element
+      if (seq % 3 == 0) value[k*32+:32] = h & (h >> 7) & (h >> 13) & (h >> 19);
     end
     return value;
   endfunction
@@ -500,6 +517,9 @@ module tb_window;
     n = x.insn;
     fields = (n.mem_mode == MM_WHOLE || n.mem_mode == MM_MASK) ? 1 : int'(n.nf) + 1;
     x.elems_per_op = elems;
+    x.fields = fields;
+    x.data_log2 = data_log2;
+    x.sparse = n.mem_mode == MM_IDX_ORD || n.mem_mode == MM_IDX_UNORD;
     for (int c = 0; c < chunks; c++) begin
       for (int f = 0; f < fields; f++) begin
         OpM m;
@@ -885,6 +905,7 @@ module tb_window;
     if (chance(store ? 5 : 8)) begin
       x.fault = 1;
       x.fault_op = pick(int'(n.nops));
+      x.fault_op0 = x.fault_op;
       x.fault_elem = pick(VLMAX_MAX);
       x.fault_cause = store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
       x.fault_tval = {rnd(), rnd()};
@@ -1089,11 +1110,57 @@ module tb_window;
     return 0;
   endfunction
 
+  function automatic bit op_active(Instr x, int k, logic [VLEN-1:0] mask);
+    logic [MAX_ELEMS_EG-1:0] en;
+    logic [MAX_ELEMS_EG-1:0] raw;
+    expect_elems(x, x.ops[k], mask, en, raw);
+    return en != '0;
+  endfunction
+
+  // an op the window passes over is never written, so its write leaves the expected count
+  function automatic void skip_op(Instr x, int k);
+    x.ops[k].skipped = 1;
+    st_skipped++;
+    if (x.kind == K_LOAD && !(x.fault && k >= x.fault_op0) &&
+        !(x.trim && x.ops[k].kidx * x.ops[k].count >= x.trim_vl)) begin
+      x.wexp[x.ops[k].wr_eg]--;
+      x.writes_left--;
+    end
+  endfunction
+
+  // next op of an indexed access under the mask the window sees: the following field, or field 0
+  // of the next chunk with an active element; with nothing active at all, op 0 alone
+  function automatic void sparse_expect(Instr x, inout int num, output bit last, output int done);
+    int c;
+    int nc;
+    if (num % x.fields == 0) begin
+      int k;
+      k = num;
+      while (k < x.ops.size() && !op_active(x, k, v0)) k += x.fields;
+      if (k < x.ops.size()) num = k;
+      else if (num != 0) num = -1;
+    end
+    last = 0;
+    done = 0;
+    if (num < 0) return;
+    c  = x.ops[num].kidx;
+    nc = -1;
+    for (int k = (c + 1) * x.fields; k < x.ops.size() && nc < 0; k += x.fields) begin
+      if (op_active(x, k, v0)) nc = x.ops[k].kidx;
+    end
+    last = nc < 0 && ((num % x.fields == x.fields - 1) || !op_active(x, num, v0));
+    done = (x.ops[num].dst_done != 0 || nc < 0 || (nc >> x.data_log2) != (c >> x.data_log2)) ? 1 : 0;
+  endfunction
+
   // issue monitor: op fields, read ports, barrier, then hand the op to the fake unit
   function automatic void see_issue(int u);
     eg_op_t o;
     Instr x;
     OpM m;
+    int num;
+    bit exp_first;
+    bit exp_last;
+    int exp_done;
     o = op[u];
     x = tag2ins[o.tag];
     st_ops[u]++;
@@ -1102,17 +1169,43 @@ module tb_window;
       return;
     end
     if (x.queue != u) fail($sformatf("seq %0d issued to unit %0d", x.seq, u));
-    if (int'(o.idx) != x.next_op || x.next_op >= x.ops.size()) begin
-      fail($sformatf(
-           "seq %0d op %0d issued, expected op %0d of %0d", x.seq, o.idx, x.next_op, x.ops.size()));
+    if (x.next_op >= x.ops.size()) begin
+      fail($sformatf("seq %0d op %0d issued after its last op", x.seq, o.idx));
       return;
     end
-    m = x.ops[x.next_op];
-    x.next_op++;
+    num = x.next_op;
+    exp_last = num == x.ops.size() - 1;
+    exp_done = -1;
+    if (u == UQ_MEM && x.sparse) begin
+      sparse_expect(x, num, exp_last, exp_done);
+      if (num < 0) begin
+        fail($sformatf("seq %0d chunk %0d issued with no active element left", x.seq, o.idx));
+        return;
+      end
+    end
+
+    // memory ops carry their chunk, every other op its number
+    if ((u == UQ_MEM) ? (int'(o.idx) != x.ops[num].kidx) : (int'(o.idx) != num)) begin
+      fail($sformatf(
+           "seq %0d op %0d issued, expected op %0d of %0d", x.seq, o.idx, num, x.ops.size()));
+      return;
+    end
+    exp_first = 1;
+    for (int k = 0; k < num; k++) if (x.ops[k].issued) exp_first = 0;
+    for (int k = x.next_op; k < num; k++) skip_op(x, k);
+    m = x.ops[num];
+    x.next_op = num + 1;
     m.seen   = o;
     m.issued = 1;
-    if (o.first != (o.idx == 0) || o.last != (int'(o.idx) == x.ops.size() - 1)) begin
-      fail($sformatf("seq %0d op %0d first/last wrong", x.seq, o.idx));
+    if (o.first != exp_first || o.last != exp_last) begin
+      fail($sformatf("seq %0d op %0d first/last %0d/%0d, expected %0d/%0d", x.seq, num, o.first,
+                     o.last, exp_first, exp_last));
+    end
+    if (u == UQ_MEM && o.last) begin
+      if (x.sparse && o.elem_en == '0) st_empty++;
+      x.last_seen = 1;
+      for (int k = num + 1; k < x.ops.size(); k++) skip_op(x, k);
+      x.next_op = x.ops.size();
     end
     if (x.kind == K_PERM && o.wr != m.dst_valid) begin
       fail($sformatf("seq %0d op %0d wr %0d, expected %0d", x.seq, o.idx, o.wr, m.dst_valid));
@@ -1121,7 +1214,7 @@ module tb_window;
       if (int'(o.dst.eg) != m.dst_eg || int'(o.dst.mode) != m.dst_mode ||
           int'(o.dst.half) != m.dst_half || int'(o.dst.midx) != m.dst_midx ||
           (m.dst_mode != int'(WM_MASK) && m.dst_mode != int'(WM_BITS) &&
-           int'(o.dst.eg_done) != m.dst_done)) begin
+           int'(o.dst.eg_done) != (exp_done >= 0 ? exp_done : m.dst_done))) begin
         fail($sformatf(
              "seq %0d op %0d dst eg %0d mode %0d half %0d midx %0d done %0d, expected %0d %0d %0d %0d %0d",
              x.seq,
@@ -1135,7 +1228,7 @@ module tb_window;
              m.dst_mode,
              m.dst_half,
              m.dst_midx,
-             m.dst_done
+             exp_done >= 0 ? exp_done : m.dst_done
              ));
       end
     end
@@ -1203,10 +1296,8 @@ module tb_window;
       end
     end else begin
       x.ops_recv++;
-      if (x.kind == K_LOAD && x.ops_recv - 1 < x.ops.size()) begin
-        int i;
-        i = x.ops_recv - 1;
-        if (!(x.fault && i >= x.fault_op) && !(x.trim && m.kidx * m.count >= x.trim_vl)) begin
+      if (x.kind == K_LOAD) begin
+        if (!(x.fault && num >= x.fault_op) && !(x.trim && m.kidx * m.count >= x.trim_vl)) begin
           ld_wr_t l;
           l.ins = x;
           l.ready = cycle + 2 + pick(6);
@@ -1220,7 +1311,12 @@ module tb_window;
         end
       end
       if (o.first) mem_q.push_back(x);
-      if (x.fault && int'(o.idx) == x.fault_op) x.unit_ready_cycle = cycle + 2 + pick(6);
+      // a fault planted on a skipped op moves to the next op sent, or behind the last one
+      if (x.fault && !x.fault_hit && (num >= x.fault_op || o.last)) begin
+        x.fault_op = (num >= x.fault_op) ? num : num + 1;
+        x.fault_hit = 1;
+        x.unit_ready_cycle = cycle + 2 + pick(6);
+      end
       if (o.last && !x.fault) x.unit_ready_cycle = cycle + 1 + pick(8);
     end
   endfunction
@@ -1247,6 +1343,11 @@ module tb_window;
     foreach (x.ops[i]) begin
       logic [MAX_ELEMS_EG-1:0] en;
       logic [MAX_ELEMS_EG-1:0] raw;
+      if (x.ops[i].skipped) begin
+        expect_elems(x, x.ops[i], mask, en, raw);
+        if (en != '0) fail($sformatf("seq %0d op %0d passed over with elements %h", x.seq, i, en));
+        continue;
+      end
       if (!x.ops[i].issued) begin
         if (!x.fault && !x.trim) fail($sformatf("seq %0d op %0d never issued", x.seq, i));
         continue;
@@ -1516,7 +1617,7 @@ module tb_window;
       Instr x;
       bit   ops_done;
       x = mem_q[k];
-      ops_done = x.fault ? (x.ops_recv > x.fault_op) : (x.ops_recv == x.ops.size());
+      ops_done = x.fault ? x.fault_hit : x.last_seen;
       if (!ops_done || x.unit_ready_cycle > cycle) continue;
       if (!x.fault && !x.checked && !x.done_sent) begin
         bit queued;
@@ -1729,6 +1830,8 @@ module tb_window;
     st_killed = 0;
     st_reads = 0;
     st_dual_issue = 0;
+    st_skipped = 0;
+    st_empty = 0;
     for (int u = 0; u < UNITS; u++) st_ops[u] = 0;
     for (int e = 0; e < NUM_EGS; e++) begin
       ver_seq[e]  = -1;
@@ -1780,7 +1883,9 @@ module tb_window;
         st_dual_issue);
     $display("  faults %0d, flushes %0d, worst fault report %0d cycles, result stall cycles %0d",
              st_faults, st_flushes, st_max_fault_lat, st_bp_cycles);
-    $display("  resets in traffic %0d", st_resets);
+    $display("  resets in traffic %0d, memory ops passed over %0d, accesses sent as one empty op %0d",
+             st_resets, st_skipped, st_empty);
+    if (!perf_mode && (st_skipped == 0 || st_empty == 0)) fail("no sparse indexed access seen");
     if (!perf_mode && st_resets != 1) fail("the mid-traffic reset did not happen");
     if (perf_mode) begin
       int busy;

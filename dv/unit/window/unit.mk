@@ -7,6 +7,7 @@ WINDOW_SOURCES := \
   rtl/core/aly_window_uq.sv \
   rtl/core/aly_issue_seq.sv \
   rtl/core/aly_window_elem.sv \
+  rtl/core/aly_window_skip.sv \
   rtl/core/aly_scoreboard.sv \
   rtl/core/aly_wresv.sv \
   rtl/core/aly_rdport_alloc.sv \
@@ -15,7 +16,7 @@ WINDOW_SOURCES := \
   dv/unit/window/tb_window.sv
 
 # the testbench loops unit latency back through o_mul_op and o_fpu_op
-WINDOW_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j 0 -O2 --x-assign unique --x-initial unique \
+WINDOW_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j 3 -O2 --x-assign unique --x-initial unique \
   -Wno-UNOPTFLAT -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-CASEINCOMPLETE --top-module tb_window
 
 UNIT_TESTS += test-window
