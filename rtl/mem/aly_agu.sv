@@ -64,7 +64,7 @@ module aly_agu
   logic      [          63:0]           index_end_r;
   logic      [      EG_W-1:0]           index_hold_r;
   logic      [           2:0]           field_r;
-  logic      [           5:0]           chunk_r;
+  logic      [           5:0]           chunk;
   logic                                 dead_r;
   logic      [     TAG_W-1:0]           dead_tag_r;
   logic                                 limit_r;
@@ -157,6 +157,8 @@ module aly_agu
   logic              empty_op;
 
   assign op = opq_op_r[s1_ptr_r[OPQ_PTR_W-1:0]];
+  // the window numbers memory ops by chunk and leaves out indexed chunks without an active element
+  assign chunk = 6'(op.idx);
   assign op_index = index_hold_r;
   assign op_data = opq_data_r[s1_ptr_r[OPQ_PTR_W-1:0]];
   assign op_avail = s1_ptr_r != wr_ptr_r;
@@ -170,7 +172,7 @@ module aly_agu
   assign fields = unit_class ? 3'd0 : op.nf;
   assign size_bytes = 64'd1 << size_log;
   assign seg_bytes = ({4'd0, fields} + 7'd1) << size_log;
-  assign elem_base = VL_W'(chunk_r) << chunk_log;
+  assign elem_base = VL_W'(chunk) << chunk_log;
   assign op_dead = (dead_r && op.tag == dead_tag_r) || (killing && op.tag == killing_tag);
   assign elem_op = !unit_class || elem_mode_r;
   assign seg_store = op.unit == U_ST && fields != '0;
@@ -206,7 +208,7 @@ module aly_agu
   always_comb begin
     logic [1:0] ratio_log;
     ratio_log  = wide_log - size_log;
-    part_elems = 5'((chunk_r & ((6'd1 << ratio_log) - 6'd1)) << chunk_log);
+    part_elems = 5'((chunk & ((6'd1 << ratio_log) - 6'd1)) << chunk_log);
   end
 
   // byte position of element j in an operand spread to the wider element
@@ -355,7 +357,7 @@ module aly_agu
     beat.op_last    = op.last;
     beat.unit       = !elem_op;
     beat.op_addr    = unit_addr_r;
-    beat.chunk      = chunk_r;
+    beat.chunk      = chunk;
     beat.dst        = op.dst;
     beat.eew        = op.mem_eew;
     beat.wr_en      = op.elem_en << part_elems;
@@ -515,7 +517,6 @@ module aly_agu
       first_beat_r <= 1'b1;
       restart_r    <= '0;
       field_r      <= '0;
-      chunk_r      <= '0;
       dead_r       <= 1'b0;
       dead_tag_r   <= '0;
       seg_walk_r   <= 1'b0;
@@ -530,7 +531,6 @@ module aly_agu
       restart_r    <= s2_r.restart;
       first_beat_r <= s2_r.beat_first;
       unit_beat1_r <= 1'b0;
-      chunk_r      <= s2_r.chunk;
       field_r      <= '0;
       seg_walk_r   <= 1'b0;
       seg_half_r   <= 1'b0;
@@ -550,7 +550,6 @@ module aly_agu
     end else begin
       if (s1_init) begin
         field_r <= '0;
-        chunk_r <= '0;
         phase_r <= unit_class ? PH_BEAT : PH_SETUP;
       end
       if (s1_setup) begin
@@ -580,7 +579,6 @@ module aly_agu
             if (op.last) dead_r <= 1'b0;
           end else if (field_r == fields) begin
             field_r <= '0;
-            chunk_r <= chunk_r + 6'd1;
           end else begin
             field_r <= field_r + 3'd1;
           end
@@ -596,7 +594,6 @@ module aly_agu
       end
       if (prime) begin
         field_r  <= '0;
-        chunk_r  <= '0;
         primed_r <= 1'b1;
       end
     end

@@ -164,6 +164,9 @@ module tb_lsu;
     int unsigned     got_written;
     bit              oldest_seen;
     longint unsigned oldest_cycle;
+    // field of the op last handed to the pipe, counted as the window sends fields in a row
+    int              sent_chunk = -1;
+    int unsigned     sent_field;
   endclass
 
   insn_c           inflight          [$];
@@ -393,7 +396,8 @@ module tb_lsu;
     if (x.store && in_tcm(a) && store_full_word(x, e, a)) ecc_bad[(a-TCM_BASE)/8] = 1'b0;
   endfunction
 
-  // EG ops in the window's order
+  // EG ops in the window's order: ops carry their chunk, and an indexed access leaves out chunks
+  // without an active element, or sends only field 0 of chunk 0 when none is active
   function automatic void make_ops(insn_c x);
     int unsigned eb;
     int unsigned ib;
@@ -403,6 +407,9 @@ module tb_lsu;
     int unsigned chunks;
     int unsigned fields;
     int unsigned i;
+    bit          sent         [$];
+    int          next_sent    [$];
+    bit          none;
     eb          = 1 << x.eew;
     ib          = 1 << x.ieew;
     wide        = (indexed(x) && ib > eb) ? ib : eb;
@@ -414,15 +421,37 @@ module tb_lsu;
     i      = 0;
     x.ops.delete();
     for (int unsigned c = 0; c < chunks; c++) begin
+      bit any;
+      any = 1'b0;
+      for (int unsigned j = 0; j < chunk_elems; j++) begin
+        int unsigned e;
+        e = c * chunk_elems + j;
+        if (e >= x.vstart && e < evl && (x.vm || v0_bit(e))) any = 1'b1;
+      end
+      sent.push_back(!indexed(x) || any);
+    end
+    none = indexed(x);
+    foreach (sent[c]) if (sent[c]) none = 1'b0;
+    if (none) sent[0] = 1'b1;
+    for (int unsigned c = 0; c < chunks; c++) next_sent.push_back(-1);
+    for (int c = int'(chunks) - 2; c >= 0; c--) begin
+      next_sent[c] = sent[c+1] ? c + 1 : next_sent[c+1];
+    end
+    for (int unsigned c = 0; c < chunks; c++) begin
+      bit only;
+      if (!sent[c]) continue;
+      only = none;
       for (int unsigned f = 0; f < fields; f++) begin
         eg_op_t o;
         int unsigned reg_base;
         int unsigned ports[3];
+        int unsigned at;
+        if (only && f != 0) break;
         o          = '0;
         o.tag      = TAG_W'(x.tag);
-        o.idx      = OPI_W'(i);
+        o.idx      = OPI_W'(c);
         o.first    = i == 0;
-        o.last     = (c == chunks - 1) && (f == fields - 1);
+        o.last     = next_sent[c] < 0 && (f == fields - 1 || only);
         o.unit     = x.store ? U_ST : U_LD;
         o.sew      = sew_e'(x.eew);
         o.vm       = x.vm;
@@ -448,8 +477,9 @@ module tb_lsu;
         reg_base = x.vd + f * x.dregs;
         o.dst.eg = EG_IDX_W'(2 * reg_base + (c * chunk_elems * eb) / 32);
         o.dst.mode = WM_FULL;
-        o.dst.eg_done = (c == chunks - 1) ||
-            (((c + 1) * chunk_elems * eb) / 32 != (c * chunk_elems * eb) / 32);
+        at = next_sent[c] < 0 ? chunks : next_sent[c];
+        o.dst.eg_done = next_sent[c] < 0 ||
+            ((at * chunk_elems * eb) / 32 != (c * chunk_elems * eb) / 32);
         if (x.store) begin
           o.opc.valid = 1'b1;
           o.opc.port  = 2'(ports[2]);
@@ -512,8 +542,10 @@ module tb_lsu;
         ib          = 1 << x.ieew;
         wide        = (indexed(x) && ib > eb) ? ib : eb;
         chunk_elems = 32 / wide;
-        chunk       = o.idx / field_count(x);
-        field       = o.idx % field_count(x);
+        chunk       = o.idx;
+        field       = (int'(chunk) == x.sent_chunk && !o.first) ? x.sent_field + 1 : 0;
+        x.sent_chunk = int'(chunk);
+        x.sent_field = field;
         if (o.opa.valid) begin
           next_rd[o.opa.port] = read_operand(2 * x.vs2 + chunk * chunk_elems * ib / 32,
                                              $clog2(wide / ib), chunk % (wide / ib));
