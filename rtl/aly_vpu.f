@@ -48,6 +48,8 @@ rtl/core/aly_vrf.sv
 rtl/core/aly_vrf_lane.sv
 rtl/core/aly_window.sv
 rtl/core/aly_window_elem.sv
+rtl/core/aly_window_issue.sv
+rtl/core/aly_window_retire.sv
 rtl/core/aly_window_uq.sv
 rtl/core/aly_wp1_arb.sv
 rtl/core/aly_wresv.sv

@@ -67,8 +67,8 @@ module aly_issue_seq
 
   // field 0 of chunk t of a sparse memory instruction, with every position derived from t
   function automatic cand_t chunk_jump(cand_t c, logic [CHUNK_W-1:0] t);
-    cand_t            next;
-    logic [OPI_W-1:0] at;
+    cand_t             next;
+    logic  [OPI_W-1:0] at;
     next = c;
     at = OPI_W'(t) * OPI_W'({1'b0, c.last_field} + 4'd1);
     next.idx = at;
@@ -164,7 +164,7 @@ module aly_issue_seq
 
     if (first_op.mem) begin
       first_op.sparse = indexed;
-      first_op.bits = 1'b0;
+      first_op.bits   = 1'b0;
       if (mask_mode) begin
         first_op.wsew = SEW8;
         first_op.evl  = (insn.vl + VL_W'(3'd7)) >> 3;
@@ -376,8 +376,7 @@ module aly_issue_seq
   a_issue_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_issue || cand_r.valid);
   a_load_nonzero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !o_load_pop || i_load_insn.nops != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_load_pop || i_load_insn.nops != '0);
   a_collect_before_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(cand_r.valid && cand_r.collect) || cand_r.remain != '0);

@@ -51,9 +51,9 @@ package aly_window_pkg;
   // next EG op of one issue queue, held in a register ahead of the issue decision
   typedef struct packed {
     logic                   valid;
-    logic                   fresh;     // no op of the instruction issued yet
-    logic                   sparse;    // chunks without an active element are not sent
-    logic                   lone;      // sparse, with no active element at all
+    logic                   fresh;           // no op of the instruction issued yet
+    logic                   sparse;          // chunks without an active element are not sent
+    logic                   lone;            // sparse, with no active element at all
     logic [TAG_W-1:0]       tag;
     logic [OPI_W-1:0]       idx;
     logic [OPI_W-1:0]       remain;

@@ -9,7 +9,7 @@ depth 8
 abc bmc3
 
 [script]
-read_slang -DFORMAL aly_pkg.sv aly_window_pkg.sv aly_window_uq.sv aly_issue_seq.sv aly_window_elem.sv aly_window_skip.sv aly_scoreboard.sv aly_wresv.sv aly_rdport_alloc.sv aly_wp1_arb.sv aly_window.sv fv_window.sv --top fv_window
+read_slang -DFORMAL aly_pkg.sv aly_window_pkg.sv aly_window_uq.sv aly_issue_seq.sv aly_window_elem.sv aly_window_skip.sv aly_scoreboard.sv aly_wresv.sv aly_rdport_alloc.sv aly_wp1_arb.sv aly_window_issue.sv aly_window_retire.sv aly_window.sv fv_window.sv --top fv_window
 prep -top fv_window
 
 [files]
@@ -23,5 +23,7 @@ prep -top fv_window
 ../../../rtl/core/aly_wresv.sv
 ../../../rtl/core/aly_rdport_alloc.sv
 ../../../rtl/core/aly_wp1_arb.sv
+../../../rtl/core/aly_window_issue.sv
+../../../rtl/core/aly_window_retire.sv
 ../../../rtl/core/aly_window.sv
 fv_window.sv

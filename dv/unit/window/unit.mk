@@ -12,6 +12,8 @@ WINDOW_SOURCES := \
   rtl/core/aly_wresv.sv \
   rtl/core/aly_rdport_alloc.sv \
   rtl/core/aly_wp1_arb.sv \
+  rtl/core/aly_window_issue.sv \
+  rtl/core/aly_window_retire.sv \
   rtl/core/aly_window.sv \
   dv/unit/window/tb_window.sv
 

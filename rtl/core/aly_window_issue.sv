@@ -1,0 +1,322 @@
+module aly_window_issue
+  import aly_pkg::*;
+  import aly_window_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+    input logic i_block,
+
+    // allocation
+    input logic              i_alloc,
+    input logic  [TAG_W-1:0] i_alloc_tag,
+    input insn_t             i_alloc_insn,
+    input logic              i_alloc_issues,
+
+    // entries
+    input  insn_t [WINDOW-1:0] i_entry_insn,
+    input  logic  [WINDOW-1:0] i_valid,
+    input  logic  [WINDOW-1:0] i_complete,
+    input  logic  [WINDOW-1:0] i_all_issued,
+    input  logic  [WINDOW-1:0] i_complete_set,
+    input  logic  [WINDOW-1:0] i_mem_clear,
+    input  logic  [ TAG_W-1:0] i_head,
+    input  logic               i_retire,
+    output logic  [WINDOW-1:0] o_issued_set,
+
+    // register file
+    output vrf_rd_t [VRF_RD_PORTS-1:0] o_rd,
+    input  logic    [        VLEN-1:0] i_v0,
+    input  vrf_wr_t [VRF_WR_PORTS-1:0] i_wr,
+
+    // execution units
+    output logic   [UNITS-1:0] o_valid,
+    output eg_op_t [UNITS-1:0] o_op,
+    input  logic   [UNITS-1:0] i_unit_ready,
+    input  logic   [LAT_W-1:0] i_mul_lat,
+    input  logic   [LAT_W-1:0] i_fpu_lat
+);
+
+  logic   [      UNITS-1:0]                   uq_push;
+  logic   [      UNITS-1:0]                   uq_pop;
+  logic   [      UNITS-1:0]                   uq_valid;
+  logic   [      UNITS-1:0][       TAG_W-1:0] uq_tag;
+  cand_t  [      UNITS-1:0]                   cand;
+  logic   [      UNITS-1:0]                   sb_ready;
+  logic   [      UNITS-1:0]                   req;
+  logic   [      UNITS-1:0]                   pre_req;
+  logic   [      UNITS-1:0]                   port_fit;
+  logic   [      UNITS-1:0][      PORT_W-1:0] port_base;
+  logic   [      UNITS-1:0][      PORT_W-1:0] port_need;
+  logic   [      UNITS-1:0][       UNITS-1:0] older;
+  logic   [      UNITS-1:0]                   issue;
+  logic   [      UNITS-1:0]                   drop;
+  logic   [FIXED_UNITS-1:0]                   slot_ok;
+  logic   [FIXED_UNITS-1:0][       LAT_W-1:0] lat;
+  logic   [FIXED_UNITS-1:0][ FIXED_UNITS-1:0] fixed_older;
+  eg_op_t [      UNITS-1:0]                   op;
+  logic   [      UNITS-1:0]                   last;
+  logic   [      UNITS-1:0]                   eg_done;
+  logic   [      UNITS-1:0]                   active;
+  logic   [      UNITS-1:0]                   more;
+  logic   [      UNITS-1:0][     CHUNK_W-1:0] next_chunk;
+  logic   [      UNITS-1:0]                   hollow;
+  logic   [      UNITS-1:0]                   skip;
+  logic   [      UNITS-1:0]                   mask_ready;
+  logic   [      UNITS-1:0][MAX_ELEMS_EG-1:0] elem_en;
+  logic   [      UNITS-1:0][MAX_ELEMS_EG-1:0] mask_bits;
+
+  // queue of each new instruction
+  always_comb begin
+    logic [2:0] queue;
+    queue = unit_queue(i_alloc_insn.unit);
+    for (int unsigned u = 0; u < UNITS; u++) begin
+      uq_push[u] = i_alloc && i_alloc_issues && (queue == 3'(u));
+    end
+  end
+
+  // an instruction has issued with its last op
+  always_comb begin
+    o_issued_set = '0;
+    for (int unsigned u = 0; u < UNITS; u++) begin
+      if (issue[u] && last[u]) begin
+        o_issued_set[cand[u].tag] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar u = 0; u < UNITS; u++) begin : g_queue
+    aly_window_uq u_queue (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_flush   (i_flush),
+        .i_push    (uq_push[u]),
+        .i_push_tag(i_alloc_tag),
+        .i_pop     (uq_pop[u]),
+        .o_valid   (uq_valid[u]),
+        .o_tag     (uq_tag[u])
+    );
+
+    aly_issue_seq u_seq (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_flush     (i_flush),
+        .i_load_valid(uq_valid[u]),
+        .i_load_tag  (uq_tag[u]),
+        .i_load_insn (i_entry_insn[uq_tag[u]]),
+        .o_load_pop  (uq_pop[u]),
+        .i_issue     (issue[u]),
+        .i_drop      (drop[u]),
+        .i_skip      (skip[u]),
+        .i_active    (active[u]),
+        .i_more      (more[u]),
+        .i_next_chunk(next_chunk[u]),
+        .o_cand      (cand[u]),
+        .o_last      (last[u]),
+        .o_eg_done   (eg_done[u])
+    );
+
+    aly_window_elem u_elem (
+        .i_kidx     (cand[u].kidx),
+        .i_wsew     (cand[u].wsew),
+        .i_bits     (cand[u].bits),
+        .i_evl      (cand[u].evl),
+        .i_vstart   (cand[u].vstart),
+        .i_vm       (cand[u].vm || v0_operand(cand[u].unit, cand[u].func)),
+        .i_v0       (i_v0),
+        .o_elem_en  (elem_en[u]),
+        .o_mask_bits(mask_bits[u])
+    );
+
+    assign active[u] = elem_en[u] != '0;
+
+    // only indexed accesses pass over chunks without an active element
+    if (u == UQ_MEM) begin : g_skip
+      aly_window_skip u_skip (
+          .i_chunk (cand[u].kidx),
+          .i_wsew  (cand[u].wsew),
+          .i_evl   (cand[u].evl),
+          .i_vstart(cand[u].vstart),
+          .i_vm    (cand[u].vm),
+          .i_v0    (i_v0),
+          .o_more  (more[u]),
+          .o_next  (next_chunk[u])
+      );
+    end else begin : g_no_skip
+      assign more[u] = 1'b0;
+      assign next_chunk[u] = '0;
+    end
+  end
+
+  aly_scoreboard u_scoreboard (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_alloc       (i_alloc),
+      .i_alloc_tag   (i_alloc_tag),
+      .i_alloc_insn  (i_alloc_insn),
+      .i_alloc_issues(i_alloc_issues),
+      .i_valid       (i_valid),
+      .i_complete    (i_complete),
+      .i_all_issued  (i_all_issued),
+      .i_complete_set(i_complete_set),
+      .i_wr          (i_wr),
+      .i_issue       (issue),
+      .i_cand        (cand),
+      .i_last        (last),
+      .i_retire      (i_retire),
+      .i_retire_tag  (i_head),
+      .o_ready       (sb_ready),
+      .o_mask_ready  (mask_ready)
+  );
+
+  // issue decision
+  always_comb begin
+    for (int unsigned u = 0; u < UNITS; u++) begin
+      logic barrier_ok;
+      barrier_ok = (u == UQ_MEM) || i_mem_clear[cand[u].tag];
+
+      pre_req[u] = cand[u].valid && barrier_ok && i_unit_ready[u] && !i_block &&
+                   !i_complete[cand[u].tag];
+
+      // an op without an active element is passed over once the mask is final, in place of an
+      // issue; it is kept out of the port request because the enables come late in the cycle
+      hollow[u] = cand[u].sparse && !cand[u].lone && !active[u];
+      skip[u] = cand[u].valid && hollow[u] && mask_ready[u] && !i_block && !i_complete[cand[u].tag];
+      req[u] = pre_req[u] && sb_ready[u] && !hollow[u];
+      drop[u] = cand[u].valid && i_complete[cand[u].tag];
+      port_need[u] = PORT_W'(cand[u].src[SLOT_VS1].valid) + PORT_W'(cand[u].src[SLOT_VS2].valid) +
+                     PORT_W'(cand[u].src[SLOT_VD].valid);
+      for (int unsigned v = 0; v < UNITS; v++) begin
+        older[u][v] = (v != u) && ((cand[v].tag - i_head) < (cand[u].tag - i_head));
+      end
+    end
+    for (int unsigned u = 0; u < FIXED_UNITS; u++) begin
+      for (int unsigned v = 0; v < FIXED_UNITS; v++) begin
+        fixed_older[u][v] = older[u][v];
+      end
+    end
+  end
+
+  assign lat[UQ_ALU] = LAT_W'(LAT_ALU);
+  assign lat[UQ_MUL] = i_mul_lat;
+  assign lat[UQ_FPU] = i_fpu_lat;
+
+  aly_wresv u_wresv (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_flush   (i_flush),
+      .i_req     (req[FIXED_UNITS-1:0]),
+      .i_lat     (lat),
+      .i_older   (fixed_older),
+      .i_issue   (issue[FIXED_UNITS-1:0]),
+      .i_wr_valid(i_wr[0].valid),
+      .o_slot_ok (slot_ok)
+  );
+
+  // read ports are placed before the hazard checks resolve, so the register file sees its
+  // read addresses early in the cycle; an older queue that then stalls leaves its ports idle
+  aly_rdport_alloc u_rdport_alloc (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req  (pre_req),
+      .i_ports(port_need),
+      .i_older(older),
+      .o_grant(port_fit),
+      .o_base (port_base)
+  );
+
+  always_comb begin
+    for (int unsigned u = 0; u < UNITS; u++) begin
+      issue[u] = req[u] && port_fit[u] && ((u >= FIXED_UNITS) || slot_ok[u]);
+    end
+  end
+
+  // EG ops
+  always_comb begin
+    for (int unsigned u = 0; u < UNITS; u++) begin
+      logic [PORT_W-1:0] next_port;
+      op[u] = '0;
+      op[u].tag = cand[u].tag;
+      // memory ops carry their chunk, the fields of a chunk follow each other from field 0
+      op[u].idx = cand[u].mem ? cand[u].kidx : cand[u].idx;
+      op[u].first = cand[u].fresh;
+      op[u].last = last[u];
+      op[u].unit = cand[u].unit;
+      op[u].func = cand[u].func;
+      op[u].sew = cand[u].sew;
+      op[u].lmul = cand[u].lmul;
+      op[u].ext_log2 = cand[u].ext_log2;
+      op[u].vxrm = cand[u].vxrm;
+      op[u].frm = cand[u].frm;
+      op[u].vm = cand[u].vm;
+      op[u].scalar = cand[u].scalar;
+      op[u].scalar2 = cand[u].scalar2;
+      op[u].elem_en = elem_en[u];
+      op[u].mask_bits = mask_bits[u];
+      op[u].wr = cand[u].dst.valid;
+      op[u].dst.eg = cand[u].dst.eg;
+      op[u].dst.mode = cand[u].dst.mode;
+      op[u].dst.half = cand[u].dst.half;
+      op[u].dst.midx = cand[u].dst.midx;
+      op[u].dst.eg_done = eg_done[u];
+      op[u].vl = cand[u].vl;
+      op[u].vstart = cand[u].vstart;
+      op[u].mem_mode = cand[u].mem_mode;
+      op[u].mem_eew = cand[u].mem_eew;
+      op[u].idx_eew = cand[u].idx_eew;
+      op[u].nf = cand[u].nf;
+
+      // operands take consecutive ports from the queue's base
+      next_port = port_base[u];
+      op[u].opa.valid = cand[u].src[SLOT_VS2].valid;
+      op[u].opa.port = next_port;
+      next_port = next_port + PORT_W'(cand[u].src[SLOT_VS2].valid);
+      op[u].opb.valid = cand[u].src[SLOT_VS1].valid;
+      op[u].opb.port = next_port;
+      next_port = next_port + PORT_W'(cand[u].src[SLOT_VS1].valid);
+      op[u].opc.valid = cand[u].src[SLOT_VD].valid;
+      op[u].opc.port = next_port;
+    end
+  end
+
+  // read requests
+  always_comb begin
+    o_rd = '0;
+    for (int unsigned u = 0; u < UNITS; u++) begin
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        opnd_sel_t sel;
+        case (s)
+          SLOT_VS1: sel = op[u].opb;
+          SLOT_VS2: sel = op[u].opa;
+          default:  sel = op[u].opc;
+        endcase
+        if (port_fit[u] && sel.valid) begin
+          o_rd[sel.port].valid = issue[u];
+          o_rd[sel.port].eg = cand[u].src[s].eg;
+          o_rd[sel.port].spread = cand[u].src[s].shift;
+          o_rd[sel.port].part = cand[u].src[s].part;
+        end
+      end
+    end
+  end
+
+  assign o_valid = issue;
+  assign o_op = op;
+
+  // assertions, one expression each, which the proof tools also read
+  for (genvar u = 0; u < UNITS; u++) begin : g_issue_assert
+    a_issue_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !issue[u] || (cand[u].valid && sb_ready[u] && i_valid[cand[u].tag] &&
+                    !i_complete[cand[u].tag]));
+    a_no_skip_on_issue :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue[u] && skip[u]));
+    if (u != UQ_MEM) begin : g_barrier
+      a_issue_barrier :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !issue[u] || i_mem_clear[cand[u].tag]);
+    end
+  end
+
+endmodule
