@@ -85,6 +85,7 @@ module aly_window_issue
     end
   end
 
+  // issue queues and op sequencers
   for (genvar u = 0; u < UNITS; u++) begin : g_queue
     aly_window_uq u_queue (
         .i_clk     (i_clk),
