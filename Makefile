@@ -59,7 +59,7 @@ TEST_UNITS := $(if $(filter 1,$(COVERAGE)),coverage-units,$(UNIT_TESTS))
 test: $(TEST_UNITS) test-known test-model test-top test-bound
 
 # unit tests that fail on a known issue of the design: run and reported, not counted
-KNOWN_UNIT_FAILS ?= test-lsu-sparse
+KNOWN_UNIT_FAILS ?=
 
 test-known: $(TEST_UNITS)
 	@for t in $(KNOWN_UNIT_FAILS); do \

@@ -1111,6 +1111,12 @@ module tb_lsu;
         batch[k].cancelled = 1'b1;
       end
       make_ops(batch[k]);
+      if (debug) begin
+        $display("%0d: %s tag %0d st %0d mode %0d eew %0d ieew %0d nf %0d vl %0d vstart %0d vm %0d ops %0d",
+                 cycle, name, batch[k].tag, batch[k].store, batch[k].mode, batch[k].eew,
+                 batch[k].ieew, batch[k].nf, batch[k].vl, batch[k].vstart, batch[k].vm,
+                 batch[k].ops.size());
+      end
     end
     @(posedge clk);
     foreach (batch[k]) begin

@@ -683,7 +683,7 @@
     issue_pct     = 80;
   endtask
 
-  // the sparse bound needs the window to leave out empty ops, so it runs on its own target
+  // the sparse bound check runs in an invocation of its own (+only=sparse)
   task automatic test_segment_cases();
     test_seg_words(1'b0);
     test_seg_store_fault();

@@ -34,9 +34,8 @@ $(LSU_BUILD)/Vtb_lsu: $(LSU_RTL) $(LSU_TB) $(LSU_INC)
 .PHONY: test-lsu
 test-lsu: $(LSU_BUILD)/Vtb_lsu
 	@for seed in $(LSU_SEEDS); do $(LSU_BUILD)/Vtb_lsu +seed=$$seed || exit 1; done
+	@$(LSU_BUILD)/Vtb_lsu +seed=1 +only=sparse
 
-# test-lsu-sparse is known to fail: sparse indexed accesses miss the gather bound while the window
-# sends every op
 .PHONY: test-lsu-segload test-lsu-sparse test-lsu-stream
 test-lsu-segload: $(LSU_BUILD)/Vtb_lsu
 	$(LSU_BUILD)/Vtb_lsu +seed=1 +only=seg_load_words
