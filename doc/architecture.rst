@@ -253,6 +253,18 @@ cycle in element order. The second stage checks every active element against the
 PMP, its alignment to EEW and the 40-bit address range, and routes it to the TCM
 or to AXI.
 
+A memory op covers one chunk, 32 bytes of the wider of the data and index EEW, and
+carries the chunk number, and the fields of a segment chunk follow each other from
+field 0. An indexed access sends only the chunks that hold an active element. Once
+v0 is final the window moves from a chunk straight to the next chunk with an active
+element, and a first chunk without one is passed over in a cycle that takes no
+issue slot. The last field of the last such chunk carries the last flag, and a
+destination EG counts as written when no later op that is sent writes it. An
+indexed access with no active element still sends one op without enabled elements,
+because the memory pipeline reports completion at the last op. Unit-stride,
+strided, whole-register and mask accesses send every chunk, and the address
+generator passes a strided op without an active element in one cycle.
+
 TCM requests enter per-bank queues, up to four per cycle. A load request enters a
 queue only with a reserved slot in the hold buffer, so a queued request never waits
 for buffer space. Each bank serves one request per cycle through the pipeline:

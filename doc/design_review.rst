@@ -197,13 +197,15 @@ specification. A test marked planned does not exist yet.
        about 128 cycles against a bound of 22.
      - High
      - The address generator selects up to four next active elements from the
-       mask and passes over inactive index groups, and the load and store units
-       skip fully inactive data EGs.
-     - ``dv/tests/cases/review_sparse_gather.S`` checks the result, and
-       ``make test-bound`` measures the sparse classes. The address generator
-       passes an op with no active element in one cycle, but the window still
-       sends every op, so a gather with only its last element active takes
-       34 or 35 cycles against 22 and the case stays open.
+       mask and passes over inactive index groups. The window sends an indexed
+       access only in the chunks that hold an active element and moves from one
+       such chunk straight to the next, so an access with one active element
+       sends one op (Memory system).
+     - ``dv/tests/cases/review_sparse_gather.S`` checks the result.
+       ``make test-lsu`` measures gathers with 1 to 16 active elements at the end
+       of the group (11 cycles from the first op for one active element), and
+       ``make test-bound-full`` measures the classes with only the last element
+       active at 20 or 21 cycles against 22.
    * - 19
      - vluxseg8ei8 at SEW 64: each segment is eight words, two cycles at four requests a
        cycle, against 8/7 of a cycle when n counts segments. Counting segments made the
