@@ -4,4 +4,4 @@ lint_off -rule UNUSEDPARAM -file "*aly_pkg.sv"
 // the multiplier's latency is a function of the offered op's func and sew only; the window's op
 // record also carries read-port fields that depend on that latency, which looks like a loop at
 // the level of the whole record but is none bit by bit (the elaboration check finds no loop)
-lint_off -rule UNOPTFLAT -file "*aly_window.sv" -match "*pre_req*"
+lint_off -rule UNOPTFLAT -file "*aly_window_issue.sv" -match "*pre_req*"
