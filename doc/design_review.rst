@@ -204,8 +204,9 @@ specification. A test marked planned does not exist yet.
      - ``dv/tests/cases/review_sparse_gather.S`` checks the result.
        ``make test-lsu`` measures gathers with 1 to 16 active elements at the end
        of the group (11 cycles from the first op for one active element), and
-       ``make test-bound-full`` measures the classes with only the last element
-       active at 20 or 21 cycles against 22.
+       ``make test-bound-full`` measures gathers with only the last element
+       active at 20 or 21 cycles and scatters at 20 to 25 cycles against 22. The
+       scatter classes over 22 stay listed in ``dv/tests/bound_known.txt``.
    * - 19
      - vluxseg8ei8 at SEW 64: each segment is eight words, two cycles at four requests a
        cycle, against 8/7 of a cycle when n counts segments. Counting segments made the
