@@ -271,8 +271,8 @@ group's fields are written back one register group after another once all its wo
 have returned. A group of eight fields fills the eight-entry hold buffer, and its
 walk starts only when the group before it has been written. A word below EEW 64 is
 checked per 4-byte half, which no PMP boundary splits, so a fault is found at the
-first field of the failing half. A fault stops the access at that field: the fields
-before it in the same segment are performed and vstart is the segment index. On AXI
+first field of the failing half. A fault stops the access at that field. The fields
+before it in the same segment are performed, and vstart is the segment index. On AXI
 a load word is read as the smallest aligned transfer that holds its bytes, which can
 include bytes of the word outside the segment.
 
