@@ -14,9 +14,8 @@ $(shell mkdir -p $(BUILD))
 
 .PHONY: all ci lint lint-verilator lint-slang test test-known elab synth pnr model mutants mutants-draw clean
 
-# steps of make ci; make mutants is not a step: ten rows drawn in the rewritten store release and hold
-# logic have no result yet (see the README)
-CI_STEPS := lint test elab coverage formal
+# steps of make ci
+CI_STEPS := lint test elab coverage formal mutants
 
 all: ci
 
@@ -26,7 +25,7 @@ all: ci
 CI_CORES ?= $(shell nproc)
 CI_HALF := $(shell echo $$(( ($(CI_CORES) + 1) / 2 )))
 CI_SETTINGS = JOBS=2 TB_JOBS=$(CI_HALF) COV_UNIT_JOBS=$(CI_HALF) COV_TOP_JOBS=$(CI_HALF) COV_RUN_JOBS=$(CI_CORES) \
-	FORMAL_JOBS=$(CI_HALF) COVERAGE=1
+	FORMAL_JOBS=$(CI_HALF) MUTANT_JOBS=$(CI_HALF) COVERAGE=1
 
 ci:
 	@begin=$$(date +%s); \
@@ -42,7 +41,7 @@ ci_step = start=$$(date +%s); \
 	else echo "ci: $(1) failed after $$(( $$(date +%s) - start )) s"; exit 1; fi
 
 .PHONY: $(CI_STEPS:%=ci-%) ci-coverage-harness ci-coverage-top
-ci-lint ci-elab ci-formal:
+ci-lint ci-elab ci-formal ci-mutants:
 	@$(call ci_step,$(@:ci-%=%),$(@:ci-%=%))
 ci-test:
 	@$(call ci_step,test,-j $(CI_HALF) test)
@@ -86,7 +85,7 @@ test-known: $(TEST_UNITS)
 	done
 
 mutants:
-	SIM_VERILATE="$(SIM_VERILATE)" dv/mutants/run.sh
+	SIM_VERILATE="$(SIM_VERILATE)" MUTANT_JOBS="$(MUTANT_JOBS)" dv/mutants/run.sh
 
 clean:
 	rm -rf $(BUILD)
