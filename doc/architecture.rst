@@ -278,9 +278,10 @@ enters without a read, and the next element of the same word merges into the hel
 word. Reads run ahead across banks at up to four elements a cycle. A held word is
 written (base under pending bytes, fresh check bits) only when every earlier
 element of the store has its outcome, which is the store's commit point. An
-ordered scatter also writes its words in element order, one a cycle. A later
-request for a held word waits until it is written, unless it is the next element
-and merges. A double-bit error on a read, an AXI error or timeout, or a watchdog
+ordered scatter also writes its words in element order, up to four a cycle as a
+run across banks. A later request for a held word waits until it is written,
+unless it is the next element and merges, or a full store word, which takes an
+entry of its own behind it. A double-bit error on a read, an AXI error or timeout, or a watchdog
 abort ends the store at that element: later pending bytes are dropped, bases stay,
 and the fault reports that element as vstart. An AXI element waits until every
 earlier TCM word of its store is written, and a TCM element behind an AXI element

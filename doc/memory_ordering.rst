@@ -49,12 +49,16 @@ The commit point of the store is the first word without an outcome. A full word
 has its outcome when it enters the hold, a partial word when its read returns
 without a double-bit error. The commit point is computed from registered per-bank
 results and lags by two cycles, so it never passes a word early. A held word is
-written only when the commit point has reached it (rule M1), and a word of an
-ordered scatter only when every earlier word of the store has been written, one
-word a cycle. A later request of a bank queue, load or store, that matches a held
-word waits until that word is written, unless it is the next word of the sequence
-and merges (rule M11). A store element is performed when its bytes are written to
-the SRAM, and a store is checked when all its elements are performed.
+written only when the commit point has reached it (rule M1). A word of an
+ordered scatter is written only when every earlier word of the store has been
+written, or is written in the same cycle in another bank. The words written in one
+cycle are a run of consecutive words of the sequence, up to four. A later request
+of a bank queue, load or store, that matches a held word waits until that word is
+written, unless it is the next word of the sequence and merges (rule M11). A full
+store word is the other exception: it needs no read, so it takes an entry of its own
+behind the held copy and is written after it. A store element is performed when
+its bytes are written to the SRAM, and a store is checked when all its elements
+are performed.
 
 AXI elements of a store go one transaction at a time in precise mode. An AXI
 element is released only when every earlier TCM word of the store is written, and
@@ -213,7 +217,8 @@ of the plan.
    * - M11
      - A later request that matches a word held for an earlier element of the
        store waits until that word is written, unless it is the next word of the
-       sequence, which merges. Words enter each bank queue in element order.
+       sequence, which merges, or a full store word, which takes an entry of its
+       own behind it. Words enter each bank queue in element order.
      - vsuxei8 with vl = 3 and indices {0, 64, 1}: elements 0 and 2 land in word A,
        element 1 in word B of the same bank, which holds a double-bit error.
        Element 2 merged into A is written with A, B then faults at vstart = 1, and

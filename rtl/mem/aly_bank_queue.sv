@@ -147,8 +147,58 @@ module aly_bank_queue
     resolved_nxt = resolved_r + near[0];
   end
 
+  logic [SEQ_W-1:0] span_sum;
+
+  always_comb begin
+    span_sum = '0;
+    for (int unsigned b = 0; b < BANKS; b++) span_sum = span_sum + pop_span[b];
+  end
+
   always_comb begin
     store_idle = !store_push && unres_valid == '0 && &hold_empty;
+  end
+
+  // ordered words: a held head is written when it is the next word of the store, or when it
+  // follows without a gap a head written beside it in the same cycle, up to CHAIN words a cycle.
+  // order_ok assumes that every bank takes its write and picks each bank's request, order_go
+  // is the same run cut at the first bank that does not take it.
+  localparam int unsigned CHAIN = 4;
+  logic [BANKS-1:0]            order_head;
+  logic [BANKS-1:0][SEQ_W-1:0] order_first;
+  logic [BANKS-1:0][SEQ_W-1:0] order_last;
+  logic [BANKS-1:0]            order_write;
+  logic [BANKS-1:0][BANKS-1:0] order_after;
+  logic [BANKS-1:0]            order_ok;
+  logic [BANKS-1:0]            order_go;
+
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      for (int unsigned c = 0; c < BANKS; c++) begin
+        order_after[b][c] = b != c && order_head[c] && order_last[c] + SEQ_W'(1) == order_first[b];
+      end
+      order_ok[b] = order_head[b] && order_first[b] == next_write_r;
+    end
+    for (int unsigned step = 1; step < CHAIN; step++) begin
+      logic [BANKS-1:0] ok;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        ok[b] = order_ok[b] || (order_head[b] && |(order_after[b] & order_ok));
+      end
+      order_ok = ok;
+    end
+  end
+
+  // the banks' ready arrives late, so it passes only the few gates of this run
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      order_go[b] = order_head[b] && order_first[b] == next_write_r;
+    end
+    for (int unsigned step = 1; step < CHAIN; step++) begin
+      logic [BANKS-1:0] go;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        go[b] = order_go[b] || (order_head[b] && |(order_after[b] & order_go & order_write));
+      end
+      order_go = go;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -177,16 +227,13 @@ module aly_bank_queue
       abort_cut_r   <= 1'b0;
       ded_r         <= '0;
     end else begin
-      logic [SEQ_W-1:0] written;
       push_seq_r    <= push_seq_nxt;
       resolved_r    <= resolved_nxt;
       push_snap_r   <= push_seq_r;
       unres_valid_r <= unres_valid;
       unres_seq_r   <= unres_seq;
       abort_hold_r  <= i_drop;
-      written       = next_write_r;
-      for (int unsigned b = 0; b < BANKS; b++) written = written + pop_span[b];
-      next_write_r <= written;
+      next_write_r  <= next_write_r + span_sum;
       abort_wait_r  <= abort_hold_r;
       abort_cut_r   <= abort_wait_r;
       ded_r         <= ded;
@@ -232,6 +279,7 @@ module aly_bank_queue
     logic      [      IDX_W-1:0]            next_idx;
     logic      [      IDX_W-1:0]            free_idx;
     logic      [      IDX_W-1:0]            rsp_idx;
+    logic      [      IDX_W-1:0]            rsp_age;
     logic                                   rsp_queue;
     logic                                   emit;
     logic                                   retire;
@@ -265,6 +313,7 @@ module aly_bank_queue
     assign next_idx   = issue_idx + IDX_W'(1'b1);
     assign free_idx   = free_ptr_r[IDX_W-1:0];
     assign rsp_idx    = i_tcm_rsp[b].id[IDX_W-1:0];
+    assign rsp_age    = rsp_idx - free_idx;
     assign rsp_queue  = i_tcm_rsp[b].valid && !i_tcm_rsp[b].id[7];
     assign waiting    = write_ptr_r - issue_ptr_r;
     assign head       = req_r[issue_idx];
@@ -273,10 +322,10 @@ module aly_bank_queue
     assign head_load  = head_valid_r && !head_skip_r && !head.we;
 
     // a store word is taken into the hold (read first when partial), merged into the word
-    // before it, or waits; a load waits while its word is held
+    // before it, or waits; a full word needs no read, so it enters behind a held copy of its
+    // word and is written after it; a load waits while its word is held
     assign merge      = head_store && hold_merge_ok && !store_stall;
-    assign alloc_full = head_store && !merge && &head.wstrb && !hold_full && !hold_conflict &&
-        !store_stall;
+    assign alloc_full = head_store && !merge && &head.wstrb && !hold_full && !store_stall;
     assign want_read  = head_store && !merge && !(&head.wstrb) && !hold_full && !hold_conflict &&
         !store_stall;
     assign load_read  = head_load && !hold_conflict;
@@ -284,13 +333,17 @@ module aly_bank_queue
     // a store word's read goes before a write of the hold, so the write fills a cycle in which
     // the head only merges; the hold has room for few reads, so writes are never starved
     logic commit_first;
+    logic commit_go;
 
     assign commit_first = commit_valid && !want_read;
+    assign commit_go    = !order_head[b] || order_go[b];
+    assign order_write[b] = !want_read && i_tcm_ready[b];
 
     always_comb begin
       o_tcm_req[b] = '0;
       if (commit_first) begin
-        o_tcm_req[b] = commit_req;
+        o_tcm_req[b]       = commit_req;
+        o_tcm_req[b].valid = commit_go;
       end else if (want_read || load_read) begin
         o_tcm_req[b].valid = 1'b1;
         o_tcm_req[b].addr  = head.word;
@@ -299,7 +352,7 @@ module aly_bank_queue
     end
 
     assign queue_gnt  = !commit_first && (want_read || load_read) && i_tcm_ready[b];
-    assign commit_gnt = commit_first && i_tcm_ready[b];
+    assign commit_gnt = commit_first && commit_go && i_tcm_ready[b];
     assign alloc      = merge || alloc_full || (want_read && queue_gnt);
     assign advance    = skip || merge || alloc_full || queue_gnt;
 
@@ -326,7 +379,10 @@ module aly_bank_queue
         .i_cut_valid     (cut_valid_r),
         .i_cut_seq       (cut_seq_r),
         .i_resolved      (resolved_r),
-        .i_next_write    (next_write_r),
+        .o_order_head    (order_head[b]),
+        .o_order_first   (order_first[b]),
+        .o_order_last    (order_last[b]),
+        .i_order_ok      (order_ok[b]),
         .o_commit_valid  (commit_valid),
         .o_commit_req    (commit_req),
         .i_commit_gnt    (commit_gnt),
@@ -520,14 +576,15 @@ module aly_bank_queue
       commit |-> push_count <= free_r);
     rsp_outstanding_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rsp_queue |-> PTR_W'(IDX_W'(rsp_idx - free_idx)) < issue_ptr_r - free_ptr_r &&
+      rsp_queue |-> PTR_W'(rsp_age) < issue_ptr_r - free_ptr_r &&
       !done_r[rsp_idx] && !drop_r[rsp_idx] && !req_r[rsp_idx].we);
     skip_not_granted_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) skip |-> !queue_gnt && !alloc);
-    // a waiting load asks for its bank unless a write of the hold goes first or its word is held
+    // a waiting load asks for its bank unless a write of the hold goes first, or waits for the
+    // ordered words before it, or its word is held
     load_asks_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      head_load |-> o_tcm_req[b].valid || hold_conflict);
+      head_load |-> o_tcm_req[b].valid || commit_first || hold_conflict);
     commit_not_starved_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       commit_valid && want_read |-> !hold_full);
@@ -541,7 +598,7 @@ module aly_bank_queue
 `else
     rsp_outstanding_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !rsp_queue || (PTR_W'(IDX_W'(rsp_idx - free_idx)) < issue_ptr_r - free_ptr_r &&
+      !rsp_queue || (PTR_W'(rsp_age) < issue_ptr_r - free_ptr_r &&
       !done_r[rsp_idx] && !drop_r[rsp_idx]));
     skip_not_granted_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !skip || (!queue_gnt && !alloc));
@@ -552,6 +609,13 @@ module aly_bank_queue
   seq_window_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     push_seq_r - resolved_r < HALF && push_seq_r - next_write_r < HALF);
+  // the ordered words written in a cycle are the next ones of the store, without a gap
+  for (genvar b = 0; b < BANKS; b++) begin : g_order
+    ordered_run_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      !(pop_span[b] != '0 && order_head[b]) ||
+      (order_last[b] - next_write_r < span_sum && order_first[b] - next_write_r < span_sum));
+  end
   resolved_monotonic_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     resolved_nxt - resolved_r <= push_seq_r - resolved_r);

@@ -35,7 +35,10 @@ module aly_store_hold
     input  logic                 i_cut_valid,
     input  logic [  SEQ_W-1:0]   i_cut_seq,
     input  logic [  SEQ_W-1:0]   i_resolved,
-    input  logic [  SEQ_W-1:0]   i_next_write,
+    output logic                 o_order_head,
+    output logic [  SEQ_W-1:0]   o_order_first,
+    output logic [  SEQ_W-1:0]   o_order_last,
+    input  logic                 i_order_ok,
     output logic                 o_commit_valid,
     output tcm_req_t             o_commit_req,
     input  logic                 i_commit_gnt,
@@ -100,11 +103,13 @@ module aly_store_hold
   /* verilator lint_on UNUSEDSIGNAL */
   logic              head_dropped;
   logic              head_dead;
+  logic              head_ready;
   logic              pop;
   logic              emit;
   logic              fill;
   logic              fill_err;
   logic  [IDX_W-1:0] fill_idx;
+  logic  [IDX_W-1:0] fill_age;
   logic              done;
 
   assign tail_idx = head_r + IDX_W'(count_r - COUNT_W'(1));
@@ -117,6 +122,7 @@ module aly_store_hold
   assign o_tail_idx = i_alloc_merge ? tail_idx : new_idx;
 
   // a later request to a held word waits for its write, except the next element of the same word
+  // and a full word, which takes an entry of its own behind it
   always_comb begin
     o_conflict = 1'b0;
     for (int unsigned h = 0; h < DEPTH; h++) begin
@@ -136,8 +142,13 @@ module aly_store_hold
   // a dropped word still reading keeps its entry until the read is back
   assign head_dropped = count_r != '0 && head_state == ST_READY && i_cut_valid &&
       !earlier(head.first, i_cut_seq);
-  assign o_commit_valid = count_r != '0 && head_state == ST_READY && !head_dropped && !i_stall &&
-      (head.ord ? head.first == i_next_write : !earlier(i_resolved, head.first));
+  assign head_ready     = count_r != '0 && head_state == ST_READY && !head_dropped && !i_stall;
+  assign o_commit_valid = head_ready && (head.ord ? i_order_ok : !earlier(i_resolved, head.first));
+
+  // an ordered word goes in element order, which the queue decides over every bank
+  assign o_order_head  = head_ready && head.ord;
+  assign o_order_first = head.first;
+  assign o_order_last  = head.last;
 
   always_comb begin
     o_commit_req       = '0;
@@ -173,8 +184,9 @@ module aly_store_hold
 
   // reads fill the base, a double-bit error ends the store at that word
   assign fill_idx = i_rsp.id[IDX_W-1:0];
+  assign fill_age = fill_idx - head_r;
   assign fill     = i_rsp.valid && i_rsp.id[7:6] == 2'b10 && state_r[fill_idx] == ST_READ &&
-      COUNT_W'(IDX_W'(fill_idx - head_r)) < count_r;
+      COUNT_W'(fill_age) < count_r;
   assign fill_err = fill && i_rsp.err;
   // a write granted before a flush finishes unseen, like a read
   assign done     = i_rsp.valid && i_rsp.id[7:6] == 2'b11 && commit_valid_r[TCM_RSP_LAT-1];
@@ -264,14 +276,11 @@ module aly_store_hold
     !(i_alloc && i_alloc_merge) || (o_merge_ok));
   alloc_free_word_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    !(i_alloc && !i_alloc_merge) || (!o_conflict));
-  // no write while an earlier element of the store is unresolved, ordered ones one after another
+    !(i_alloc && !i_alloc_merge && !(&i_alloc_req.wstrb)) || (!o_conflict));
+  // no write while an earlier element of the store is unresolved
   commit_point_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     !(o_commit_valid && !head.ord) || (!earlier(i_resolved, head.first) && head_state == ST_READY));
-  ordered_commit_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    !(o_commit_valid && head.ord) || (head.first == i_next_write));
   // one word never carries bytes from both sides of a cut
   cut_side_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

@@ -178,6 +178,11 @@ module tb_bankq;
   // store responses: every element answered exactly once, written ones checked byte by byte
   always @(posedge clk) begin
     if (rst_n) begin
+      // ordered words written in one cycle are a run that starts after the last one written
+      int prior_ordered;
+      int run_count;
+      prior_ordered = last_ordered;
+      run_count     = 0;
       for (int unsigned b = 0; b < BANKS; b++) begin
         if (load_rsp[b].valid) begin
           if (load_rsp[b].meta.iq != 1) fail("load response for a store");
@@ -223,11 +228,18 @@ module tb_bankq;
               end
             end
             if (ordered) begin
-              if (int'(first) <= last_ordered) fail($sformatf("ordered element %0d after %0d", first, last_ordered));
-              last_ordered = int'(last);
+              if (int'(first) <= prior_ordered) begin
+                fail($sformatf("ordered element %0d after %0d", first, prior_ordered));
+              end
+              run_count += int'(last - first + 1);
+              if (int'(last) > last_ordered) last_ordered = int'(last);
             end
           end
         end
+      end
+      if (last_ordered - prior_ordered != run_count) begin
+        fail($sformatf("ordered elements %0d..%0d written in one cycle with a gap", prior_ordered + 1,
+                       last_ordered));
       end
     end
   end
