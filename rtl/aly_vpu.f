@@ -64,6 +64,7 @@ rtl/mem/aly_lsu.sv
 rtl/mem/aly_pmp.sv
 rtl/mem/aly_secded_dec.sv
 rtl/mem/aly_secded_enc.sv
+rtl/mem/aly_stu_axi.sv
 rtl/mem/aly_stu.sv
 rtl/mem/aly_tcm.sv
 rtl/mem/aly_tcm_bank.sv

@@ -85,7 +85,6 @@ module aly_stu
   logic [  SCNT_W-1:0] count_r;
   logic [  SCNT_W-1:0] push_count;
   logic [  SCNT_W-1:0] pop_count;
-  logic [IQ_DEPTH-1:0] risky_r;
 
   assign o_free = SCNT_W'(SDQ_DEPTH) - count_r;
 
@@ -114,17 +113,9 @@ module aly_stu
   end
 
   // AXI writes: bursts for unit-stride words, one in flight unless posted
-  localparam int unsigned WBUF_DEPTH = 8;
-  localparam int unsigned WPTR_W = $clog2(WBUF_DEPTH);
-  localparam int unsigned WCNT_W = WPTR_W + 1;
-  localparam int unsigned TXN_DEPTH = MAXI_OUTSTANDING;
-  localparam int unsigned TPTR_W = $clog2(TXN_DEPTH);
-  localparam int unsigned TCNT_W = TPTR_W + 1;
   localparam int unsigned BEATS_MAX = 3;
 
-  // one write transaction from release to its response
   typedef struct packed {
-    logic                dead;
     logic [IQ_IDX_W-1:0] iq;
     logic [VL_W-1:0]     elem;
     logic [2:0]          field;
@@ -134,49 +125,20 @@ module aly_stu
     logic [1:0]          beats;
   } txn_t;
 
-  txn_t      [ TXN_DEPTH-1:0] txn_r;
-  logic      [    TPTR_W-1:0] txn_head_r;
-  logic      [    TCNT_W-1:0] txn_count_r;
-  axi_wreq_t [WBUF_DEPTH-1:0] wbuf_r;
-  logic      [    WPTR_W-1:0] wbuf_head_r;
-  logic      [    WCNT_W-1:0] wbuf_count_r;
-  logic                       aw_pend_r;
-  axi_areq_t                  aw_r;
-
   logic                       axi_release;
   txn_t                       axi_txn;
   axi_areq_t                  axi_aw;
   axi_wreq_t [ BEATS_MAX-1:0] axi_beats;
-  logic                       aw_cancel;
-  // both ends of the tracker are read, each for part of its record
-  /* verilator lint_off UNUSEDSIGNAL */
-  txn_t                       txn_head;
-  txn_t                       txn_tail;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                       b_fire;
-  logic                       txn_more;
-
-  assign txn_head = txn_r[txn_head_r];
-  assign txn_tail = txn_r[txn_head_r+TPTR_W'(txn_count_r-TCNT_W'(1'b1))];
-  assign b_fire   = i_b_valid && txn_count_r != '0;
-
-  // responses and withdrawn writes are registered before they count, so a fault, the
-  // finished count and the release of the rest of the store move together
-  typedef struct packed {
-    logic     valid;
-    axi_err_e err;
-    logic     refused;
-    logic     more;
-    txn_t     txn;
-  } bresp_t;
-
-  typedef struct packed {
-    logic valid;
-    txn_t txn;
-  } cancel_t;
-
-  bresp_t                                bresp_r;
-  cancel_t                               cancel_r;
+  logic                       axi_room;
+  logic                       axi_open;
+  logic      [  IQ_DEPTH-1:0] risky;
+  logic                       answered;
+  logic      [  IQ_IDX_W-1:0] answered_iq;
+  logic      [           2:0] answered_entries;
+  logic                       withdrawn;
+  logic      [  IQ_IDX_W-1:0] withdrawn_iq;
+  logic      [           2:0] withdrawn_entries;
+  logic                       axi_idle;
 
   // a run of contiguous words of one instruction at the head, inside one 4 KiB page
   logic    [AGU_SLOTS-1:0]               run_word;
@@ -304,13 +266,6 @@ module aly_stu
   end
 
   // release from the head in order
-  logic [IQ_DEPTH-1:0] risky_set;
-  logic                axi_room;
-
-  // precise writes wait for the previous response, posted ones for a free tracker slot
-  assign axi_room = !aw_pend_r && (i_posted ? txn_count_r != TCNT_W'(TXN_DEPTH) : txn_count_r == '0) &&
-      WCNT_W'(WBUF_DEPTH) - wbuf_count_r >= WCNT_W'(BEATS_MAX);
-
   bank_push_t [AGU_SLOTS-1:0] release_push;
 
   assign o_st_push = release_push;
@@ -323,7 +278,6 @@ module aly_stu
     pop_count    = '0;
     release_push = '0;
     axi_release  = 1'b0;
-    risky_set    = '0;
     o_finished   = '0;
     tcm_released = '0;
     stop         = 1'b0;
@@ -356,7 +310,7 @@ module aly_stu
       end else if (drop) begin
         pop_count                     = pop_count + SCNT_W'(1'b1);
         o_finished[entry.req.meta.iq] = o_finished[entry.req.meta.iq] + CNT_W'(1'b1);
-      end else if (!i_mem_clear[entry.tag] || risky_r[entry.req.meta.iq]) begin
+      end else if (!i_mem_clear[entry.tag] || risky[entry.req.meta.iq]) begin
         stop = 1'b1;
       end else if (entry.axi) begin
         stop = 1'b1;
@@ -364,9 +318,8 @@ module aly_stu
         if (k == 0 && axi_room && tcm_open_r == '0 && !i_flush) begin
           axi_release = 1'b1;
           pop_count   = SCNT_W'(run);
-          if (!i_posted) risky_set[entry.req.meta.iq] = 1'b1;
         end
-      end else if (taken[entry.bank] >= i_bank_free[entry.bank] || (i_posted && txn_count_r != '0)) begin
+      end else if (taken[entry.bank] >= i_bank_free[entry.bank] || (i_posted && axi_open)) begin
         // with posted writes a TCM element waits for every AXI write still open
         stop = 1'b1;
       end else begin
@@ -388,11 +341,11 @@ module aly_stu
             CNT_W'(i_store_rsp[b].meta.joined) + CNT_W'(1'b1);
       end
     end
-    if (bresp_r.valid) begin
-      o_finished[bresp_r.txn.iq] = o_finished[bresp_r.txn.iq] + CNT_W'(bresp_r.txn.entries);
+    if (answered) begin
+      o_finished[answered_iq] = o_finished[answered_iq] + CNT_W'(answered_entries);
     end
-    if (cancel_r.valid) begin
-      o_finished[cancel_r.txn.iq] = o_finished[cancel_r.txn.iq] + CNT_W'(cancel_r.txn.entries);
+    if (withdrawn) begin
+      o_finished[withdrawn_iq] = o_finished[withdrawn_iq] + CNT_W'(withdrawn_entries);
     end
   end
 
@@ -404,166 +357,70 @@ module aly_stu
     drop = at_fault(iq, sdq_r[head_r].req.meta.elem, sdq_r[head_r].req.meta.field) ||
         (i_aborting && iq == i_abort_iq);
     o_st_maybe = count_r != '0 &&
-        (drop || (i_mem_clear[sdq_r[head_r].tag] && !risky_r[iq] && !sdq_r[head_r].axi));
+        (drop || (i_mem_clear[sdq_r[head_r].tag] && !risky[iq] && !sdq_r[head_r].axi));
     o_abort_elem_valid = count_r != '0 && iq == i_abort_iq;
     o_abort_elem = sdq_r[head_r].req.meta.elem;
     o_abort_field = sdq_r[head_r].req.meta.field;
   end
 
-  // an address not yet taken by the manager is withdrawn with its beats, nothing is owed for it
-  assign aw_cancel = i_abort && aw_pend_r;
+  aly_stu_axi #(
+      .BEATS_MAX(BEATS_MAX)
+  ) u_axi (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_flush            (i_flush),
+      .i_posted           (i_posted),
+      .o_room             (axi_room),
+      .o_open             (axi_open),
+      .i_release          (axi_release),
+      .i_release_iq       (axi_txn.iq),
+      .i_release_elem     (axi_txn.elem),
+      .i_release_field    (axi_txn.field),
+      .i_release_addr     (axi_txn.addr),
+      .i_release_entries  (axi_txn.entries),
+      .i_release_elems    (axi_txn.elems),
+      .i_release_beats    (axi_txn.beats),
+      .i_release_aw       (axi_aw),
+      .i_release_w        (axi_beats),
+      .o_risky            (risky),
+      .i_abort            (i_abort),
+      .o_aw_valid         (o_aw_valid),
+      .i_aw_ready         (i_aw_ready),
+      .o_aw               (o_aw),
+      .o_w_valid          (o_w_valid),
+      .i_w_ready          (i_w_ready),
+      .o_w                (o_w),
+      .i_b_valid          (i_b_valid),
+      .o_b_ready          (o_b_ready),
+      .i_b_err            (i_b_err),
+      .i_b_refused        (i_b_refused),
+      .o_answered         (answered),
+      .o_answered_iq      (answered_iq),
+      .o_answered_entries (answered_entries),
+      .o_withdrawn        (withdrawn),
+      .o_withdrawn_iq     (withdrawn_iq),
+      .o_withdrawn_entries(withdrawn_entries),
+      .o_fault            (o_fault[TCM_BANKS+:2]),
+      .o_fault_info       (o_fault_info[TCM_BANKS+:2]),
+      .o_fault_iq         (o_fault_iq[TCM_BANKS+:2]),
+      .o_unsure           (o_unsure),
+      .o_unsure_iq        (o_unsure_iq),
+      .o_unsure_count     (o_unsure_count),
+      .o_idle             (axi_idle)
+  );
 
-  // after a failing write, every later write of the store still open may have been performed
+  // TCM faults: a double-bit error under a held word, or a word dropped after the store's cut
   always_comb begin
-    txn_more = 1'b0;
-    for (int unsigned t = 1; t < TXN_DEPTH; t++) begin
-      if (TCNT_W'(t) < txn_count_r && txn_r[txn_head_r+TPTR_W'(t)].iq == txn_head.iq &&
-          !txn_r[txn_head_r+TPTR_W'(t)].dead) begin
-        txn_more = 1'b1;
-      end
-    end
-  end
-
-  logic [IQ_DEPTH-1:0] failed_r;
-  logic                unsure_b;
-
-  assign unsure_b = bresp_r.valid && (bresp_r.err == AXR_TIMEOUT || failed_r[bresp_r.txn.iq]);
-  assign o_unsure = unsure_b;
-  assign o_unsure_iq = bresp_r.txn.iq;
-  assign o_unsure_count = bresp_r.txn.elems;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      bresp_r  <= '0;
-      cancel_r <= '0;
-    end else begin
-      bresp_r.valid  <= b_fire && !txn_head.dead;
-      bresp_r.err    <= i_b_err;
-      bresp_r.refused <= i_b_refused;
-      bresp_r.more   <= txn_more;
-      bresp_r.txn    <= txn_head;
-      cancel_r.valid <= aw_cancel && !txn_tail.dead;
-      cancel_r.txn   <= txn_tail;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      failed_r <= '0;
-    end else if (bresp_r.valid) begin
-      if (bresp_r.err != AXR_OKAY && bresp_r.more) failed_r[bresp_r.txn.iq] <= 1'b1;
-      if (!bresp_r.more) failed_r[bresp_r.txn.iq] <= 1'b0;
-    end
-  end
-
-  always_comb begin
-    o_fault      = '0;
-    o_fault_iq   = '0;
-    o_fault_info = '0;
     for (int unsigned b = 0; b < TCM_BANKS; b++) begin
       o_fault[b]            = i_store_rsp[b].valid && i_store_rsp[b].err;
       o_fault_iq[b]         = i_store_rsp[b].meta.iq;
+      o_fault_info[b]       = '0;
       o_fault_info[b].valid = o_fault[b];
       o_fault_info[b].cause = CAUSE_STORE_ACCESS;
       o_fault_info[b].src   = i_store_rsp[b].dropped ? FSRC_WATCHDOG : FSRC_ECC;
       o_fault_info[b].elem  = i_store_rsp[b].meta.elem;
       o_fault_info[b].field = i_store_rsp[b].meta.field;
       o_fault_info[b].tval  = 64'(i_store_rsp[b].meta.addr);
-    end
-    o_fault[TCM_BANKS] = bresp_r.valid && bresp_r.err != AXR_OKAY;
-    o_fault_iq[TCM_BANKS] = bresp_r.txn.iq;
-    o_fault_info[TCM_BANKS].valid = o_fault[TCM_BANKS];
-    o_fault_info[TCM_BANKS].cause = CAUSE_STORE_ACCESS;
-    o_fault_info[TCM_BANKS].src   = bresp_r.refused ? FSRC_QUARANTINE :
-        bresp_r.err == AXR_SLVERR ? FSRC_SLVERR :
-        bresp_r.err == AXR_DECERR ? FSRC_DECERR : FSRC_TIMEOUT;
-    o_fault_info[TCM_BANKS].elem = bresp_r.txn.elem;
-    o_fault_info[TCM_BANKS].field = bresp_r.txn.field;
-    o_fault_info[TCM_BANKS].tval = 64'(bresp_r.txn.addr);
-    // the withdrawn write is reported on the second port, a response never comes for it
-    o_fault[TCM_BANKS+1] = cancel_r.valid;
-    o_fault_iq[TCM_BANKS+1] = cancel_r.txn.iq;
-    o_fault_info[TCM_BANKS+1].valid = o_fault[TCM_BANKS+1];
-    o_fault_info[TCM_BANKS+1].cause = CAUSE_STORE_ACCESS;
-    o_fault_info[TCM_BANKS+1].src = FSRC_WATCHDOG;
-    o_fault_info[TCM_BANKS+1].elem = cancel_r.txn.elem;
-    o_fault_info[TCM_BANKS+1].field = cancel_r.txn.field;
-    o_fault_info[TCM_BANKS+1].tval = 64'(cancel_r.txn.addr);
-  end
-
-  // address and beats to the manager
-  assign o_aw_valid = aw_pend_r && !i_abort;
-  assign o_aw       = aw_r;
-  assign o_w_valid  = wbuf_count_r != '0;
-  assign o_w        = wbuf_r[wbuf_head_r];
-  assign o_b_ready  = i_rst_n;
-
-  always_ff @(posedge i_clk) begin
-    logic [WPTR_W-1:0] slot;
-    if (axi_release) begin
-      aw_r <= axi_aw;
-      txn_r[txn_head_r+TPTR_W'(txn_count_r)] <= axi_txn;
-    end
-    slot = wbuf_head_r + WPTR_W'(wbuf_count_r);
-    for (int unsigned b = 0; b < BEATS_MAX; b++) begin
-      if (axi_release && 2'(b) < axi_txn.beats) begin
-        wbuf_r[slot] <= axi_beats[b];
-        slot = slot + WPTR_W'(1'b1);
-      end
-    end
-    // a flush leaves open writes on the bus, their responses are dropped
-    if (i_flush) begin
-      for (int unsigned t = 0; t < TXN_DEPTH; t++) txn_r[t].dead <= 1'b1;
-    end
-  end
-
-  // transactions and beats in flight complete on the bus even across a flush
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_pend_r    <= 1'b0;
-      txn_head_r   <= '0;
-      txn_count_r  <= '0;
-      wbuf_head_r  <= '0;
-      wbuf_count_r <= '0;
-    end else begin
-      logic [TCNT_W-1:0] txn_count;
-      logic [WCNT_W-1:0] wbuf_count;
-      txn_count  = txn_count_r;
-      wbuf_count = wbuf_count_r;
-      if (axi_release) begin
-        aw_pend_r <= 1'b1;
-        txn_count  = txn_count + TCNT_W'(1'b1);
-        wbuf_count = wbuf_count + WCNT_W'(axi_txn.beats);
-      end else if (aw_cancel) begin
-        aw_pend_r <= 1'b0;
-        txn_count  = txn_count - TCNT_W'(1'b1);
-        wbuf_count = wbuf_count - WCNT_W'(txn_tail.beats);
-      end else if (o_aw_valid && i_aw_ready) begin
-        aw_pend_r <= 1'b0;
-      end
-      if (o_w_valid && i_w_ready) begin
-        wbuf_head_r <= wbuf_head_r + WPTR_W'(1'b1);
-        wbuf_count = wbuf_count - WCNT_W'(1'b1);
-      end
-      if (b_fire) begin
-        txn_head_r <= txn_head_r + TPTR_W'(1'b1);
-        txn_count = txn_count - TCNT_W'(1'b1);
-      end
-      txn_count_r  <= txn_count;
-      wbuf_count_r <= wbuf_count;
-    end
-  end
-
-  // precise AXI writes hold back the rest of their store
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      risky_r <= '0;
-    end else begin
-      logic [IQ_DEPTH-1:0] next;
-      next = risky_r | risky_set;
-      if (bresp_r.valid) next[bresp_r.txn.iq] = 1'b0;
-      if (cancel_r.valid) next[cancel_r.txn.iq] = 1'b0;
-      risky_r <= next;
     end
   end
 
@@ -591,22 +448,16 @@ module aly_stu
     end
   end
 
-  assign o_idle = count_r == '0 && txn_count_r == '0 && !bresp_r.valid && !cancel_r.valid;
+  assign o_idle = count_r == '0 && axi_idle;
 
   sdq_overflow_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) push_count <= o_free);
   store_barrier_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     axi_release |-> i_mem_clear[sdq_r[head_r].tag]);
-  precise_write_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_posted |-> txn_count_r <= TCNT_W'(1));
-  b_expected_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> txn_count_r != '0);
   tcm_barrier_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     release_push[0].valid |-> i_mem_clear[sdq_r[head_r].tag]);
-  wbuf_bounded_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wbuf_count_r <= WCNT_W'(WBUF_DEPTH));
   burst_page_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     axi_release && axi_aw.len != '0 |-> ({1'b0, axi_aw.addr[11:4]} + 9'(axi_aw.len)) < 9'd256);
@@ -621,10 +472,5 @@ module aly_stu
   open_bounded_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     tcm_answered <= tcm_open_r);
-  aw_held_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_aw_valid && !i_aw_ready && !i_abort |=> o_aw_valid && $stable(
-      o_aw
-  ));
 
 endmodule

@@ -11,6 +11,7 @@ LSU_RTL := \
 	rtl/mem/aly_store_hold.sv \
 	rtl/mem/aly_bank_queue.sv \
 	rtl/mem/aly_ldu.sv \
+	rtl/mem/aly_stu_axi.sv \
 	rtl/mem/aly_stu.sv \
 	rtl/mem/aly_lsu_wdog.sv \
 	rtl/mem/aly_lsu_iq.sv \

@@ -1,0 +1,303 @@
+module aly_stu_axi
+  import aly_pkg::*;
+  import aly_agu_pkg::*;
+#(
+    parameter int unsigned BEATS_MAX = 3
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+    input logic i_posted,
+
+    // a write released from the store data queue
+    output logic                      o_room,
+    output logic                      o_open,
+    input  logic                      i_release,
+    input  logic      [ IQ_IDX_W-1:0] i_release_iq,
+    input  logic      [     VL_W-1:0] i_release_elem,
+    input  logic      [          2:0] i_release_field,
+    input  logic      [ PA_WIDTH-1:0] i_release_addr,
+    input  logic      [          2:0] i_release_entries,
+    input  logic      [          5:0] i_release_elems,
+    input  logic      [          1:0] i_release_beats,
+    input  axi_areq_t                 i_release_aw,
+    input  axi_wreq_t [BEATS_MAX-1:0] i_release_w,
+    output logic      [ IQ_DEPTH-1:0] o_risky,
+    input  logic                      i_abort,
+
+    // manager ports
+    output logic      o_aw_valid,
+    input  logic      i_aw_ready,
+    output axi_areq_t o_aw,
+    output logic      o_w_valid,
+    input  logic      i_w_ready,
+    output axi_wreq_t o_w,
+    input  logic      i_b_valid,
+    output logic      o_b_ready,
+    input  axi_err_e  i_b_err,
+    input  logic      i_b_refused,
+
+    // writes answered or withdrawn, with the store data queue entries they carried
+    output logic                                    o_answered,
+    output logic       [IQ_IDX_W-1:0]               o_answered_iq,
+    output logic       [         2:0]               o_answered_entries,
+    output logic                                    o_withdrawn,
+    output logic       [IQ_IDX_W-1:0]               o_withdrawn_iq,
+    output logic       [         2:0]               o_withdrawn_entries,
+    output logic       [         1:0]               o_fault,
+    output mem_fault_t [         1:0]               o_fault_info,
+    output logic       [         1:0][IQ_IDX_W-1:0] o_fault_iq,
+    output logic                                    o_unsure,
+    output logic       [IQ_IDX_W-1:0]               o_unsure_iq,
+    output logic       [         5:0]               o_unsure_count,
+    output logic                                    o_idle
+);
+
+  localparam int unsigned WBUF_DEPTH = 8;
+  localparam int unsigned WPTR_W = $clog2(WBUF_DEPTH);
+  localparam int unsigned WCNT_W = WPTR_W + 1;
+  localparam int unsigned TXN_DEPTH = MAXI_OUTSTANDING;
+  localparam int unsigned TPTR_W = $clog2(TXN_DEPTH);
+  localparam int unsigned TCNT_W = TPTR_W + 1;
+
+  // one write transaction from release to its response
+  typedef struct packed {
+    logic                dead;
+    logic [IQ_IDX_W-1:0] iq;
+    logic [VL_W-1:0]     elem;
+    logic [2:0]          field;
+    logic [PA_WIDTH-1:0] addr;
+    logic [2:0]          entries;
+    logic [5:0]          elems;
+    logic [1:0]          beats;
+  } txn_t;
+
+  // responses and withdrawn writes are registered before they count, so a fault, the
+  // finished count and the release of the rest of the store move together
+  typedef struct packed {
+    logic     valid;
+    axi_err_e err;
+    logic     refused;
+    logic     more;
+    txn_t     txn;
+  } bresp_t;
+
+  typedef struct packed {
+    logic valid;
+    txn_t txn;
+  } cancel_t;
+
+  txn_t      [ TXN_DEPTH-1:0] txn_r;
+  logic      [    TPTR_W-1:0] txn_head_r;
+  logic      [    TCNT_W-1:0] txn_count_r;
+  axi_wreq_t [WBUF_DEPTH-1:0] wbuf_r;
+  logic      [    WPTR_W-1:0] wbuf_head_r;
+  logic      [    WCNT_W-1:0] wbuf_count_r;
+  logic                       aw_pend_r;
+  axi_areq_t                  aw_r;
+  bresp_t                     bresp_r;
+  cancel_t                    cancel_r;
+  logic      [  IQ_DEPTH-1:0] failed_r;
+  logic      [  IQ_DEPTH-1:0] risky_r;
+
+  txn_t                       release_txn;
+  logic                       aw_cancel;
+  // both ends of the tracker are read, each for part of its record
+  /* verilator lint_off UNUSEDSIGNAL */
+  txn_t                       txn_head;
+  txn_t                       txn_tail;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       b_fire;
+  logic                       txn_more;
+
+  assign txn_head = txn_r[txn_head_r];
+  assign txn_tail = txn_r[txn_head_r+TPTR_W'(txn_count_r-TCNT_W'(1'b1))];
+  assign b_fire   = i_b_valid && txn_count_r != '0;
+
+  always_comb begin
+    release_txn         = '0;
+    release_txn.iq      = i_release_iq;
+    release_txn.elem    = i_release_elem;
+    release_txn.field   = i_release_field;
+    release_txn.addr    = i_release_addr;
+    release_txn.entries = i_release_entries;
+    release_txn.elems   = i_release_elems;
+    release_txn.beats   = i_release_beats;
+  end
+
+  // precise writes wait for the previous response, posted ones for a free tracker slot
+  assign o_room = !aw_pend_r &&
+      (i_posted ? txn_count_r != TCNT_W'(TXN_DEPTH) : txn_count_r == '0) &&
+      WCNT_W'(WBUF_DEPTH) - wbuf_count_r >= WCNT_W'(BEATS_MAX);
+  assign o_open = txn_count_r != '0;
+  assign o_risky = risky_r;
+
+  // an address not yet taken by the manager is withdrawn with its beats, nothing is owed for it
+  assign aw_cancel = i_abort && aw_pend_r;
+
+  // after a failing write, every later write of the store still open may have been performed
+  always_comb begin
+    txn_more = 1'b0;
+    for (int unsigned t = 1; t < TXN_DEPTH; t++) begin
+      if (TCNT_W'(t) < txn_count_r && txn_r[txn_head_r+TPTR_W'(t)].iq == txn_head.iq &&
+          !txn_r[txn_head_r+TPTR_W'(t)].dead) begin
+        txn_more = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      bresp_r  <= '0;
+      cancel_r <= '0;
+    end else begin
+      bresp_r.valid   <= b_fire && !txn_head.dead;
+      bresp_r.err     <= i_b_err;
+      bresp_r.refused <= i_b_refused;
+      bresp_r.more    <= txn_more;
+      bresp_r.txn     <= txn_head;
+      cancel_r.valid  <= aw_cancel && !txn_tail.dead;
+      cancel_r.txn    <= txn_tail;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      failed_r <= '0;
+    end else if (bresp_r.valid) begin
+      if (bresp_r.err != AXR_OKAY && bresp_r.more) failed_r[bresp_r.txn.iq] <= 1'b1;
+      if (!bresp_r.more) failed_r[bresp_r.txn.iq] <= 1'b0;
+    end
+  end
+
+  // answered and withdrawn writes
+  assign o_answered = bresp_r.valid;
+  assign o_answered_iq = bresp_r.txn.iq;
+  assign o_answered_entries = bresp_r.txn.entries;
+  assign o_withdrawn = cancel_r.valid;
+  assign o_withdrawn_iq = cancel_r.txn.iq;
+  assign o_withdrawn_entries = cancel_r.txn.entries;
+
+  assign o_unsure = bresp_r.valid && (bresp_r.err == AXR_TIMEOUT || failed_r[bresp_r.txn.iq]);
+  assign o_unsure_iq = bresp_r.txn.iq;
+  assign o_unsure_count = bresp_r.txn.elems;
+
+  always_comb begin
+    o_fault = '0;
+    o_fault_iq = '0;
+    o_fault_info = '0;
+    o_fault[0] = bresp_r.valid && bresp_r.err != AXR_OKAY;
+    o_fault_iq[0] = bresp_r.txn.iq;
+    o_fault_info[0].valid = o_fault[0];
+    o_fault_info[0].cause = CAUSE_STORE_ACCESS;
+    o_fault_info[0].src = bresp_r.refused ? FSRC_QUARANTINE :
+        bresp_r.err == AXR_SLVERR ? FSRC_SLVERR :
+        bresp_r.err == AXR_DECERR ? FSRC_DECERR : FSRC_TIMEOUT;
+    o_fault_info[0].elem = bresp_r.txn.elem;
+    o_fault_info[0].field = bresp_r.txn.field;
+    o_fault_info[0].tval = 64'(bresp_r.txn.addr);
+    // the withdrawn write is reported on a port of its own, a response never comes for it
+    o_fault[1] = cancel_r.valid;
+    o_fault_iq[1] = cancel_r.txn.iq;
+    o_fault_info[1].valid = o_fault[1];
+    o_fault_info[1].cause = CAUSE_STORE_ACCESS;
+    o_fault_info[1].src = FSRC_WATCHDOG;
+    o_fault_info[1].elem = cancel_r.txn.elem;
+    o_fault_info[1].field = cancel_r.txn.field;
+    o_fault_info[1].tval = 64'(cancel_r.txn.addr);
+  end
+
+  // address and beats to the manager
+  assign o_aw_valid = aw_pend_r && !i_abort;
+  assign o_aw       = aw_r;
+  assign o_w_valid  = wbuf_count_r != '0;
+  assign o_w        = wbuf_r[wbuf_head_r];
+  assign o_b_ready  = i_rst_n;
+
+  always_ff @(posedge i_clk) begin
+    logic [WPTR_W-1:0] slot;
+    if (i_release) begin
+      aw_r <= i_release_aw;
+      txn_r[txn_head_r+TPTR_W'(txn_count_r)] <= release_txn;
+    end
+    slot = wbuf_head_r + WPTR_W'(wbuf_count_r);
+    for (int unsigned b = 0; b < BEATS_MAX; b++) begin
+      if (i_release && 2'(b) < i_release_beats) begin
+        wbuf_r[slot] <= i_release_w[b];
+        slot = slot + WPTR_W'(1'b1);
+      end
+    end
+    // a flush leaves open writes on the bus, their responses are dropped
+    if (i_flush) begin
+      for (int unsigned t = 0; t < TXN_DEPTH; t++) txn_r[t].dead <= 1'b1;
+    end
+  end
+
+  // transactions and beats in flight complete on the bus even across a flush
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_pend_r    <= 1'b0;
+      txn_head_r   <= '0;
+      txn_count_r  <= '0;
+      wbuf_head_r  <= '0;
+      wbuf_count_r <= '0;
+    end else begin
+      logic [TCNT_W-1:0] txn_count;
+      logic [WCNT_W-1:0] wbuf_count;
+      txn_count  = txn_count_r;
+      wbuf_count = wbuf_count_r;
+      if (i_release) begin
+        aw_pend_r <= 1'b1;
+        txn_count  = txn_count + TCNT_W'(1'b1);
+        wbuf_count = wbuf_count + WCNT_W'(i_release_beats);
+      end else if (aw_cancel) begin
+        aw_pend_r <= 1'b0;
+        txn_count  = txn_count - TCNT_W'(1'b1);
+        wbuf_count = wbuf_count - WCNT_W'(txn_tail.beats);
+      end else if (o_aw_valid && i_aw_ready) begin
+        aw_pend_r <= 1'b0;
+      end
+      if (o_w_valid && i_w_ready) begin
+        wbuf_head_r <= wbuf_head_r + WPTR_W'(1'b1);
+        wbuf_count = wbuf_count - WCNT_W'(1'b1);
+      end
+      if (b_fire) begin
+        txn_head_r <= txn_head_r + TPTR_W'(1'b1);
+        txn_count = txn_count - TCNT_W'(1'b1);
+      end
+      txn_count_r  <= txn_count;
+      wbuf_count_r <= wbuf_count;
+    end
+  end
+
+  // precise AXI writes hold back the rest of their store
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      risky_r <= '0;
+    end else begin
+      logic [IQ_DEPTH-1:0] next;
+      next = risky_r;
+      if (i_release && !i_posted) next[i_release_iq] = 1'b1;
+      if (bresp_r.valid) next[bresp_r.txn.iq] = 1'b0;
+      if (cancel_r.valid) next[cancel_r.txn.iq] = 1'b0;
+      risky_r <= next;
+    end
+  end
+
+  assign o_idle = txn_count_r == '0 && !bresp_r.valid && !cancel_r.valid;
+
+  release_room_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_release |-> o_room);
+  precise_write_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_posted |-> txn_count_r <= TCNT_W'(1));
+  b_expected_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> txn_count_r != '0);
+  wbuf_bounded_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wbuf_count_r <= WCNT_W'(WBUF_DEPTH));
+  aw_held_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_aw_valid && !i_aw_ready && !i_abort |=> o_aw_valid && $stable(
+      o_aw
+  ));
+
+endmodule
