@@ -185,9 +185,17 @@ module aly_lsu
 
   // resources for the beat in stage 2
   logic                           ld_ok;
+  logic [          AGU_SLOTS-1:0] overlap_slot;
   logic                           overlap;
   logic [$clog2(ALQ_DEPTH+1)-1:0] alq_free;
   logic [$clog2(SDQ_DEPTH+1)-1:0] sdq_free;
+
+  always_comb begin
+    overlap = 1'b0;
+    for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+      overlap = overlap || (overlap_slot[k] && ld_push[k].valid);
+    end
+  end
 
   always_comb begin
     accept = !iq_alloc || !iq_full;
@@ -294,7 +302,7 @@ module aly_lsu
       .i_push_req        (slot_push),
       .o_free            (sdq_free),
       .i_probe           (ld_push),
-      .o_overlap         (overlap),
+      .o_overlap         (overlap_slot),
       .i_mem_clear       (i_mem_clear),
       .i_iq_fault        (iq_fault),
       .i_bank_free       (bank_free),

@@ -13,9 +13,10 @@ module aly_stu
     input  bank_push_t [          AGU_SLOTS-1:0] i_push_req,
     output logic       [$clog2(SDQ_DEPTH+1)-1:0] o_free,
 
-    // younger load words against queued stores
+    // younger load words against queued stores, by address only: the probe's valid comes late
+    // from the address check, so the consumer applies it
     input  bank_push_t [AGU_SLOTS-1:0] i_probe,
-    output logic                       o_overlap,
+    output logic       [AGU_SLOTS-1:0] o_overlap,
 
     // release
     input  logic       [   WINDOW-1:0]             i_mem_clear,
@@ -97,16 +98,16 @@ module aly_stu
 
   // overlap check against every queued word
   always_comb begin
-    o_overlap = 1'b0;
+    o_overlap = '0;
     for (int unsigned e = 0; e < SDQ_DEPTH; e++) begin
       logic [SPTR_W-1:0] distance;
       logic              live;
       distance = SPTR_W'(e) - head_r;
       live     = SCNT_W'(distance) < count_r && !sdq_r[e].axi;
       for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
-        if (live && i_probe[k].valid && i_probe[k].bank == sdq_r[e].bank &&
+        if (live && i_probe[k].bank == sdq_r[e].bank &&
             i_probe[k].req.word == sdq_r[e].req.word) begin
-          o_overlap = 1'b1;
+          o_overlap[k] = 1'b1;
         end
       end
     end
