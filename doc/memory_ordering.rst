@@ -57,8 +57,8 @@ of a bank queue, load or store, that matches a held word waits until that word i
 written, unless it is the next word of the sequence and merges (rule M11). A full
 store word is the other exception: it needs no read, so it takes an entry of its own
 behind the held copy and is written after it. A store element is performed when
-its bytes are written to the SRAM, and a store is checked when all its elements
-are performed.
+the bank takes its write, and a store is checked when all its elements are
+performed.
 
 AXI elements of a store go one transaction at a time in precise mode. An AXI
 element is released only when every earlier TCM word of the store is written, and
@@ -71,21 +71,30 @@ the base, and never returns a pending byte (rule M6). A subordinate write respon
 is sent when its bytes are in the SRAM.
 
 Subordinate slot. In every cycle t with t mod 8 = b the subordinate port owns bank
-b when it has a request for it. The other stalls the vector side sees on a bank
-are the write-back of a subordinate read-modify-write and, for the write of a held
-word, a subordinate write to that word in the two cycles before. A word held only for
-the subordinate port is written back in a cycle that the vector side leaves idle,
-or in the next subordinate slot (rule M8). A subordinate partial write that finds
-the merge register busy with another word may lose that slot only once (rule M9).
-The bank meets this with a merge register for each port, and the cycle model with a
-single register for which the vector side starts no read-modify-write on another
-word while the subordinate write waits.
+b when it has a request for it. A vector write that meets the slot is taken into
+the bank's write register, unless the slot's access or the subordinate's held
+word is the same word, and is written to the SRAM in cycle t + 1. The vector port
+of that bank stalls in t + 1, and the subordinate has no slot there, so no access
+of either port finds the SRAM without the write, and the write is performed when
+the register takes it. Without this register an ordered scatter whose words run
+through consecutive banks meets the slot moving with it and writes one word a
+cycle. The other stalls the vector side sees on a bank are the slot itself for a
+read, the write-back of a subordinate read-modify-write and, for the write of a
+held word, a subordinate write to that word in the two cycles before. A word held
+only for the subordinate port is written back in a cycle that the vector side
+leaves idle, or in the next subordinate slot (rule M8). The vector side writes
+whole words only (a held word carries its base) and never starts a
+read-modify-write, so the subordinate's merge register is never busy with a
+vector word and rule M9 holds without a wait. The cycle model keeps a single
+register for which the vector side starts no read-modify-write on another word
+while the subordinate write waits.
 
 Bank pipeline timing
 --------------------
 
 The cycle model uses the following timing for a partial write and a read of the
-same word. A grant in cycle t returns its data in t + 2, after the registered
+same word. In the bank the partial write is the subordinate's, and the read is a
+vector read. A grant in cycle t returns its data in t + 2, after the registered
 decode.
 
 .. list-table::

@@ -18,16 +18,13 @@ module aly_tcm_bank
   localparam int unsigned DATA_W = 64;
   localparam int unsigned STRB_W = DATA_W / 8;
   localparam int unsigned WORD_W = DATA_W + ECC_W;
-  localparam int unsigned HOLDERS = 2;
-  localparam int unsigned VEC = 0;
-  localparam int unsigned SUB = 1;
 
   // cycles from acceptance to response
   localparam int unsigned LAT_READ = 2;
   localparam int unsigned LAT_WRITE = 2;
   localparam int unsigned LAT_PARTIAL = 2;
 
-  // holder states
+  // states of the subordinate's held word
   localparam logic [1:0] HOLD_IDLE = 2'd0;
   localparam logic [1:0] HOLD_FILL = 2'd1;
   localparam logic [1:0] HOLD_DIRTY = 2'd2;
@@ -48,108 +45,109 @@ module aly_tcm_bank
     return result;
   endfunction
 
-  // word holders, one per port
-  logic     [    HOLDERS-1:0][            1:0] hold_state_r;
-  logic     [    HOLDERS-1:0][            1:0] hold_state_nxt;
-  logic     [    HOLDERS-1:0][TCM_WORD_AW-1:0] hold_addr_r;
-  logic     [    HOLDERS-1:0][TCM_WORD_AW-1:0] hold_addr_nxt;
-  logic     [    HOLDERS-1:0][     DATA_W-1:0] hold_data_r;
-  logic     [    HOLDERS-1:0][     DATA_W-1:0] hold_data_nxt;
-  logic     [    HOLDERS-1:0][     STRB_W-1:0] hold_mask_r;
-  logic     [    HOLDERS-1:0][     STRB_W-1:0] hold_mask_nxt;
-  logic     [    HOLDERS-1:0]                  hold_ded_r;
-  logic     [    HOLDERS-1:0]                  hold_ded_nxt;
-  logic     [    HOLDERS-1:0][     DATA_W-1:0] hold_wb_data;
+  // the subordinate's held word, for its read-modify-write
+  logic     [            1:0] hold_state_r;
+  logic     [            1:0] hold_state_nxt;
+  logic     [TCM_WORD_AW-1:0] hold_addr_r;
+  logic     [TCM_WORD_AW-1:0] hold_addr_nxt;
+  logic     [     DATA_W-1:0] hold_data_r;
+  logic     [     DATA_W-1:0] hold_data_nxt;
+  logic     [     STRB_W-1:0] hold_mask_r;
+  logic     [     STRB_W-1:0] hold_mask_nxt;
+  logic                       hold_ded_r;
+  logic     [     DATA_W-1:0] hold_wb_data;
+
+  // vector write taken in the subordinate's slot, written to the macro in the next cycle
+  logic                       post_valid_r;
+  logic     [TCM_WORD_AW-1:0] post_addr_r;
+  logic     [     DATA_W-1:0] post_data_r;
+  logic     [            7:0] post_id_r;
+  logic                       post_rsp_r;
+  logic     [            7:0] post_rsp_id_r;
 
   // macro port
-  logic                                        ram_ce;
-  logic                                        ram_we;
-  logic     [TCM_WORD_AW-1:0]                  ram_addr;
-  logic     [     WORD_W-1:0]                  ram_wdata;
-  logic     [     WORD_W-1:0]                  ram_rdata;
-  logic     [     DATA_W-1:0]                  write_word;
-  logic     [      ECC_W-1:0]                  write_check;
+  logic                       ram_ce;
+  logic                       ram_we;
+  logic     [TCM_WORD_AW-1:0] ram_addr;
+  logic     [     WORD_W-1:0] ram_wdata;
+  logic     [     WORD_W-1:0] ram_rdata;
+  logic     [     DATA_W-1:0] write_word;
+  logic     [      ECC_W-1:0] write_check;
 
   // decode of the previous cycle's read
-  logic     [     DATA_W-1:0]                  dec_data;
-  logic                                        dec_sec;
-  logic                                        dec_ded;
+  logic     [     DATA_W-1:0] dec_data;
+  logic                       dec_sec;
+  logic                       dec_ded;
 
   // request selection
-  logic                                        sub_dirty;
-  logic                                        sub_gnt;
-  logic                                        slot_busy;
-  logic                                        vec_busy;
-  logic                                        vec_acc;
-  logic                                        acc;
+  logic                       sub_dirty;
+  logic                       sub_gnt;
+  logic                       slot_busy;
+  logic                       post_ok;
+  logic                       vec_acc;
+  logic                       vec_post;
+  logic                       vec_now;
+  logic                       acc;
   // the held flag of the chosen request is checked on the vector port alone
   /* verilator lint_off UNUSEDSIGNAL */
-  tcm_req_t                                    req;
+  tcm_req_t                   req;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                        req_full;
-  logic     [    HOLDERS-1:0]                  hit;
-  logic     [    HOLDERS-1:0]                  vec_hit;
-  logic     [    HOLDERS-1:0]                  sub_hit;
-  logic     [     DATA_W-1:0]                  vec_word;
-  logic     [     DATA_W-1:0]                  sub_word;
-  logic                                        hit_any;
-  logic                                        hit_index;
-  logic     [            1:0]                  hit_state;
-  logic                                        hit_fill;
-  logic                                        req_read_miss;
-  logic                                        req_read_hit;
-  logic                                        req_rmw;
-  logic                                        req_write_direct;
-  logic                                        req_write_hold;
+  logic                       req_full;
+  logic                       vec_hit;
+  logic                       sub_hit;
+  logic                       hit;
+  logic                       hit_fill;
+  logic                       req_read_miss;
+  logic                       req_read_hit;
+  logic                       req_rmw;
+  logic                       req_write_direct;
+  logic                       req_write_hold;
 
   // write-back
-  logic                                        fill_ok;
-  logic     [    HOLDERS-1:0]                  wb_want;
-  logic     [    HOLDERS-1:0]                  wb_gnt;
-  logic                                        slot_taken;
-  logic                                        wb_any;
-  logic                                        wb_index;
+  logic                       fill_ok;
+  logic                       wb_want;
+  logic                       wb_gnt;
 
   // response pipe
-  logic                                        s1_valid_r;
-  logic                                        s1_side_r;
-  logic                                        s1_we_r;
-  logic                                        s1_full_r;
-  logic     [            7:0]                  s1_id_r;
-  logic     [            1:0]                  s1_src_r;
-  logic                                        s1_holder_r;
-  logic                                        s1_hit_fill_r;
-  logic                                        read_done_r;
-  logic                                        rsp_valid_r;
-  logic                                        rsp_side_r;
-  logic                                        rsp_we_r;
-  logic     [            7:0]                  rsp_id_r;
-  logic     [     DATA_W-1:0]                  rsp_rdata_r;
-  logic                                        rsp_corrected_r;
-  logic                                        rsp_err_r;
-  logic                                        ecc_corrected_r;
-  logic                                        ecc_uncorrected_r;
-  logic     [     DATA_W-1:0]                  rsp_rdata_nxt;
-  logic                                        rsp_err_nxt;
+  logic                       s1_valid_r;
+  logic                       s1_side_r;
+  logic                       s1_we_r;
+  logic                       s1_full_r;
+  logic     [            7:0] s1_id_r;
+  logic     [            1:0] s1_src_r;
+  logic                       s1_hit_fill_r;
+  logic                       read_done_r;
+  logic                       rsp_valid_r;
+  logic                       rsp_side_r;
+  logic                       rsp_we_r;
+  logic     [            7:0] rsp_id_r;
+  logic     [     DATA_W-1:0] rsp_rdata_r;
+  logic                       rsp_corrected_r;
+  logic                       rsp_err_r;
+  logic                       ecc_corrected_r;
+  logic                       ecc_uncorrected_r;
+  logic     [     DATA_W-1:0] rsp_rdata_nxt;
+  logic                       rsp_err_nxt;
 
   // subordinate writes to the macro, reported with the response latency
-  logic                   sub_write;
-  logic [            1:0] sub_wr_valid_r;
-  logic [TCM_WORD_AW-1:0] sub_wr_addr_r   [2];
-  logic [     DATA_W-1:0] sub_wr_data_r   [2];
-  logic                   held_wait;
+  logic                       sub_write;
+  logic     [            1:0] sub_wr_valid_r;
+  logic     [TCM_WORD_AW-1:0] sub_wr_addr_r     [2];
+  logic     [     DATA_W-1:0] sub_wr_data_r     [2];
+  logic                       held_wait;
 
   // a held word's write carries a base read before the subordinate's latest write to it, so it
   // waits until that write has reached the vector side's copy
   always_comb begin
-    held_wait = i_req.held && i_req.we && hold_state_r[SUB] inside {HOLD_FILL, HOLD_DIRTY} &&
-        hold_addr_r[SUB] == i_req.addr;
+    held_wait = i_req.held && i_req.we && hold_state_r inside {HOLD_FILL, HOLD_DIRTY} &&
+        hold_addr_r == i_req.addr;
     for (int unsigned d = 0; d < 2; d++) begin
       if (i_req.held && sub_wr_valid_r[d] && sub_wr_addr_r[d] == i_req.addr) held_wait = 1'b1;
     end
   end
 
-  // a held word's strobes name the store's bytes, its data is the whole word
+  // every vector write is a whole word: a held word's strobes name the store's bytes, its
+  // data is the whole word
   tcm_req_t vec_req;
 
   always_comb begin
@@ -157,69 +155,65 @@ module aly_tcm_bank
     if (i_req.held) vec_req.wstrb = '1;
   end
 
-  // slot and ready
-  assign sub_dirty  = hold_state_r[SUB] == HOLD_DIRTY;
-  assign sub_gnt    = i_rst_n && i_slot && i_sub_req.valid && !sub_dirty;
-  assign slot_busy  = i_slot && (i_sub_req.valid || sub_dirty);
-  assign vec_busy   = hold_state_r[VEC] == HOLD_FILL || hold_state_r[VEC] == HOLD_DIRTY;
-  assign o_ready    = i_rst_n && !slot_busy && !vec_busy && !held_wait;
-  assign vec_acc    = i_req.valid && o_ready;
-  assign acc        = sub_gnt || vec_acc;
-  assign req        = sub_gnt ? i_sub_req : vec_req;
-  assign req_full   = &req.wstrb;
-  assign o_sub_gnt  = sub_gnt;
-  assign o_sub_held = hold_state_r[SUB] == HOLD_FILL || sub_dirty;
+  // compare both ports with the held word before the port is chosen, to keep the compare and
+  // merge off the slot decision
+  assign vec_hit = hold_state_r != HOLD_IDLE && hold_addr_r == i_req.addr;
+  assign sub_hit = hold_state_r != HOLD_IDLE && hold_addr_r == i_sub_req.addr;
 
-  // compare both ports with the held words before the port is chosen, to keep the
-  // compare and merge off the slot decision
-  always_comb begin
-    for (int unsigned h = 0; h < HOLDERS; h++) begin
-      vec_hit[h] = hold_state_r[h] != HOLD_IDLE && hold_addr_r[h] == i_req.addr;
-      sub_hit[h] = hold_state_r[h] != HOLD_IDLE && hold_addr_r[h] == i_sub_req.addr;
-    end
-  end
+  // slot and ready: a vector write meets the slot in the write register, unless the slot's own
+  // access or the held word is the same word; the register takes the macro in the next cycle
+  assign sub_dirty = hold_state_r == HOLD_DIRTY;
+  assign sub_gnt = i_rst_n && i_slot && i_sub_req.valid && !sub_dirty;
+  assign slot_busy = i_slot && (i_sub_req.valid || sub_dirty);
+  assign post_ok = i_req.we && !vec_hit && !(i_sub_req.valid && i_sub_req.addr == i_req.addr);
+  assign o_ready = i_rst_n && !post_valid_r && !held_wait && (!slot_busy || post_ok);
+  assign vec_acc = i_req.valid && o_ready;
+  assign vec_post = vec_acc && slot_busy;
+  assign vec_now = vec_acc && !slot_busy;
+  assign acc = sub_gnt || vec_now;
+  assign req = sub_gnt ? i_sub_req : vec_req;
+  assign req_full = &req.wstrb;
+  assign o_sub_gnt = sub_gnt;
+  assign o_sub_held = hold_state_r == HOLD_FILL || sub_dirty;
 
-  assign vec_word         = merge(hold_data_r[vec_hit[SUB]], vec_req.wdata, vec_req.wstrb);
-  assign sub_word         = merge(hold_data_r[sub_hit[SUB]], i_sub_req.wdata, i_sub_req.wstrb);
-  assign hit              = sub_gnt ? sub_hit : vec_hit;
+  assign hit = sub_gnt ? sub_hit : vec_hit;
+  assign hit_fill = hit && hold_state_r == HOLD_FILL;
 
-  assign hit_any          = |hit;
-  assign hit_index        = hit[SUB];
-  assign hit_state        = hold_state_r[hit_index];
-  assign hit_fill         = hit_any && hit_state == HOLD_FILL;
-
-  assign req_read_miss    = acc && !req.we && !hit_any;
-  assign req_read_hit     = acc && !req.we && hit_any;
-  assign req_rmw          = acc && req.we && !req_full && !hit_any;
-  assign req_write_direct = acc && req.we && (hit_any ? hit_state == HOLD_CLEAN : req_full);
-  assign req_write_hold   = acc && req.we && hit_any && hit_state != HOLD_CLEAN;
+  assign req_read_miss = acc && !req.we && !hit;
+  assign req_read_hit = acc && !req.we && hit;
+  assign req_rmw = sub_gnt && req.we && !req_full && !hit;
+  assign req_write_direct = acc && req.we && (hit ? hold_state_r == HOLD_CLEAN : req_full);
+  assign req_write_hold = acc && req.we && hit && hold_state_r != HOLD_CLEAN;
 
   // a fill survives a double-bit error only when a full write covers it in the same cycle
-  assign fill_ok          = !dec_ded || (acc && req.we && req_full && hit_fill);
+  assign fill_ok = !dec_ded || (acc && req.we && req_full && hit_fill);
+
+  assign hold_wb_data = hold_state_r == HOLD_FILL ? merge(
+      dec_data, hold_data_r, hold_mask_r
+  ) : hold_data_r;
+  assign wb_want = hold_state_r == HOLD_DIRTY || (hold_state_r == HOLD_FILL && fill_ok && i_rst_n);
+
+  // port order: subordinate slot, write register, vector request, subordinate write-back
+  assign wb_gnt = wb_want && !sub_gnt && !post_valid_r && !vec_now;
+
+  // macro access
+  assign ram_ce = post_valid_r || wb_gnt || req_read_miss || req_rmw || req_write_direct;
+  assign ram_we = post_valid_r || wb_gnt || req_write_direct;
+  assign ram_addr = post_valid_r ? post_addr_r : wb_gnt ? hold_addr_r : req.addr;
 
   always_comb begin
-    for (int unsigned h = 0; h < HOLDERS; h++) begin
-      hold_wb_data[h] = hold_state_r[h] == HOLD_FILL ?
-          merge(dec_data, hold_data_r[h], hold_mask_r[h]) : hold_data_r[h];
-      wb_want[h] = hold_state_r[h] == HOLD_DIRTY ||
-          (hold_state_r[h] == HOLD_FILL && fill_ok && i_rst_n);
+    if (post_valid_r) begin
+      write_word = post_data_r;
+    end else if (wb_gnt) begin
+      write_word = hold_wb_data;
+    end else if (sub_gnt) begin
+      write_word = merge(hold_data_r, i_sub_req.wdata, i_sub_req.wstrb);
+    end else begin
+      write_word = vec_req.wdata;
     end
   end
 
-  // port order: subordinate slot, vector write-back, vector request, subordinate write-back
-  assign slot_taken = i_slot && (sub_gnt || sub_dirty);
-  assign wb_gnt[VEC] = wb_want[VEC] && !slot_taken;
-  assign wb_gnt[SUB] = wb_want[SUB] && !sub_gnt && !wb_gnt[VEC] && !vec_acc;
-  assign wb_any = |wb_gnt;
-  assign wb_index = wb_gnt[SUB];
-
-  // macro access
-  assign ram_ce = wb_any || req_read_miss || req_rmw || req_write_direct;
-  assign ram_we = wb_any || req_write_direct;
-  assign ram_addr = wb_any ? hold_addr_r[wb_index] : req.addr;
-  assign write_word = wb_any ? hold_wb_data[wb_index] : sub_gnt ? sub_word : vec_word;
-
-  assign sub_write = ram_we && (wb_gnt[SUB] || (sub_gnt && req_write_direct));
+  assign sub_write = wb_gnt || (sub_gnt && req_write_direct);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -261,56 +255,56 @@ module aly_tcm_bank
       .o_uncorrectable(dec_ded)
   );
 
-  // holder update
+  // held word update
   always_comb begin
     hold_state_nxt = hold_state_r;
     hold_addr_nxt  = hold_addr_r;
     hold_data_nxt  = hold_data_r;
     hold_mask_nxt  = hold_mask_r;
-    hold_ded_nxt   = hold_ded_r;
-    for (int unsigned h = 0; h < HOLDERS; h++) begin
-      case (hold_state_r[h])
-        HOLD_FILL: begin
-          hold_data_nxt[h] = hit[h] && acc && req.we ?
-              merge(hold_wb_data[h], req.wdata, req.wstrb) : hold_wb_data[h];
-          hold_ded_nxt[h] = dec_ded;
-          if (!fill_ok) begin
-            hold_state_nxt[h] = HOLD_IDLE;
-          end else if (wb_gnt[h]) begin
-            hold_state_nxt[h] = HOLD_CLEAN;
-          end else begin
-            hold_state_nxt[h] = HOLD_DIRTY;
-          end
+    case (hold_state_r)
+      HOLD_FILL: begin
+        hold_data_nxt = hit && acc && req.we ? merge(hold_wb_data, req.wdata, req.wstrb) :
+            hold_wb_data;
+        if (!fill_ok) begin
+          hold_state_nxt = HOLD_IDLE;
+        end else if (wb_gnt) begin
+          hold_state_nxt = HOLD_CLEAN;
+        end else begin
+          hold_state_nxt = HOLD_DIRTY;
         end
-        HOLD_DIRTY: begin
-          if (hit[h] && acc && req.we) begin
-            hold_data_nxt[h] = merge(hold_data_r[h], req.wdata, req.wstrb);
-          end
-          if (wb_gnt[h]) begin
-            hold_state_nxt[h] = HOLD_CLEAN;
-          end
+      end
+      HOLD_DIRTY: begin
+        if (hit && acc && req.we) begin
+          hold_data_nxt = merge(hold_data_r, req.wdata, req.wstrb);
         end
-        default: begin
-          if (req_rmw && sub_gnt == (h == SUB)) begin
-            hold_state_nxt[h] = HOLD_FILL;
-            hold_addr_nxt[h]  = req.addr;
-            hold_data_nxt[h]  = req.wdata;
-            hold_mask_nxt[h]  = req.wstrb;
-          end else if (hit[h] && acc && req.we) begin
-            hold_data_nxt[h] = merge(hold_data_r[h], req.wdata, req.wstrb);
-          end
+        if (wb_gnt) begin
+          hold_state_nxt = HOLD_CLEAN;
         end
-      endcase
-    end
+      end
+      default: begin
+        if (req_rmw) begin
+          hold_state_nxt = HOLD_FILL;
+          hold_addr_nxt  = req.addr;
+          hold_data_nxt  = req.wdata;
+          hold_mask_nxt  = req.wstrb;
+        end else if (hit && acc && req.we) begin
+          hold_data_nxt = merge(hold_data_r, req.wdata, req.wstrb);
+        end
+      end
+    endcase
   end
 
-  // a dirty word is written back in the first reset cycle, since its write-back
-  // request does not depend on the reset
+  // a dirty word and the write register are written in the first reset cycle, since their
+  // macro writes do not depend on the reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hold_state_r <= '{default: HOLD_IDLE};
+      hold_state_r <= HOLD_IDLE;
+      post_valid_r <= 1'b0;
+      post_rsp_r   <= 1'b0;
     end else begin
       hold_state_r <= hold_state_nxt;
+      post_valid_r <= vec_post;
+      post_rsp_r   <= post_valid_r;
     end
   end
 
@@ -318,7 +312,13 @@ module aly_tcm_bank
     hold_addr_r <= hold_addr_nxt;
     hold_data_r <= hold_data_nxt;
     hold_mask_r <= hold_mask_nxt;
-    hold_ded_r  <= hold_ded_nxt;
+    hold_ded_r  <= dec_ded;
+    if (vec_post) begin
+      post_addr_r <= i_req.addr;
+      post_data_r <= vec_req.wdata;
+      post_id_r   <= i_req.id;
+    end
+    post_rsp_id_r <= post_id_r;
   end
 
   // access stage
@@ -337,7 +337,6 @@ module aly_tcm_bank
     s1_we_r       <= req.we;
     s1_full_r     <= req_full;
     s1_id_r       <= req.id;
-    s1_holder_r   <= hit_index;
     s1_hit_fill_r <= hit_fill;
     if (req_read_miss || req_rmw) begin
       s1_src_r <= SRC_MACRO;
@@ -361,9 +360,9 @@ module aly_tcm_bank
           end
         end
         SRC_HOLDER: begin
-          rsp_err_nxt = s1_hit_fill_r && hold_ded_r[s1_holder_r] && !(s1_we_r && s1_full_r);
+          rsp_err_nxt = s1_hit_fill_r && hold_ded_r && !(s1_we_r && s1_full_r);
           if (!s1_we_r) begin
-            rsp_rdata_nxt = hold_data_r[s1_holder_r];
+            rsp_rdata_nxt = hold_data_r;
           end
         end
         default: ;
@@ -398,13 +397,15 @@ module aly_tcm_bank
     rsp_rdata_r <= rsp_rdata_nxt;
   end
 
+  // a write taken into the register answers with the same latency as one taken by the macro;
+  // the slot's own access then answers on the subordinate side
   always_comb begin
-    o_rsp.valid         = i_rst_n && rsp_valid_r && !rsp_side_r;
-    o_rsp.we            = rsp_we_r;
-    o_rsp.id            = rsp_id_r;
-    o_rsp.rdata         = rsp_rdata_r;
-    o_rsp.corrected     = rsp_corrected_r;
-    o_rsp.err           = rsp_err_r;
+    o_rsp.valid         = i_rst_n && ((rsp_valid_r && !rsp_side_r) || post_rsp_r);
+    o_rsp.we            = post_rsp_r || rsp_we_r;
+    o_rsp.id            = post_rsp_r ? post_rsp_id_r : rsp_id_r;
+    o_rsp.rdata         = post_rsp_r ? '0 : rsp_rdata_r;
+    o_rsp.corrected     = !post_rsp_r && rsp_corrected_r;
+    o_rsp.err           = !post_rsp_r && rsp_err_r;
     o_rsp.sub_we        = i_rst_n && sub_wr_valid_r[1];
     o_rsp.sub_addr      = sub_wr_addr_r[1];
     o_rsp.sub_wdata     = sub_wr_data_r[1];
@@ -424,56 +425,59 @@ module aly_tcm_bank
 
   // one macro access per cycle
   a_one_access :
-  assert property (@(posedge i_clk) $onehot0({sub_gnt, vec_acc, wb_gnt[VEC], wb_gnt[SUB]}));
+  assert property (@(posedge i_clk) $onehot0({sub_gnt, vec_now, post_valid_r, wb_gnt}));
 
   // slot ownership
   a_sub_in_slot :
   assert property (@(posedge i_clk) sub_gnt |-> i_slot);
   a_vec_not_in_claimed_slot :
-  assert property (@(posedge i_clk) vec_acc |-> !(i_slot && i_sub_req.valid));
+  assert property (@(posedge i_clk) vec_now |-> !(i_slot && i_sub_req.valid));
   a_req_valid :
   assert property (@(posedge i_clk) acc |-> req.valid);
   a_no_accept_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !acc);
+  assert property (@(posedge i_clk) !i_rst_n |-> !acc && !vec_post);
 
-  // held words are distinct and fill one at a time
-  a_distinct_words :
+  // the vector side writes whole words only, so it never starts a read-modify-write
+  a_vec_whole_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hold_state_r[VEC] != HOLD_IDLE && hold_state_r[SUB] != HOLD_IDLE
-      |-> hold_addr_r[VEC] != hold_addr_r[SUB]);
-  a_one_fill :
+      i_req.valid && i_req.we |-> i_req.held || &i_req.wstrb);
+
+  // the write register holds another word than the slot's access and the held word, and it
+  // is written in the cycle after the slot, which is never a slot of this bank
+  a_post_other_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(hold_state_r[VEC] == HOLD_FILL && hold_state_r[SUB] == HOLD_FILL));
+      vec_post |-> i_req.we && !vec_hit && !(i_sub_req.valid && i_sub_req.addr == i_req.addr));
+  a_post_off_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) post_valid_r |-> !i_slot);
+  a_post_rsp_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      post_rsp_r |-> !(rsp_valid_r && !rsp_side_r));
+
+  // the held word fills only after its read, never in a slot
   a_fill_after_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hold_state_r[VEC] == HOLD_FILL || hold_state_r[SUB] == HOLD_FILL |-> read_done_r);
+      hold_state_r == HOLD_FILL |-> read_done_r);
   a_sub_fill_off_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hold_state_r[SUB] == HOLD_FILL |-> !i_slot);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_state_r == HOLD_FILL |-> !i_slot);
 
   // a request never reaches the macro copy of a word held ahead of it
   a_rmw_atomic :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      acc && ram_ce |-> !(hit_any && hit_state inside {HOLD_FILL, HOLD_DIRTY}));
+      acc && ram_ce |-> !(hit && hold_state_r inside {HOLD_FILL, HOLD_DIRTY}));
   a_rmw_start_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      req_rmw |-> !(hold_state_r[sub_gnt] inside {HOLD_FILL, HOLD_DIRTY}));
+      req_rmw |-> !(hold_state_r inside {HOLD_FILL, HOLD_DIRTY}));
 
-  // both words are never dirty together, so the first reset cycle writes back the dirty one
-  a_one_dirty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(hold_state_r[VEC] == HOLD_DIRTY && hold_state_r[SUB] == HOLD_DIRTY));
+  // the first reset cycle writes the dirty word or the write register, never both are due
+  a_one_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(post_valid_r && sub_dirty));
   a_dirty_written_in_reset :
-  assert property (@(posedge i_clk)
-      !i_rst_n && (hold_state_r[VEC] == HOLD_DIRTY || sub_dirty) |-> wb_any);
+  assert property (@(posedge i_clk) !i_rst_n && (sub_dirty || post_valid_r) |-> ram_we);
 
-  // held words are written back in bounded time
-  a_vec_dirty_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hold_state_r[VEC] == HOLD_DIRTY |=> hold_state_r[VEC] != HOLD_DIRTY);
+  // the held word is written back in its slot at the latest
   a_sub_dirty_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hold_state_r[SUB] == HOLD_DIRTY && i_slot |=> hold_state_r[SUB] != HOLD_DIRTY);
+      sub_dirty && i_slot |=> hold_state_r != HOLD_DIRTY);
 
   // a held word is written whole, and never while the subordinate's copy is newer
   a_held_write :
@@ -492,6 +496,8 @@ module aly_tcm_bank
   a_lat_partial :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       acc && req.we && !req_full |-> ##LAT_PARTIAL rsp_valid_r);
+  a_lat_post :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vec_post |-> ##LAT_WRITE o_rsp.valid);
 
   // response fields are clear between responses
   a_rsp_side_valid :

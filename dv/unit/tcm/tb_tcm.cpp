@@ -190,10 +190,11 @@ class Bench {
   // vector side
   VecCfg vcfg_;
   std::deque<VecExp> vq_[kBanks];
-  int64_t last_partial_[kBanks];
+  int64_t last_post_[kBanks];
   uint64_t vec_accepts_ = 0;
   uint64_t vec_stalls_slot_ = 0;
-  uint64_t vec_stalls_rmw_ = 0;
+  uint64_t vec_stalls_post_ = 0;
+  uint64_t vec_stalls_held_ = 0;
 
   // subordinate side
   AxiCfg acfg_;
@@ -209,9 +210,8 @@ class Bench {
   uint64_t seen_corrected_ = 0, seen_uncorrected_ = 0;
 
   // coverage of port interleavings on one word
-  std::map<uint32_t, int64_t> vec_partial_at_, sub_partial_at_, sub_write_at_;
-  uint64_t cov_sub_in_vec_rmw_ = 0, cov_vec_in_sub_rmw_ = 0, cov_vec_read_in_sub_rmw_ = 0;
-  uint64_t cov_offset_[17] = {};
+  std::map<uint32_t, int64_t> sub_partial_at_, sub_write_at_;
+  uint64_t cov_vec_in_sub_rmw_ = 0, cov_vec_read_in_sub_rmw_ = 0, cov_post_ = 0, cov_held_after_sub_ = 0;
   uint64_t cov_start_[2][8] = {};
 
   // error reporting
@@ -269,8 +269,16 @@ class Bench {
     int addr = 0;
     uint64_t wdata = 0;
     uint8_t wstrb = 0;
+    bool held = false;
   } directed_[kBanks];
-  void vec_op(int b, bool we, int addr, uint64_t wdata, uint8_t wstrb);
+  void vec_op(int b, bool we, int addr, uint64_t wdata, uint8_t wstrb, bool held = false);
+  // a held word's write carries the whole word: memory's value under the new bytes
+  uint64_t held_word(int b, int addr, uint64_t wdata, uint8_t strb) const {
+    uint64_t word = model_.word(uint32_t(addr) * 8 + b);
+    for (int i = 0; i < 8; i++)
+      if ((strb >> i) & 1) word = (word & ~(0xffULL << (8 * i))) | (wdata & (0xffULL << (8 * i)));
+    return word;
+  }
 
   // a vector request presented in the cycle after a subordinate write grant to a word,
   // so it meets the subordinate read-modify-write between its read and its write
@@ -351,8 +359,10 @@ void Bench::drive() {
       top_->req_valid[b] = 1;
       top_->req_we[b] = directed_[b].we;
       top_->req_addr[b] = directed_[b].addr;
-      top_->req_wdata[b] = directed_[b].wdata;
+      top_->req_wdata[b] = directed_[b].held ? held_word(b, directed_[b].addr, directed_[b].wdata, directed_[b].wstrb)
+                                             : directed_[b].wdata;
       top_->req_wstrb[b] = directed_[b].wstrb;
+      top_->req_held[b] = directed_[b].held;
       top_->req_id[b] = uint8_t(rnd(256));
     }
   }
@@ -369,12 +379,15 @@ void Bench::drive_vector_random() {
     bool we = r >= vcfg_.p_read;
     bool full = r < vcfg_.p_read + vcfg_.p_full;
     int addr = chance(vcfg_.p_hot) ? int(rnd(vcfg_.hot_words)) : int(rnd(kWords));
+    // the vector side writes whole words: full ones, or held words with their pending bytes
     uint8_t strb = full ? 0xff : uint8_t(rnd(255));
     if (we && !full && strb == 0) strb = 1;
+    uint64_t wdata = rng_();
     top_->req_we[b] = we;
     top_->req_addr[b] = addr;
-    top_->req_wdata[b] = rng_();
+    top_->req_wdata[b] = we && !full ? held_word(b, addr, wdata, strb) : wdata;
     top_->req_wstrb[b] = we ? strb : uint8_t(rnd(256));
+    top_->req_held[b] = we && !full;
     top_->req_id[b] = uint8_t(rnd(256));
   }
 }
@@ -405,17 +418,20 @@ void Bench::sample() {
     bool valid = top_->req_valid[b];
     bool ready = top_->ready[b];
     if (valid && !ready) {
-      // the only allowed stalls: the bank's subordinate slot, and the write slot of
-      // this port's own read-modify-write, pushed back by one when a slot intervenes
+      // the only allowed stalls: the bank's subordinate slot, the cycle after a write taken in
+      // the slot, and a held word's write right after a subordinate write to its word
       bool slot_now = slot() == b;
-      bool rmw = last_partial_[b] == int64_t(now_) - 1 ||
-                 (last_partial_[b] == int64_t(now_) - 2 && int((now_ - 1 - slot_base_) & 7) == b);
+      bool post = last_post_[b] == int64_t(now_) - 1;
+      auto sw = sub_write_at_.find(uint32_t(top_->req_addr[b]) * 8 + b);
+      bool held = top_->req_held[b] && sw != sub_write_at_.end() && int64_t(now_) - sw->second <= 16;
       if (slot_now)
         vec_stalls_slot_++;
-      else if (rmw)
-        vec_stalls_rmw_++;
+      else if (post)
+        vec_stalls_post_++;
+      else if (held)
+        vec_stalls_held_++;
       else
-        fail("bank %d vector request stalled outside its slot and write slot", b);
+        fail("bank %d vector request stalled outside its slot, write register and held-word wait", b);
     }
     if (valid && ready) vec_accept(b);
   }
@@ -467,31 +483,18 @@ void Bench::vec_accept(int b) {
     if (macro_read && f == 1) exp_corrected_++;
     if (macro_read && f == 2) exp_uncorrected_++;
   } else {
-    uint8_t strb = top_->req_wstrb[b];
+    // a vector write reads nothing and writes the whole word, a held word's base included
     uint64_t wdata = top_->req_wdata[b];
-    bool full = strb == 0xff;
-    if (!full) {
-      e.err = f == 2;
-      e.corrected = f == 1;
-      if (macro_read && f == 1) exp_corrected_++;
-      if (macro_read && f == 2) exp_uncorrected_++;
-      last_partial_[b] = int64_t(now_);
-      vec_partial_at_[e.sel] = int64_t(now_);
-      auto sw = sub_write_at_.find(e.sel);
-      if (sw != sub_write_at_.end() && int64_t(now_) - sw->second <= 8) cov_offset_[8 - (int64_t(now_) - sw->second)]++;
-      auto it = sub_partial_at_.find(e.sel);
-      if (it != sub_partial_at_.end()) {
-        int64_t d = int64_t(now_) - it->second;
-        if (d >= 1 && d <= 8) cov_vec_in_sub_rmw_++;
-      }
+    for (int i = 0; i < 8; i++) e.old.push_back({e.sel * 8 + i, model_.mem[e.sel * 8 + i]});
+    model_.write(e.sel, wdata, 0xff);
+    if (slot() == b) {
+      last_post_[b] = int64_t(now_);
+      cov_post_++;
     }
-    if (!e.err) {
-      for (int i = 0; i < 8; i++)
-        if ((strb >> i) & 1) e.old.push_back({e.sel * 8 + i, model_.mem[e.sel * 8 + i]});
-      model_.write(e.sel, wdata, strb);
-    }
+    auto sw = sub_write_at_.find(e.sel);
+    if (top_->req_held[b] && sw != sub_write_at_.end() && int64_t(now_) - sw->second <= 8) cov_held_after_sub_++;
     auto it = sub_partial_at_.find(e.sel);
-    if (full && it != sub_partial_at_.end()) {
+    if (it != sub_partial_at_.end()) {
       int64_t d = int64_t(now_) - it->second;
       if (d >= 1 && d <= 8) cov_vec_in_sub_rmw_++;
     }
@@ -548,8 +551,8 @@ void Bench::vec_check_rsp(int b) {
   }
 }
 
-void Bench::vec_op(int b, bool we, int addr, uint64_t wdata, uint8_t wstrb) {
-  directed_[b] = {true, we, addr, wdata, wstrb};
+void Bench::vec_op(int b, bool we, int addr, uint64_t wdata, uint8_t wstrb, bool held) {
+  directed_[b] = {true, we, addr, wdata, wstrb, held};
   for (int i = 0; i < 64 && directed_[b].active; i++) step();
   if (directed_[b].active) fail("directed vector request on bank %d never accepted", b);
   directed_[b].active = false;
@@ -799,7 +802,7 @@ void Bench::sub_grant(int b) {
       hook_.armed = false;
       bool we = hook_.kind != 0;
       uint8_t strb = hook_.kind == 2 ? 0xff : 0xa5;
-      directed_[b] = {true, we, addr, rng_(), uint8_t(we ? strb : 0)};
+      directed_[b] = {true, we, addr, rng_(), uint8_t(we ? strb : 0), hook_.kind == 1};
       hooked_[b] = true;
     }
     if (sub_ww_.empty()) {
@@ -820,12 +823,6 @@ void Bench::sub_grant(int b) {
       sub_partial_at_[sel] = int64_t(now_);
     }
     sub_write_at_[sel] = int64_t(now_);
-    auto it = vec_partial_at_.find(sel);
-    if (it != vec_partial_at_.end()) {
-      int64_t d = int64_t(now_) - it->second;
-      if (d <= 8) cov_offset_[d + 8]++;
-      if (d >= 1 && d <= 2) cov_sub_in_vec_rmw_++;
-    }
     if (ded) {
       w.txn->exp_slverr = true;
     } else {
@@ -886,7 +883,7 @@ void Bench::reset(int n) {
   cycles(n);
   in_reset_ = false;
   slot_base_ = now_;
-  for (int b = 0; b < kBanks; b++) last_partial_[b] = -100;
+  for (int b = 0; b < kBanks; b++) last_post_[b] = -100;
 }
 
 bool Bench::idle() const {
@@ -1037,7 +1034,7 @@ void Bench::ph_ecc() {
     uint64_t off = uint64_t(sel) * 8;
     switch (op) {
       case 0: vec_op(b, false, addr, 0, 0); break;
-      case 1: vec_op(b, true, addr, rng_(), uint8_t(1 + rnd(254))); break;
+      case 1: vec_op(b, true, addr, rng_(), uint8_t(1 + rnd(254)), true); break;
       case 2: vec_op(b, true, addr, rng_(), 0xff); break;
       case 3: queue_txn(make_txn(false, kBase + off - 8, 2, 3, kIncr)); break;
       case 4: {
@@ -1093,9 +1090,8 @@ void Bench::ph_ecc() {
   if (exp_c == 0 || exp_u == 0) fail("ECC phase produced no events");
 }
 
-// point both held words of a bank at scratch words, so the next access reads the macro
+// point the subordinate's held word at a scratch word, so the next access reads the macro
 void Bench::flush_held(int b) {
-  vec_op(b, true, kWords - 1, rng_(), 0x0f);
   auto t = make_txn(true, kBase + (uint64_t(kWords - 2) * 8 + b) * 8 + 1, 0, 0, kIncr);
   t->wstrb[0] = t->beats[0].lanes;
   queue_txn(t);
@@ -1166,7 +1162,8 @@ void Bench::ph_reset() {
       do addr = int(rnd(kWords));
       while (model_.word_unsure(uint32_t(addr) * 8 + b));
       bool we = chance(0.5);
-      directed_[b] = {true, we, addr, rng_(), uint8_t(we ? (chance(0.5) ? 0xff : 0x3c) : 0)};
+      bool full = chance(0.5);
+      directed_[b] = {true, we, addr, rng_(), uint8_t(we ? (full ? 0xff : 0x3c) : 0), we && !full};
     }
     uint64_t off;
     do off = rnd(kBytes) & ~7ULL;
@@ -1212,7 +1209,7 @@ void Bench::ph_final_compare() {
 }
 
 int Bench::run() {
-  for (int b = 0; b < kBanks; b++) last_partial_[b] = -100;
+  for (int b = 0; b < kBanks; b++) last_post_[b] = -100;
   top_->clk = 0;
   top_->rst_n = 0;
   top_->eval();
@@ -1255,15 +1252,12 @@ int Bench::run() {
   phase("reset under traffic", &Bench::ph_reset);
   phase("final memory compare", &Bench::ph_final_compare);
 
-  bool cov_ok = cov_sub_in_vec_rmw_ && cov_vec_in_sub_rmw_ && cov_vec_read_in_sub_rmw_;
-  std::printf("seed %llu coverage: sub write inside vector rmw %llu, vector write inside sub rmw %llu, "
-              "vector read inside sub rmw %llu\n",
-              (unsigned long long)seed_, (unsigned long long)cov_sub_in_vec_rmw_,
-              (unsigned long long)cov_vec_in_sub_rmw_, (unsigned long long)cov_vec_read_in_sub_rmw_);
-  std::printf("seed %llu sub grant offset from vector rmw on the same word:", (unsigned long long)seed_);
-  for (int d = 0; d < 17; d++) std::printf(" %+d:%llu", d - 8, (unsigned long long)cov_offset_[d]);
-  std::printf("\n");
-  for (int d = 0; d < 17; d++) cov_ok = cov_ok && (d == 8 || cov_offset_[d]);
+  bool cov_ok = cov_vec_in_sub_rmw_ && cov_vec_read_in_sub_rmw_ && cov_post_ && cov_held_after_sub_;
+  std::printf("seed %llu coverage: vector write inside sub rmw %llu, vector read inside sub rmw %llu, "
+              "vector write in the slot %llu, held-word write after a sub write %llu\n",
+              (unsigned long long)seed_, (unsigned long long)cov_vec_in_sub_rmw_,
+              (unsigned long long)cov_vec_read_in_sub_rmw_, (unsigned long long)cov_post_,
+              (unsigned long long)cov_held_after_sub_);
   std::printf("seed %llu burst start slot offsets (read/write):", (unsigned long long)seed_);
   for (int k = 0; k < 8; k++) {
     std::printf(" %d:%llu/%llu", k, (unsigned long long)cov_start_[0][k], (unsigned long long)cov_start_[1][k]);
@@ -1276,10 +1270,12 @@ int Bench::run() {
   } else {
     passed_++;
   }
-  std::printf("seed %llu stats: %llu vector accepts, stalls %llu in slot and %llu for rmw, %llu axi reads, "
+  std::printf("seed %llu stats: %llu vector accepts, stalls %llu in slot, %llu after a write in the slot and %llu "
+              "for held words, %llu axi reads, "
               "%llu axi writes, worst subordinate slot wait %d cycles\n",
               (unsigned long long)seed_, (unsigned long long)vec_accepts_, (unsigned long long)vec_stalls_slot_,
-              (unsigned long long)vec_stalls_rmw_, (unsigned long long)axi_reads_done_,
+              (unsigned long long)vec_stalls_post_, (unsigned long long)vec_stalls_held_,
+              (unsigned long long)axi_reads_done_,
               (unsigned long long)axi_writes_done_, max_sub_wait_);
   top_->final();
   if (errors_ > 20) std::printf("seed %llu: %d errors, first 20 shown\n", (unsigned long long)seed_, errors_);

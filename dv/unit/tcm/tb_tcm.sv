@@ -10,6 +10,7 @@ module tb_tcm
     input  logic [TCM_WORD_AW-1:0] req_addr     [TCM_BANKS],
     input  logic [           63:0] req_wdata    [TCM_BANKS],
     input  logic [            7:0] req_wstrb    [TCM_BANKS],
+    input  logic                   req_held     [TCM_BANKS],
     input  logic [            7:0] req_id       [TCM_BANKS],
     output logic                   ready        [TCM_BANKS],
     output logic                   rsp_valid    [TCM_BANKS],
@@ -74,7 +75,7 @@ module tb_tcm
     assign req[b].wdata     = req_wdata[b];
     assign req[b].wstrb     = req_wstrb[b];
     assign req[b].id        = req_id[b];
-    assign req[b].held      = 1'b0;
+    assign req[b].held      = req_held[b];
     assign ready[b]         = ready_vec[b];
     assign rsp_valid[b]     = rsp[b].valid;
     assign rsp_we[b]        = rsp[b].we;
