@@ -14,7 +14,9 @@ package aly_agu_pkg;
   localparam int unsigned SDQ_DEPTH = 16;
   localparam int unsigned ALQ_DEPTH = 8;
   localparam int unsigned RSP_PORTS = TCM_BANKS + 2;
-  localparam int unsigned CNT_W = 7;
+  // elements of one store between push and answer: the store data queue, every bank queue word
+  // with up to AGU_SLOTS elements merged into it and every held word at its merge limit (528)
+  localparam int unsigned CNT_W = 10;
   localparam int unsigned READS_W = 9;
   localparam int unsigned JOIN_W = 3;
   localparam int unsigned HOLD_WORDS = 4;
