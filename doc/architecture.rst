@@ -253,6 +253,18 @@ cycle in element order. The second stage checks every active element against the
 PMP, its alignment to EEW and the 40-bit address range, and routes it to the TCM
 or to AXI.
 
+A memory op covers one chunk, 32 bytes of the wider of the data and index EEW, and
+carries the chunk number, and the fields of a segment chunk follow each other from
+field 0. An indexed access sends only the chunks that hold an active element. Once
+v0 is final the window moves from a chunk straight to the next chunk with an active
+element, and a first chunk without one is passed over in a cycle that takes no
+issue slot. The last field of the last such chunk carries the last flag, and a
+destination EG counts as written when no later op that is sent writes it. An
+indexed access with no active element still sends one op without enabled elements,
+because the memory pipeline reports completion at the last op. Unit-stride,
+strided, whole-register and mask accesses send every chunk, and the address
+generator passes a strided op without an active element in one cycle.
+
 TCM requests enter per-bank queues, up to four per cycle. A load request enters a
 queue only with a reserved slot in the hold buffer, so a queued request never waits
 for buffer space. Each bank serves one request per cycle through the pipeline:
@@ -260,15 +272,29 @@ queue, SRAM access, registered SECDED decode, EG assembly, realignment register,
 register write. A single-bit error is corrected and counted. A double-bit error
 becomes an access fault on that element.
 
+Segment accesses go by segment. The window sends one op per field for each group
+of segments, and the address generator collects the field ops of a group before it
+walks the group segment by segment. Each beat carries the words of one segment, up
+to four, so a segment requests once per 64-bit word that it touches and uses each
+bank at most once. A store merges the fields of a segment into each word before the
+write. A load word counts on the hold-buffer entry of the group's first field, and
+the load unit writes each field of the word into the entry of that field, so the
+group's fields are written back one register group after another once all its words
+have returned. A group of eight fields fills the eight-entry hold buffer, and its
+walk starts only when the group before it has been written. A word below EEW 64 is
+checked per 4-byte half, which no PMP boundary splits, so a fault is found at the
+first field of the failing half. A fault stops the access at that field. The fields
+before it in the same segment are performed, and vstart is the segment index. On AXI
+a load word is read as the smallest aligned transfer that holds its bytes, which can
+include bytes of the word outside the segment.
+
 Stores read their data through the normal port allocation and hold checked
 element writes in the store data queue until the store may write memory.
 Unit-stride stores merge into whole words, so only the first and last words of a
-run need a read of their word. Segment stores gather the fields of a chunk first
-and then write segment by segment, one request per 64-bit word that a segment
-touches, so a segment uses each bank at most once. Segment loads still request once
-per field. Consecutive TCM elements of one store that land in the same word leave
-the store data queue as one write, the later element's bytes winning. AXI elements
-are never merged, so a device register sees one access per active element.
+run need a read of their word. Consecutive TCM elements of one store that land in
+the same word leave the store data queue as one write, the later element's bytes
+winning. AXI elements are never merged, so a device register sees one access per
+active element.
 
 Partial-word writes are pipelined. Each bank holds up to four words of the store
 being written (``aly_store_hold``): the base, which is memory's value and which

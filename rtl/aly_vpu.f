@@ -31,6 +31,7 @@ rtl/core/aly_fpu_red.sv
 rtl/core/aly_fpu_rec7_table.sv
 rtl/core/aly_ibuf.sv
 rtl/core/aly_issue_seq.sv
+rtl/core/aly_window_skip.sv
 rtl/core/aly_mul.sv
 rtl/core/aly_mul_cluster.sv
 rtl/core/aly_mul_tree.sv
@@ -47,9 +48,15 @@ rtl/core/aly_vrf.sv
 rtl/core/aly_vrf_lane.sv
 rtl/core/aly_window.sv
 rtl/core/aly_window_elem.sv
+rtl/core/aly_window_issue.sv
+rtl/core/aly_window_retire.sv
 rtl/core/aly_window_uq.sv
 rtl/core/aly_wp1_arb.sv
 rtl/core/aly_wresv.sv
+rtl/mem/aly_agu_seg.sv
+rtl/mem/aly_agu_check.sv
+rtl/mem/aly_agu_unit.sv
+rtl/mem/aly_agu_elem.sv
 rtl/mem/aly_agu.sv
 rtl/mem/aly_axi.sv
 rtl/mem/aly_store_hold.sv
