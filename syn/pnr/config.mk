@@ -12,13 +12,15 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# the TCM bank holds two 2048x39 macros
+# the TCM bank holds two 2048x39 macros, each 20.3 by 166.6 um, so its core is sized
+# by hand: a core from the utilization alone is square and too short for them
 ifeq ($(UNIT),aly_tcm_bank)
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
-export CORE_UTILIZATION = 30
+export DIE_AREA = 0 0 100 185
+export CORE_AREA = 4 4 96 181
 else
 export CORE_UTILIZATION = 50
 endif

@@ -1,13 +1,21 @@
-# worst setup and hold slack of a routed unit at each corner, wires from the global routes
+# worst setup and hold slack of a routed unit at each corner with wires from the global
+# routes, port constraints and unrouted nets, written to corners.rpt for report.py
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 estimate_parasitics -global_routing
 
+set report [open $::env(REPORTS_DIR)/corners.rpt w]
 foreach corner {WC BC} {
   foreach {check delay} {setup max hold min} {
-    puts "corner $corner $check"
-    report_checks -corner $corner -path_delay $delay -format slack_only -digits 1
+    puts $report [format "slack %s %s %.1f" $corner $check [worst_slack -corner $corner -$delay]]
   }
+}
+
+# every port but the clock needs a minimum and a maximum delay
+if {[check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints]} {
+  puts $report "port delays complete"
+} else {
+  puts $report "port delays incomplete"
 }
 
 # signal nets with two or more pins and no wire
@@ -17,4 +25,5 @@ foreach net [[ord::get_db_block] getNets] {
   if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} { continue }
   if {[$net getWire] eq "NULL"} { incr unrouted }
 }
-puts "unrouted nets $unrouted"
+puts $report "unrouted nets $unrouted"
+close $report

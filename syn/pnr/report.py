@@ -5,66 +5,89 @@ import re
 import sys
 from pathlib import Path
 
+CORNER_CHECKS = [(corner, check) for corner in ("WC", "BC") for check in ("setup", "hold")]
 
-def fail(unit, what):
-    raise SystemExit(f"pnr-report: {unit}: {what}")
+# a slack this large means the check found no path
+NO_PATH = 1.0e20
 
 
-def metrics(unit, path, keys):
+class ReportError(Exception):
+    pass
+
+
+def metrics(path, keys):
     if not path.is_file():
-        fail(unit, f"missing report {path.name}")
-    data = json.loads(path.read_text())
+        raise ReportError(f"missing report {path.name}")
+    try:
+        data = json.loads(path.read_text())
+    except json.JSONDecodeError as err:
+        raise ReportError(f"{path.name} is not JSON: {err}") from err
     for key in keys:
         if key not in data:
-            fail(unit, f"{path.name} has no {key}")
+            raise ReportError(f"{path.name} has no {key}")
     return [data[key] for key in keys]
 
 
-def corners(unit, path):
+def corners(path):
     if not path.is_file():
-        fail(unit, f"missing report {path.name}")
-    slack, current, unrouted = {}, None, None
+        raise ReportError(f"missing report {path.name}")
+    slack, unrouted, ports = {}, None, None
     for line in path.read_text().splitlines():
-        if m := re.fullmatch(r"corner (WC|BC) (setup|hold)", line.strip()):
-            current = m.groups()
-        elif m := re.fullmatch(r"clk\s+(-?[0-9.]+)", line.strip()):
-            if current is None:
-                fail(unit, f"unparsed line in {path.name}: {line}")
-            slack[current] = float(m.group(1))
-            current = None
-        elif m := re.fullmatch(r"unrouted nets (\d+)", line.strip()):
+        if m := re.fullmatch(r"slack (WC|BC) (setup|hold) (-?[0-9]+\.[0-9]|-?[Ii]nf)", line):
+            value = float(m.group(3))
+            if abs(value) >= NO_PATH:
+                raise ReportError(f"{path.name}: no {m.group(2)} path at {m.group(1)}")
+            slack[m.group(1, 2)] = value
+        elif m := re.fullmatch(r"unrouted nets ([0-9]+)", line):
             unrouted = int(m.group(1))
-    want = [(c, k) for c in ("WC", "BC") for k in ("setup", "hold")]
-    if any(w not in slack for w in want) or unrouted is None:
-        fail(unit, f"{path.name} lacks a corner or the unrouted count")
-    return [slack[w] for w in want], unrouted
+        elif m := re.fullmatch(r"port delays (complete|incomplete)", line):
+            ports = m.group(1)
+        else:
+            raise ReportError(f"unparsed line in {path.name}: {line!r}")
+    if any(key not in slack for key in CORNER_CHECKS) or unrouted is None or ports is None:
+        raise ReportError(f"{path.name} lacks a corner, the port check or the unrouted count")
+    return [slack[key] for key in CORNER_CHECKS], unrouted, ports
 
 
-def equivalence(unit, path):
+def equivalence(path):
     if not path.is_file():
-        fail(unit, "missing eq.log")
-    text = path.read_text()
-    m = re.search(r"equivalence exit (\d+)", text)
-    if not m:
-        fail(unit, "eq.log has no exit line")
-    return "equal" if m.group(1) == "0" else f"not proved (exit {m.group(1)})"
+        raise ReportError("missing eq.log")
+    exits = re.findall(r"^equivalence exit ([0-9]+)$", path.read_text(), re.MULTILINE)
+    if len(exits) != 1:
+        raise ReportError("eq.log has no single exit line")
+    return "proved" if exits[0] == "0" else f"not proved (exit {exits[0]})"
+
+
+def unit_row(root, unit):
+    logs = root / unit / "flow" / "logs" / "asap7" / unit / "base"
+    reports = root / unit / "flow" / "reports" / "asap7" / unit / "base"
+    cells, area = metrics(logs / "6_report.json",
+                          ["finish__design__instance__count__stdcell",
+                           "finish__design__instance__area"])
+    (drc,) = metrics(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
+    slack, unrouted, ports = corners(reports / "corners.rpt")
+    proof = equivalence(root / unit / "eq.log")
+    clean = (min(slack) >= 0 and drc == 0 and unrouted == 0 and ports == "complete"
+             and proof == "proved")
+    row = (f"{unit:16} {cells:8d} {area:9.0f} " + " ".join(f"{s:8.1f}" for s in slack)
+           + f" {drc:4d} {unrouted:5d} {ports:10}  {proof}")
+    return row, clean
 
 
 def main():
     root, units = Path(sys.argv[1]), sys.argv[2:]
-    head = f"{'unit':14} {'cells':>8} {'area um2':>9} {'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8} {'DRC':>4} {'open':>5}  equivalence"
-    print(head)
+    if not units:
+        raise SystemExit("pnr-report: no units given")
+    print(f"{'unit':16} {'cells':>8} {'area um2':>9} {'WC setup':>8} {'WC hold':>8} "
+          f"{'BC setup':>8} {'BC hold':>8} {'DRC':>4} {'open':>5} {'ports':10}  equivalence")
     clean = True
     for unit in units:
-        logs = root / unit / "flow" / "logs" / "asap7" / unit / "base"
-        cells, area = metrics(unit, logs / "6_report.json",
-                              ["finish__design__instance__count__stdcell", "finish__design__instance__area"])
-        (drc,) = metrics(unit, logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
-        slack, unrouted = corners(unit, logs / "corners.log")
-        eq = equivalence(unit, root / unit / "eq.log")
-        print(f"{unit:14} {cells:8d} {area:9.0f} " + " ".join(f"{s:8.1f}" for s in slack)
-              + f" {drc:4d} {unrouted:5d}  {eq}")
-        clean &= min(slack) >= 0 and drc == 0 and unrouted == 0 and eq == "equal"
+        try:
+            row, unit_clean = unit_row(root, unit)
+        except ReportError as err:
+            row, unit_clean = f"{unit:16} no result: {err}", False
+        print(row)
+        clean &= unit_clean
     print("all units clean" if clean else "units above miss their layout targets")
     sys.exit(0 if clean else 1)
 
