@@ -5,7 +5,7 @@ LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
 PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= $(JOBS)
-PNR_UNITS ?= aly_csr aly_axi aly_tcm_bank aly_alu aly_mul aly_vrf_lane aly_dispatch aly_window \
+PNR_UNITS ?= aly_csr aly_axi aly_tcm_bank aly_alu_cluster aly_mul aly_vrf_lane aly_dispatch aly_window \
 	aly_agu aly_stu aly_perm aly_fpu
 
 .PHONY: pnr pnr-report $(PNR_UNITS:%=pnr-%)
