@@ -5,8 +5,10 @@ LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
 PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= $(JOBS)
+# synthesis effort, raised for one unit with PNR_EFFORT_<unit> = 3
+PNR_EFFORT ?= 2
 PNR_UNITS ?= aly_csr aly_axi aly_tcm_bank aly_alu_cluster aly_mul aly_vrf_lane aly_dispatch aly_window \
-	aly_agu aly_stu aly_perm aly_fpu
+	aly_agu aly_stu aly_lsu aly_perm aly_fpu
 
 .PHONY: pnr pnr-report $(PNR_UNITS:%=pnr-%)
 
@@ -22,7 +24,7 @@ $(PNR_UNITS:%=pnr-%): pnr-%:
 	  command -v $$tool >/dev/null || { echo "pnr: $$tool not found"; exit 1; }; done
 	rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/eq
 	cd $(PNR_DIR)/$* && TMPDIR=/tmp $(GATESYN) $(REPO)/tools/synth_layout.tcl $(REPO) $(ASAP7_LIB_DIR) \
-	  $(PNR_CORES) $* $(PNR_DIR)/$* > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
+	  $(PNR_CORES) $* $(PNR_DIR)/$* $(or $(PNR_EFFORT_$*),$(PNR_EFFORT)) > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
 	cd $(PNR_DIR)/$* && TMPDIR=/tmp $(MAKE) -j 1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(REPO)/syn/pnr/config.mk \
 	  UNIT=$* UNIT_NETLIST=$(PNR_DIR)/$*/net.v UNIT_ROOT=$(REPO) WORK_HOME=$(PNR_DIR)/$*/flow \
 	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) > flow.log 2>&1 || { tail -30 flow.log; exit 1; }

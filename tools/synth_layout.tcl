@@ -1,7 +1,8 @@
 # synthesis of one unit for its layout, with the hints and the reference that the
 # equivalence check of the routed netlist reads
-# arguments: repository, ASAP7 Liberty folder, threads, unit, output folder
-lassign $argv repo libdir threads unit out
+# arguments: repository, ASAP7 Liberty folder, threads, unit, output folder, effort (2 or 3)
+lassign $argv repo libdir threads unit out effort
+if {$effort eq ""} { set effort 2 }
 
 set libs [concat \
   [glob $libdir/asap7sc7p5t_AO_RVT_SS_nldm_*.lib.gz] \
@@ -24,7 +25,7 @@ set_design_rules -same_polarity
 set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
 read_sdc $repo/syn/pnr/aly_unit.sdc
 write_reference -findings $out/ref.found $out/ref.v
-synthesize -effort 2 -stages $out/stages
+synthesize -effort $effort -stages $out/stages
 report_results
 report_checks -path_count 5
 write_netlist $out/net.v
