@@ -31,3 +31,7 @@ export PLACE_DENSITY = 0.60
 export HOLD_SLACK_MARGIN = 10
 export SETUP_SLACK_MARGIN = 0
 export SKIP_LAST_GASP = 1
+
+# pins on every track, because units such as the store unit have more ports than a die of
+# their cell area has every second track for
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
