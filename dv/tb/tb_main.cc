@@ -11,6 +11,7 @@
 #include "tb_l2.h"
 #include "tb_bound.h"
 #include "tb_sub.h"
+#include "tb_tcm.h"
 #include "verilated.h"
 
 using namespace tb;
@@ -44,6 +45,7 @@ struct ProgramConfig {
   bool eager = false;                     // the core offers, commits and takes results at once
   bool watchdog_tcm = false;              // TCM accesses are aborted at an element only the design knows
   unsigned mirror_edge = 0;               // vector memory issues expected in the first cycle the PMP rule allows
+  uint32_t wdog_budget = 0;               // WDOG_BUDGET written before the program starts
 };
 
 ProgramConfig parse_config(const ElfImage& image) {
@@ -89,6 +91,10 @@ ProgramConfig parse_config(const ElfImage& image) {
       config.watchdog_tcm = true;
     } else if (key == "mirror_edge") {
       words >> config.mirror_edge;
+    } else if (key == "wdog_budget") {
+      std::string value;
+      words >> value;
+      config.wdog_budget = uint32_t(std::stoul(value, nullptr, 0));
     }
   }
   return config;
@@ -343,7 +349,8 @@ int main(int argc, char** argv) {
     l2.settings.ready_probability = config.ready_probability;
     l2.settings.valid_probability = config.valid_probability;
   }
-  sub.traffic = options.traffic && config.traffic != 0;
+  bool traffic_wanted = options.traffic && config.traffic != 0;
+  sub.traffic = false;
   sub.saturate = options.saturate;
   StoreWatch store_watch(reference);
   BoundLog bound_log(reference, options.bound);
@@ -368,25 +375,13 @@ int main(int argc, char** argv) {
     core.log = log;
   }
 
-  // TCM contents through the subordinate port, so every word has valid check bits
+  // TCM contents written into the macros once the check bits are learned from a few subordinate writes
   bool preload_done = false;
+  uint64_t learned_at = 0;
   auto queue_preload = [&]() {
-    for (uint64_t offset = 0; offset < TCM_SIZE; offset += 256) {
-      SubTransfer transfer;
-      transfer.write = true;
-      transfer.addr = TCM_BASE + offset;
-      transfer.beats = 32;
-      for (unsigned beat = 0; beat < 32; beat++) {
-        uint64_t word = 0;
-        for (unsigned i = 0; i < 8; i++) word |= uint64_t(tcm_image[offset + beat * 8 + i]) << (8 * i);
-        transfer.data.push_back(word);
-        transfer.strb.push_back(0xff);
-      }
-      transfer.expect = {0};
-      if (offset + 256 == TCM_SIZE)
-        transfer.done = [&](const SubTransfer&, const std::vector<uint64_t>&, const std::vector<int>&) { preload_done = true; };
-      sub.push(std::move(transfer));
-    }
+    auto writes = tcm_backdoor().learning_writes(rng);
+    writes.back().done = [&](const SubTransfer&, const std::vector<uint64_t>&, const std::vector<int>&) { learned_at = cycle + 4; };
+    for (auto& transfer : writes) sub.push(std::move(transfer));
   };
 
   bool started = false;
@@ -402,6 +397,16 @@ int main(int argc, char** argv) {
   bool result_shown = false;
   queue_preload();
   apb.read(0x000, 0x414C5901);
+  if (config.wdog_budget) {
+    RegisterAccess budget;
+    budget.addr = APB_WDOG_BUDGET;
+    budget.write = true;
+    budget.data = config.wdog_budget;
+    budget.done = [](uint32_t, bool error) {
+      if (error) fail("WDOG_BUDGET write refused");
+    };
+    apb.access(std::move(budget));
+  }
 
   // status registers read after the run, and the injected-error reads they must count since the last reset
   uint32_t errcnt[ERRCNT_CAUSES] = {};
@@ -496,7 +501,17 @@ int main(int argc, char** argv) {
     if (reset_left) reset_left--;
     cycle++;
 
-    if (!started && preload_done && sub.idle()) {
+    if (!preload_done && learned_at && cycle >= learned_at) {
+      std::string reason;
+      if (!tcm_backdoor().learn(reason)) {
+        fail("%s", reason.c_str());
+        break;
+      }
+      tcm_backdoor().load(tcm_image);
+      preload_done = true;
+      sub.traffic = traffic_wanted;
+    }
+    if (!started && preload_done && sub.idle() && apb.idle()) {
       started = true;
       start_cycle = cycle;
       core.start(first);
