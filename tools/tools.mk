@@ -28,3 +28,4 @@ synth-unit:
 	cd $(SYNTH_DIR)-$(UNIT) && TMPDIR=/tmp $(GATESYN) $(REPO)/tools/synth_unit.tcl $(REPO) $(ASAP7_LIB_DIR) $(JOBS) $(UNIT) $(UNIT_FILES)
 
 include tools/pnr.mk
+include tools/gate.mk
