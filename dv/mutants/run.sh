@@ -74,7 +74,7 @@ run_test() {
   mapfile -t args < <(make_args "$test")
   start=$(date +%s)
   MUTANT_MARK="$tree/build-failed" timeout "$limit" \
-    make -C "$tree" -s VERILATOR=verilator JOBS=1 UNIT_JOBS=1 FPU_JOBS=1 "${args[@]}" > "$log" 2>&1
+    make -C "$tree" -s VERILATOR=verilator COVERAGE=0 JOBS=1 UNIT_JOBS=1 FPU_JOBS=1 "${args[@]}" > "$log" 2>&1
   rc=$?
   echo "$rc $(($(date +%s) - start))"
 }
