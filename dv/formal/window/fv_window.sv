@@ -164,7 +164,7 @@ module fv_window
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || u_dut.u_wresv.i_flush) begin
+    if (!i_rst_n || u_dut.u_issue.i_flush) begin
       pipe_r <= '0;
     end else begin
       pipe_r <= pipe_set >> $bits(pipe_op_t);
