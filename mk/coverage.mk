@@ -27,7 +27,7 @@ PERM_TEST_DIR := $(COV_BUILD)/perm
 TCM_TEST_DIR := $(COV_BUILD)/tcm
 VRF_TEST_DIR := $(COV_BUILD)/vrf
 WINDOW_BUILD := $(COV_BUILD)/window
-UNIT_VFLAGS += $(COV_VFLAGS)
+UNIT_VFLAGS += $(COV_VFLAGS) --output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 UNIT_JOBS := $(JOBS)
 AXI_VFLAGS := $(subst -j 0,-j $(JOBS),$(AXI_VFLAGS)) $(COV_VFLAGS)
 CSR_VFLAGS := $(subst -j 0,-j $(JOBS),$(CSR_VFLAGS)) $(COV_VFLAGS)
@@ -37,8 +37,10 @@ LSU_VERILATOR := $(VERILATOR) $(COV_VFLAGS)
 test-dispatch: VERILATOR := $(VERILATOR) $(COV_VFLAGS)
 endif
 
-# every unit test passes with counters on; each run leaves one data file. The longest builds start first, and
-# each unit's build takes JOBS jobs of its own rather than tokens of a make jobserver
+# every unit test passes with counters on; each run leaves one data file. The longest builds start first,
+# and each unit's build takes JOBS jobs of its own rather than tokens of a make jobserver. The counting
+# builds compile file by file at -O1: the FPU testbench is 67 MB of C++, and as the two files per build job
+# that Verilator writes by default it took over an hour at -Os
 COV_UNIT_JOBS ?= 4
 COV_UNIT_FIRST := test-fpu test-perm test-alu test-lsu
 COV_UNIT_ORDER := $(filter $(UNIT_TESTS),$(COV_UNIT_FIRST)) $(filter-out $(COV_UNIT_FIRST),$(UNIT_TESTS))

@@ -36,22 +36,27 @@ integer ALU, the multiplier and divider, the FPU with its reduction adder, the
 permutation unit, the memory pipeline with the TCM, the AXI manager and the APB
 registers. Partial-word TCM stores are pipelined: reads of partial words run ahead
 into per-bank held words, each store keeps a commit point, and consecutive elements
-of a store that land in one word are merged before release. Loads report checked
-at their last clean read. Everything that is missing or short of its target is in
-the known-issues list below.
+of a store that land in one word are merged before release. Ordered scatters write
+up to four words a cycle as a run across banks, and a vector write that meets the
+subordinate port's slot waits one cycle in the bank's write register instead of
+losing its turn. Segment loads and stores request each 64-bit word a segment touches
+once. Indexed accesses skip the chunks of an instruction that hold no active element.
+Loads report checked at their last clean read. Everything that is missing or short
+of its target is in the known-issues list below.
 
 ## Running
 
 ```
-make ci           # lint, test, elab, coverage and formal: the command CI runs (.ci/run)
+make ci           # lint, test, elab, coverage, formal and mutants: the command CI runs (.ci/run)
 make test         # unit testbenches, model self-tests, top-level programs, quick bound run
 make lint         # Verilator -Wall and slang
 make elab         # elaboration check for latches, loops and driver faults
 make coverage     # line and branch coverage per unit against 90%, and the test plan's cover points
-make formal       # bounded proofs of the AXI manager, the bank queues and the store release
-make mutants      # the planted faults of dv/mutants/mutants.tsv against their tests (outside CI)
+make formal       # bounded proofs of the AXI manager, the bank queues, the store release and the window
+make mutants      # the planted faults of dv/mutants/mutants.tsv against their tests
 make synth        # whole-design synthesis and timing at the slow corner
 make pnr          # synthesis, place and route and equivalence of each unit (outside CI)
+make gate-reset   # the synthesized whole-design netlist leaving reset from unknown register values
 make test-bound   # indexed-access latency, every class at its largest n (make test-bound-full: every n)
 make test-matvec  # FMA utilization of the 64x64 FP64 matrix-vector product
 make test-fred    # cycles of the FP reductions
@@ -65,6 +70,10 @@ from Debian and the `spike` package from PyPI; `.ci/run` installs them. The Spik
 build served by PyPI has no `--varch` option, so it runs with
 `--isa=rv64gcv_zvl512b` for VLEN 512.
 
+`make ci` runs its steps side by side on all cores (`CI_CORES=N` changes that) and
+prints the time of each. The unit testbenches are built once, with coverage
+counters, and the coverage harness is built while the tests run.
+
 Unit testbenches exist for dispatch, the window, the register file, the ALU, the
 multiplier, the FPU (with separate FMA and reduction-adder checks against the
 project's exact software FP and Berkeley SoftFloat vectors), the permutation unit,
@@ -73,7 +82,15 @@ registers. The top-level harness (`dv/tb`) runs RV64 programs from `dv/tests/cas
 and the generator `dv/gen` on a scalar core model and compares every committed
 vector register write, memory write and result message with the reference model in
 `dv/model`. `make test` runs these programs on the simulator's build of the harness,
-and `make coverage` runs them again on a Verilator build with coverage counters.
+and `make coverage` runs them again on a Verilator build with coverage counters. That
+build keeps the RTL's loops as loops (`--unroll-count 8`), because unrolled, with a
+counter in every copy, the harness was 450 MB of C++; as loops it is 57 MB. The
+harness writes each program's TCM image into the SRAM macro models and compares the
+TCM from them at every memory fault and at the end, with the check bits learned from
+a few words that the design itself writes through the subordinate port, so a
+program's cycles are its own (`smoke_unit_stride.S` takes 1,107 cycles, against
+about 49,500 with the image loaded and read through the port). The vector registers
+at the end of a program are still read through the subordinate port.
 Programs reach the APB registers through the harness at `TB_APB`
 (`dv/tests/cases/tb.inc`). A checker bound to the TCM's request ports checks in
 every run that each store element is performed exactly once (a merged write performs
@@ -84,20 +101,24 @@ scatters.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Clock, whole design at the ASAP7 slow corner (synthesis estimate with wires, clock tree and port buffers, before placement) | 2.60 ns | 3.857 ns estimated (missed by 1,257 ps), 974,257 cells (118,857 registers), 162,471 um2; the previous build estimated 2.618 ns | `make synth` |
-| Units placed and routed alone at 2.60 ns, slow and fast corners | no negative slack, no DRC, every net routed, routed netlist equal to RTL | aly_csr, aly_axi, aly_mul and aly_dispatch clean, aly_alu alone misses (table below); the other units not run on this build | `make pnr` |
+| Clock, whole design at the ASAP7 slow corner (synthesis estimate with wires, clock tree and port buffers, before placement) | 2.60 ns | 3.880 ns estimated (missed by 1,280 ps), 990,454 cells (118,858 registers), 164,040 um2, on the build with the first-fault record change and before the segment-load, window-skip and store-path changes; the worst path runs from the address generator's stage 2 into the load unit's hold buffer (-2,469 ps) | `make synth` |
+| Units placed and routed alone at 2.60 ns, slow and fast corners | no negative slack, no DRC, every net routed, routed netlist equal to RTL | 7 units clean, 4 miss at the slow corner, 2 not routed (table below) | `make pnr` |
+| Synthesized whole-design netlist from unknown register values | every control output known after reset | all 16 control outputs known after reset and for 16 idle cycles (974,257 cells) | `make gate-reset` |
 | Fault report, worst cycles after the later of becoming oldest and detection | 16 | 3 cycles (WCL_FAULT, worst over the run) | `make test-top` |
-| Watchdog abort, worst cycles over the budget, hung AXI target | 32 | 25 cycles (worst over the run) | `make test-top` |
+| Watchdog abort, worst cycles over the budget, hung AXI target | 32 | 28 cycles (worst over the run) | `make test-top` |
 | AXI transactions in flight | 8 reads, 8 writes | 8 reads, 8 writes (`axi_backpressure.S`) | `make test-top` |
-| Matrix-vector product, FMA lanes busy from first load to last commit | 85% | 93.9% (FMA_BUSY 1024 of 1090 cycles) | `make test-matvec` |
-| Indexed access wholly in TCM, cycles from issue, every class at its largest n | ceil(8n/7) + 20 | 1150 of 1296 classes met; 122 listed misses and 23 classes that miss on this build, now listed | `make test-bound` |
-| Narrow scatters in distinct words of one bank (512 SEW-8 elements) | design figure ceil(16n/7) + 20 = 1191 | 1024 cycles (one bank), 1189 (one stride) | `make test-bound` |
-| FP sums, issue to retire, SEW 64 LMUL 8 vl 64 and SEW 32 LMUL 8 vl 128 | | vfredusum 318 and 650, vfredosum 322 and 645, vfredmin 16 and 23, vfredmax 18 and 25 cycles | `make test-fred` |
-| Top-level programs | | 118 passed, 0 failed, no known failure, on the simulator's build | `make test-top` |
-| Line and branch coverage, per unit | 90% | not measured over the whole suite on this build; unit testbenches alone: ALU 98.9% of lines and 96.8% of branches, AXI 94.7% and 94.7%, APB registers 100% and 100%, decode 99.6% and 99.0%, bank queues 100% and 97.8% | `make coverage` |
-| Proofs | | AXI manager bounded at depth 20, bank queues and store release bounded at depth 9, all passing, 216 s side by side | `make formal` |
-| Planted faults killed by their unit tests | | not run on this build (out of CI, see the known issues); 35 live rows, rows 39 and 40 killed, rows 21, 37, 41 and 42 proved equivalent by eqy, rows 6 and 9 waived | `make mutants` |
-| CI, `.ci/run` on 8 cores | 30 minutes | not measured on this build | `make ci` |
+| Matrix-vector product, FMA lanes busy from first load to last commit | 85% | 94.2% (FMA_BUSY 1024 of 1087 cycles) | `make test-matvec` |
+| Indexed access wholly in TCM, cycles from issue, every class at its largest n | ceil(8n/7) + 20 | 1264 of 1296 classes met at their largest n, the other 32 listed: 24 narrow scatters to one bank (below) and 8 SEW-32 segment scatters (worst 151 cycles at n 96 against 130) | `make test-bound` |
+| Narrow scatters in distinct words of one bank (512 SEW-8 elements) | design figure ceil(16n/7) + 20 = 1191 | every such class meets it | `make test-bound` |
+| FP sums, issue to retire, SEW 64 LMUL 8 vl 64 and SEW 32 LMUL 8 vl 128 | | vfredusum 329 and 649, vfredosum 331 and 645, vfredmin 28 and 28, vfredmax 30 and 24, vfwredusum 650 and vfwredosum 654 (SEW 32) cycles | `make test-fred` |
+| Top-level programs | | 123 passed, 0 failed, no known failure, on the simulator's build and again on the coverage build | `make test-top` |
+| Generated programs against the reference model and Spike | | 1,020 of 1,020 run once (980 against the model and Spike, 40 of the ecc and axihang classes against the model only), on the build before the last harness fixes: 1,010 passed and 10 failed in the testbench, not the design (7 in the Spike comparison of a register whose elements were all masked off, 3 in the harness's check-bit probes); those 10 pass with the fixes. A later sample of 204 programs passed. About 6 s a program with Spike, 2,055 s on 3 jobs | `make regress` |
+| Directed programs against Spike | | 80 of 123 compared, all agree; the other 43 are not run on Spike (ecc, axihang and axierr classes, reset pairs, programs that read harness counters) | `make spike-check` |
+| Line and branch coverage, per unit | 90% | @COV@ | `make coverage` |
+| Test plan cover points | every point hit | @COVPOINTS@ | `make coverage` |
+| Proofs | | AXI manager bounded at depth 20 (776 s), bank queues at depth 9 (471 s), store release at depth 9 (77 s), all passing, side by side with the other CI steps | `make formal` |
+| Planted faults | every row killed or proved equivalent | 40 rows: 36 killed, 4 proved equivalent (rows 21, 37, 41 and 42), none live, 438 s with 4 jobs beside the other CI steps | `make mutants` |
+| CI, `.ci/run` on 8 cores | 30 minutes | @CI@ | `make ci` |
 
 Units placed and routed alone (`make pnr`, worst slack in ps with wires from the global routes):
 
@@ -107,110 +128,109 @@ Units placed and routed alone (`make pnr`, worst slack in ps with wires from the
 | aly_axi | 5,164 | 635 | 124.0 | 10.4 | 300.7 | 23.0 | 0 | 0 | proved |
 | aly_mul | 20,444 | 2,312 | 210.9 | 26.5 | 862.0 | 20.7 | 0 | 0 | proved |
 | aly_dispatch | 7,179 | 864 | 335.1 | 24.7 | 404.0 | 20.5 | 0 | 0 | proved |
-| aly_alu | 5,949 | 476 | -499.8 | 255.8 | -4.1 | 201.7 | 0 | 0 | not run (no clock) |
+| aly_tcm_bank | 6,878 | 7,267 | 156.0 | 40.6 | 324.5 | 18.3 | 0 | 0 | proved |
+| aly_alu_cluster | 29,344 | 2,570 | 724.6 | 16.2 | 1285.5 | 14.6 | 0 | 0 | proved |
+| aly_fpu | 47,101 | 4,949 | 215.7 | 50.5 | 371.6 | 15.6 | 0 | 0 | proved |
+| aly_vrf_lane | 37,577 | 4,117 | -18.1 | 29.1 | 212.2 | 26.8 | 0 | 0 | proved |
+| aly_agu | 83,287 | 9,054 | -35.1 | 21.1 | 275.4 | 11.8 | 0 | 0 | proved |
+| aly_stu | 39,741 | 4,445 | -381.7 | 20.4 | 48.5 | 19.7 | 0 | 0 | proved |
+| aly_lsu | 355,761 | 39,890 | -189.7 | 30.4 | 197.5 | 10.2 | 0 | 0 | stopped, undecided after 1,250 s |
 
-The whole design is about 950,000 cells, so it is placed and routed unit by unit
+The whole design is about 990,000 cells, so it is placed and routed unit by unit
 from one flow configuration (`syn/pnr/config.mk`) and one constraint file
-(`syn/pnr/aly_unit.sdc`): a lane's FPU, multiplier and ALU, a register file lane,
-the window and dispatch, the permutation unit, the address generator and store unit,
-one TCM bank with its macros, the AXI manager and the APB block. The constraints
-leave 40% of the cycle outside a unit on each side of it and time the reset, whose
-buffer tree the layout builds. aly_alu has no registers of its own (the cluster
-holds its pipeline registers), so all of its paths cross it from port to port and get
-20% of the cycle, which it misses; the equivalence job names a clock the unit lacks.
-The lane should be taken with its cluster registers instead.
+(`syn/pnr/aly_unit.sdc`). The constraints leave 40% of the cycle outside a unit on
+each side of it and time the reset, whose buffer tree the layout builds. The ALU
+stage holds no registers, so it is taken as aly_alu_cluster, the four lanes with
+their operand and result registers. The address generator and the store unit miss
+alone because their slowest paths leave through a port (aly_agu, from stage 2 to the
+beat and check outputs) or run from port to port (aly_stu, from the issue queue's
+fault records and the bank queues' free counts to the store release), so they are
+also taken together as aly_lsu. A unit's output paths carry its clock insertion
+delay (230 to 385 ps), because the register outside is taken on the ideal clock.
+The TCM bank's die is sized by hand around its two macros. aly_csr, aly_axi, aly_mul
+and aly_dispatch were routed before the pin-spacing change and not rerun.
 
 ## Known issues
 
 Features not built yet:
 
-- Segment loads request once per field, not once per 64-bit word a segment touches
-  (segment stores go by word). `make test-lsu-segload` fails on it, and segment
-  gathers at SEW 8 and 16 miss their bound (682 cycles against 606 for eight fields).
-  The segment walk is still inside `aly_agu.sv`, which is past 600 lines.
-- The window sends every memory op of an instruction even when none of its
-  elements is active. The address generator passes such an op in one cycle, but a
-  gather or scatter with only its last element active takes 34 or 35 cycles against
-  22 (`make test-lsu-sparse` fails on it).
 - AXI bursts cover at most one element group (four words, up to three 128-bit beats),
   not a whole unit-stride run, and bytes of inactive elements inside an active word
   are read.
-- `make mutants` is out of CI for this build. The table has 35 live rows: rows 29
-  and 33 to 35 left with the lines the store rewrite removed, and rows 39 to 48 were
-  drawn in the new hold and release logic. Rows 39 and 40 are killed and rows 41 and
-  42 proved equivalent, but rows 43 to 48 and the 25 older rows have no result on
-  this build, because their testbench builds did not finish on the loaded machine.
-- `make regress` lists 1,020 generated programs, but only about 30 have been run
-  against Spike, at about 70 s a program, because each program spends 40,000 to
-  50,000 cycles on the TCM preload and the final dump. Of those, `reg_hang_0000`
-  (seed 220000) disagrees: a store to an answering L2 range after a watchdog abort
-  traps in the design and not in the reference model, which is not yet resolved.
-  `make spike-check` was not run over every directed program on this build.
-- `make pnr` has placed and routed five units on this build (table above), four of
-  them clean. aly_alu misses at the slow corner because it is a combinational stage
-  without its cluster registers. The other units (the TCM bank's run stopped on a
-  wrong library path, now fixed), the gate-level top-level test and the reset check of the synthesized
-  netlist (`dv/gate/tb_gate_reset.sv`) have not been run.
-- `make formal` proves every property bounded: the AXI manager at depth 20 with
-  bursts of up to four beats, the bank queues and the store release at depth 9, which
-  does not reach the 48-cycle grant bound of the queue harness. Unbounded proofs were
-  undecided after 30 minutes. The window's proof harness still finds counterexamples
-  that come from missing input assumptions, so it is not in `make formal`.
-- 12 cover points are never hit and are listed in `dv/coverage/cover_misses.txt`:
-  the fault log's cause and source for illegal, misaligned, PMP, address-range,
-  double-bit and quarantine faults, indexed segment loads outside the bound harness,
-  and the bound-harness review row.
+- Only indexed accesses skip chunks without an active element. Unit-stride, strided,
+  whole-register and mask accesses still send every chunk, so a masked strided access
+  with few active elements spends one address-generator cycle on each empty chunk.
+  An empty first chunk of an indexed access costs a cycle of its own once v0 is final.
 
 Targets missed:
 
-- Clock: `make synth` estimates 3.857 ns on this build against 2.60 ns, where
-  the previous build estimated 2.618 ns. The load responses into the memory
-  pipeline's first-fault record (`aly_lsu_fault`) miss by 2.2 ns by ideal clocks, so
-  synthesis treats the clock as out of reach and builds every unit for the period it
-  can reach; the per-unit slacks of this run therefore show that relaxed target and
-  not each unit's own paths. Pipelining that record is the first step of the next
-  clock round. Run on their own, the units this round changed reach: FPU -392 ps
-  (FP32 FMA stage 5, the convert result is no longer the worst path), permutation
-  unit -383 ps (reduction fold), ALU -208 ps (shift, rounding and clip), register file
-  -182 ps (write-through) and dispatch -11 ps (`make synth-unit`, ports at the clock
-  edge, before repair).
-- Gather and scatter bound, ceil(8n/7) + 20 cycles (`make test-bound`): 1150 of 1296 classes meet the bound at their
-  largest n. Segment gathers at SEW 8 and 16 miss because segment loads still
-  request once per field (682 cycles against 606 for eight fields), and a gather or
-  scatter with only its last element active takes 34 or 35 cycles against 22.
-  Narrow scatters to distinct words of one bank need a read and a write slot per
-  element with one-port macros, so they are listed against the design figure
-  ceil(16n/7) + 20, which every such class meets (1189 cycles against 1191 for 512
-  SEW-8 elements at one stride). Ordered segment scatters at SEW 64 now commit one
-  word a cycle and miss by up to 15 cycles (109 against 94 for two fields at one
-  address); these 23 classes met the bound before the pipelined store writes.
-- Line and branch coverage: the figures of the top-level programs and the merged
-  per-unit figures have not been measured on this build, and
-  `dv/coverage/known_figures.txt` is still empty, so `make coverage` reports each
-  unit against 90% without failing on a drop.
+- Clock: `make synth` estimates 3.880 ns against 2.60 ns. The path that sets the
+  figure runs from the address generator's stage 2 through the PMP and TCM range
+  check, the load accept (bank space and store overlap) and its accept signal into
+  the pushes of the hold buffer, the issue queue, the store queue and the bank
+  queues (-2,469 ps by ideal clocks). Because one path misses so far, synthesis
+  relaxes the whole clock. With the memory pipeline's paths set aside the rest of
+  the design met 2.60 ns with 10 ps to spare in that run, and the worst paths by ideal
+  clocks were the FPU divider (-763 ps), the permutation unit's fold (-611 ps), the
+  ALU width fan-out (-566 ps), the window's head pointer into the queue count
+  (-411 ps) and into the register file read (-401 ps), and dispatch (-389 ps). Run on
+  their own (`make synth-unit PORT_DELAY=0`), the permutation unit reaches -412 ps,
+  the FPU -298 ps (FP32 FMA stage 4 normalization), the ALU -184 ps and the register
+  file +234 ps. This run was made before the segment-load, window-skip and store-path
+  changes, which were not synthesized. Two rounds of path fixes have been made on
+  this figure, so it is listed as missed.
+- Gather and scatter bound, ceil(8n/7) + 20 cycles: 1264 of 1296 classes meet the bound at their largest n (`make test-bound`). Eight SEW-32 segment scatter classes miss (worst 151 cycles at n 96 against 130, three fields at one address, 64-bit indices). Narrow scatters to
+  distinct words of one bank need a read and a write slot per element with one-port
+  macros, so they are listed against the design figure ceil(16n/7) + 20, which every
+  such class meets. A gather with only its last element active takes 20 or 21 cycles
+  and a scatter 20 to 25 cycles against 22 (`make test-bound-full`); the scatter
+  classes over 22 stay listed. On the last full sweep, 18 listed segment gather
+  classes measured above their listed figures, because the list was written from an
+  older generator program (for example gather sew 8 eew 64 nf 6 stride: 130 cycles
+  against 62), and some segment gathers with a few active segments among many empty
+  groups still miss.
+- `make pnr` misses at the slow corner on aly_vrf_lane (-18.1 ps, the register read
+  from i_rd_eg to o_rd_word), aly_agu (-35.1 ps), aly_stu (-381.7 ps) and aly_lsu
+  (-189.7 ps: o_ar_valid from the load unit's responses, and the issue queue's
+  finished counts and the first-fault record from register to register). Each had
+  one attempt, aly_lsu counting as the second for the address generator and store
+  unit. The aly_lsu equivalence check was stopped undecided after 1,250 s, aly_perm
+  was stopped at global routing (-113.3 ps there) and aly_window was not run.
+- @CITIME@
 
-Known failing tests (they stay in the suite and do not fail CI):
+Verification gaps:
 
-- `make test-lsu-segload` and `make test-lsu-sparse`, run by `make test` as known
-  failures (`KNOWN_UNIT_FAILS` in the Makefile).
-- 938 classes of `make test-bound` and `make test-bound-full`, listed with their worst
-  cases in `dv/tests/bound_known.txt`.
+- The synthesized netlist passes `make gate-reset`, but has not passed a top-level
+  program: the harness's TCM write monitor binds into aly_tcm, which the flat netlist
+  no longer has, so the one run (`chain_alu.S`, 7,233 cycles) stopped on its store
+  check and says nothing either way about the netlist.
+- `make formal` proves every property bounded: the AXI manager at depth 20 with
+  bursts of up to four beats, the bank queues and the store release at depth 9, which
+  does not reach the 48-cycle grant bound of the queue harness. Unbounded proofs were
+  undecided after 30 minutes. The window's proof harness (`dv/formal/window`, retire
+  in program order, each entry once, no register write behind a trap) passed bounded
+  at depth 9 before the window was split; after the split it did not finish within
+  900 s on a loaded machine, so it is not in `make formal`.
+- @COVGAP@
+- `make regress` and `make spike-check` were last run on the build before the final
+  harness and design merges (figures above); the full 1,020 programs were not rerun
+  after them.
 
 Weaknesses found while building:
 
-- Ordered scatters share one element sequence and commit one word a cycle, so a
-  later ordered scatter also waits for the elements of an earlier one.
-- The register file's write-through path is still the long path of the register
-  file. Removing it broke `perm_compress.S`, because a permutation read can meet a
-  fixed-pipe write of its own EG in the write's cycle.
+- The register file's write-through path is kept, because a permutation read can
+  meet a fixed-pipe write of its own EG in the write's cycle (`perm_compress.S`).
 - The ALU takes three cycles from issue to write since its decode moved to issue.
-- The TCM bank keeps its atomic read-modify-write path for vector partial writes,
-  although the store path now sends every vector write as a whole word; only the TCM
-  unit testbench drives it.
+- vfredmin and vfredmax take 28 to 30 cycles on this build, against 16 to 25 on the
+  build before; the cause was not isolated.
 - The TCM's request ports carry no element number, so the store checker finds
   elements by address and value. With equal values it can credit a write to the wrong
   store, which can hide a fault but never report a false one
   (`scatter_one_address_values.S` gives every element its own value).
 - The permutation unit expects one instruction's ops back to back from the window,
   which an assertion in `aly_perm_fsum` checks.
-- aly_agu, aly_stu and aly_window are past 600 lines.
+- The ordered run of the bank queues now passes through the other banks' TCM ready,
+  and a bank's ready compares the subordinate slot's address; neither path has been
+  synthesized.
+- aly_agu is past 600 lines (613, about 130 of them ports, declarations and
+  assertions).
