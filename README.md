@@ -114,11 +114,11 @@ scatters.
 | Top-level programs | | 123 passed, 0 failed, no known failure, on the simulator's build and again on the coverage build | `make test-top` |
 | Generated programs against the reference model and Spike | | 1,020 of 1,020 run once (980 against the model and Spike, 40 of the ecc and axihang classes against the model only), on the build before the last harness fixes: 1,010 passed and 10 failed in the testbench, not the design (7 in the Spike comparison of a register whose elements were all masked off, 3 in the harness's check-bit probes); those 10 pass with the fixes. A later sample of 204 programs passed. About 6 s a program with Spike, 2,055 s on 3 jobs | `make regress` |
 | Directed programs against Spike | | 80 of 123 compared, all agree; the other 43 are not run on Spike (ecc, axihang and axierr classes, reset pairs, programs that read harness counters) | `make spike-check` |
-| Line and branch coverage, per unit | 90% | every unit at 90% or more of lines and branches except the permutation unit (92.6% and 88.0%, before its own unit data were added) and the top level (95.2% and 85.7%, one branch short); the TCM 100% and 98.8%; all units 97.9% of lines and 97.2% of branches. Merged from the top-level programs of a full coverage-build run and the unit testbenches of a second run of the same RTL, without the permutation unit's testbench, whose build had not finished | `make coverage` |
-| Test plan cover points | every point hit | 72 of 72 hit in that merge (the points read from unit test results taken from their runs) | `make coverage` |
+| Line and branch coverage, per unit | 90% | every unit at 90% or more of lines and branches except the permutation unit's branches (88.8%, 5 short) and the top level's (85.7%, 1 short); all units 97.9% of lines and 97.3% of branches. Merged from the top-level programs of one run on the coverage build and the unit testbenches of a second run of the same RTL | `make coverage` |
+| Test plan cover points | every point hit | 80 of 80 hit in that merge | `make coverage` |
 | Proofs | | AXI manager bounded at depth 20 (776 s), bank queues at depth 9 (471 s), store release at depth 9 (77 s), all passing, side by side with the other CI steps | `make formal` |
 | Planted faults | every row killed or proved equivalent | 40 rows: 36 killed, 4 proved equivalent (rows 21, 37, 41 and 42), none live, 438 s with 4 jobs beside the other CI steps | `make mutants` |
-| CI, `.ci/run` on 8 cores | 30 minutes | not measured end to end on this build. The full run before the last change took over 80 minutes, nearly all of it in the FPU testbench's coverage build (two 35 MB files at -Os); with the unit builds compiled file by file at -O1 the unit testbenches with counters took about 25 minutes on a shared machine, the coverage harness 377 s, the top-level programs on it 580 s, lint 431 s and formal 777 s, side by side | `make ci` |
+| CI, `.ci/run` on 8 cores | 30 minutes | not measured end to end on this build. The full run before the last change took over 80 minutes, nearly all of it in the FPU testbench's coverage build (two 35 MB files at -Os); with the unit builds compiled file by file at -O1 the unit testbenches with counters took 1,530 s on a shared machine (the permutation unit last), the coverage harness 377 s, the top-level programs on it 580 s, lint 431 s and formal 777 s, side by side | `make ci` |
 
 Units placed and routed alone (`make pnr`, worst slack in ps with wires from the global routes):
 
@@ -211,9 +211,9 @@ Verification gaps:
   in program order, each entry once, no register write behind a trap) passed bounded
   at depth 9 before the window was split; after the split it did not finish within
   900 s on a loaded machine, so it is not in `make formal`.
-- Line and branch coverage: the top level is one branch short of 90%, and the
-  permutation unit was measured without its own testbench's data (88.0% of branches
-  from the top-level programs alone). `dv/coverage/known_figures.txt` is still empty, so
+- Line and branch coverage: the permutation unit is 5 branches short of 90% and the
+  top level one branch short; the uncovered lines and branches are listed in the
+  report that `make coverage` writes. `dv/coverage/known_figures.txt` is still empty, so
   `make coverage` reports each unit against 90% without failing on a drop, because no
   single full `make coverage` run has finished on this build.
 - `make regress` and `make spike-check` were last run on the build before the final
