@@ -52,7 +52,7 @@ make test         # unit testbenches, model self-tests, top-level programs, quic
 make lint         # Verilator -Wall and slang
 make elab         # elaboration check for latches, loops and driver faults
 make coverage     # line and branch coverage per unit against 90%, and the test plan's cover points
-make formal       # bounded proofs of the AXI manager, the bank queues, the store release and the window
+make formal       # bounded proofs of the AXI manager, the bank queues and the store release
 make mutants      # the planted faults of dv/mutants/mutants.tsv against their tests
 make synth        # whole-design synthesis and timing at the slow corner
 make pnr          # synthesis, place and route and equivalence of each unit (outside CI)
