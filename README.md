@@ -220,6 +220,12 @@ Verification gaps:
   harness and design merges (figures above); the full 1,020 programs were not rerun
   after them.
 
+Known failing tests (they stay in the suite and do not fail CI):
+
+- 333 classes of `make test-bound-full`, listed with their worst cases in
+  `dv/tests/bound_known.txt` (32 of them are reached by `make test-bound`).
+  `dv/tests/known_failures.txt` and `KNOWN_UNIT_FAILS` are empty.
+
 Weaknesses found while building:
 
 - The register file's write-through path is kept, because a permutation read can
