@@ -77,6 +77,8 @@ def read_exclusions(path):
             rule = ("pattern", re.compile(where[1:-1]))
         elif re.fullmatch(r"\d+(-\d+)?", where):
             rule = ("lines", span(where))
+        elif where == "none":
+            rule = ("none", None)
         else:
             raise Failure(f"{path}:{number}: unparsed range {where}")
         rules.append({"file": words[0], "rule": rule, "reason": words[2], "where": f"{path}:{number}", "used": 0})
@@ -229,10 +231,20 @@ def main():
 
     # every module file must have been measured
     measured = {source for source, _ in lines}
+    countless = {}
+    for rule in rules:
+        if rule["rule"][0] == "none":
+            countless[rule["file"]] = rule
     for source in sorted(files):
         with open(os.path.join(repo, source)) as handle:
             has_module = re.search(r"^\s*module\s", handle.read(), re.M)
-        if has_module and source not in measured:
+        if source in countless:
+            # a file listed as holding nothing to count must really give no coverage point
+            countless[source]["used"] += 1
+            if source in measured:
+                errors.append(f"{countless[source]['where']}: {source} is listed as holding nothing to count, "
+                              f"but has coverage points")
+        elif has_module and source not in measured:
             errors.append(f"{source}: no coverage data")
     for rule in rules:
         if not rule["used"]:
