@@ -18,6 +18,9 @@ foreach line [split [read $list] "\n"] {
   if {$line ne ""} { lappend files $repo/$line }
 }
 close $list
+
+# the TCM keeps its own module, where the testbench's request monitor binds in the netlist too
+set_keep_hierarchy -in_place aly_tcm
 read_rtl -top aly_vpu -ignore_assertions -blackbox fakeram7_2048x39 $files
 set_design_rules -same_polarity
 read_sdc $repo/syn/aly_vpu.sdc
