@@ -49,13 +49,27 @@ def corners(path):
     return [slack[key] for key in CORNER_CHECKS], unrouted, ports
 
 
-def equivalence(path):
-    if not path.is_file():
-        raise ReportError("missing eq.log")
+def exit_code(path):
     exits = re.findall(r"^equivalence exit ([0-9]+)$", path.read_text(), re.MULTILINE)
     if len(exits) != 1:
-        raise ReportError("eq.log has no single exit line")
-    return "proved" if exits[0] == "0" else f"not proved (exit {exits[0]})"
+        raise ReportError(f"{path.name} has no single exit line")
+    return exits[0]
+
+
+def equivalence(folder):
+    """The routed netlist against the RTL in one search, or in two steps through the
+    synthesized netlist."""
+    whole = folder / "eq-rtl.log"
+    steps = [folder / f"eq-{step}.log" for step in ("synthesis", "layout")]
+    if whole.is_file():
+        code = exit_code(whole)
+        return "proved" if code == "0" else f"not proved (exit {code})"
+    if not any(step.is_file() for step in steps):
+        raise ReportError("no equivalence log")
+    codes = [exit_code(step) if step.is_file() else "missing" for step in steps]
+    if codes == ["0", "0"]:
+        return "proved in two steps"
+    return f"not proved (synthesis step {codes[0]}, layout step {codes[1]})"
 
 
 def unit_row(root, unit):
@@ -66,9 +80,9 @@ def unit_row(root, unit):
                            "finish__design__instance__area"])
     (drc,) = metrics(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
     slack, unrouted, ports = corners(reports / "corners.rpt")
-    proof = equivalence(root / unit / "eq.log")
+    proof = equivalence(root / unit)
     clean = (min(slack) >= 0 and drc == 0 and unrouted == 0 and ports == "complete"
-             and proof == "proved")
+             and proof.startswith("proved"))
     row = (f"{unit:16} {cells:8d} {area:9.0f} " + " ".join(f"{s:8.1f}" for s in slack)
            + f" {drc:4d} {unrouted:5d} {ports:10}  {proof}")
     return row, clean
