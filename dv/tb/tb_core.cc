@@ -25,6 +25,8 @@ void Core::vpu_reset() {
   junk_kill_pending_ = false;
   junk_cooldown_ = false;
   waiting_result_ = false;
+  result_held_ = false;
+  bad_commit_ = false;
   illegal_reported = 0;
   sub_wait_ = false;
   harness_.clear();
@@ -105,6 +107,23 @@ void Core::drive(Valy_vpu* top, bool in_reset) {
       break;
     }
     result_ready_ = rng_.chance(settings.result_ready_probability);
+
+    // a protocol error: a commit whose id belongs to no instruction the core has issued and not retired
+    bad_commit_ = false;
+    if (!commit_valid_ && settings.bad_commit_probability > 0 && rng_.chance(settings.bad_commit_probability)) {
+      bool uncommitted = false;
+      for (auto& entry : inflight_)
+        if (!entry.committed && entry.issued_at < cycle) uncommitted = true;
+      for (unsigned tries = 0; uncommitted && !bad_commit_ && tries < 8; tries++) {
+        unsigned id = rng_.next() & 31;
+        bool used = offer_ && offer_->id == id;
+        for (auto& entry : inflight_) used = used || entry.id == id;
+        if (!used) {
+          bad_commit_ = true;
+          bad_commit_id_ = id;
+        }
+      }
+    }
   }
 
   // payloads are random while valid is low
@@ -114,17 +133,18 @@ void Core::drive(Valy_vpu* top, bool in_reset) {
   top->i_cp_issue_rs2 = issue_valid_ ? offer_->rs2 : rng_.next();
   top->i_cp_issue_frm = issue_valid_ ? offer_->frm : rng_.next() & 7;
   top->i_cp_issue_id = issue_valid_ ? offer_->id : rng_.next() & 31;
-  top->i_cp_commit_valid = commit_valid_;
-  top->i_cp_commit_id = commit_valid_ ? inflight_[commit_index_].id : rng_.next() & 31;
+  top->i_cp_commit_valid = commit_valid_ || bad_commit_;
+  top->i_cp_commit_id = commit_valid_ ? inflight_[commit_index_].id : bad_commit_ ? bad_commit_id_ : rng_.next() & 31;
   top->i_cp_commit_kill = commit_valid_ ? commit_kill_ : rng_.next() & 1;
   top->i_cp_result_ready = result_ready_;
 }
 
 void Core::settle(Valy_vpu* top) {
   // the core sees the exception as it takes it, so nothing younger is issued or committed in that cycle
-  if (top->o_cp_result_valid && top->o_cp_result_exc && result_ready_ && (issue_valid_ || commit_valid_)) {
+  if (top->o_cp_result_valid && top->o_cp_result_exc && result_ready_ && (issue_valid_ || commit_valid_ || bad_commit_)) {
     issue_valid_ = false;
     commit_valid_ = false;
+    bad_commit_ = false;
     top->i_cp_issue_valid = 0;
     top->i_cp_commit_valid = 0;
     top->eval();
@@ -147,10 +167,31 @@ void Core::sample(Valy_vpu* top, bool in_reset) {
   if (in_reset) {
     store_seen_at_ = cycle;
     undrained_at_ = cycle;
+    result_held_ = false;
     if (!reset_settled) return;
     if (top->o_cp_issue_ready) fail("issue ready asserted during reset");
     if (top->o_cp_result_valid) fail("result valid asserted during reset");
     return;
+  }
+
+  // a result message stays, unchanged, until the core takes it
+  if (result_held_) {
+    aly::Result now = read_result(top);
+    if (!top->o_cp_result_valid)
+      fail("result id %u withdrawn before the core took it", held_id_);
+    else if (top->o_cp_result_id != held_id_ || now.exc != held_result_.exc || now.cause != held_result_.cause ||
+             now.vstart != held_result_.vstart || now.tval != held_result_.tval || now.rd_kind != held_result_.rd_kind ||
+             now.rd != held_result_.rd || now.data != held_result_.data || now.fflags != held_result_.fflags)
+      fail("result id %u changed while held (now id %u)", held_id_, unsigned(top->o_cp_result_id));
+  }
+  result_held_ = top->o_cp_result_valid && !result_ready_;
+  if (result_held_) {
+    held_result_ = read_result(top);
+    held_id_ = top->o_cp_result_id;
+  }
+  if (bad_commit_) {
+    bad_commits++;
+    note("commit id %u with no such instruction (protocol error)", bad_commit_id_);
   }
 
   // store drained is low while an issued store is uncommitted, and high once none has been around for a while
@@ -193,15 +234,7 @@ void Core::sample(Valy_vpu* top, bool in_reset) {
   unsigned commit_id = commit_valid_ ? inflight_[commit_index_].id : 0;
 
   if (top->o_cp_result_valid && result_ready_) {
-    aly::Result dut;
-    dut.rd_kind = top->o_cp_result_rd_kind;
-    dut.rd = top->o_cp_result_rd;
-    dut.data = top->o_cp_result_data;
-    dut.fflags = top->o_cp_result_fflags;
-    dut.exc = top->o_cp_result_exc;
-    dut.cause = top->o_cp_result_cause;
-    dut.vstart = top->o_cp_result_vstart;
-    dut.tval = top->o_cp_result_tval;
+    aly::Result dut = read_result(top);
     unsigned id = top->o_cp_result_id;
     note("result id %u exc %d cause %u vstart %u rd %u:%u data %#llx", id, dut.exc, dut.cause, dut.vstart, dut.rd_kind, dut.rd,
          (unsigned long long)dut.data);
@@ -239,6 +272,19 @@ void Core::sample(Valy_vpu* top, bool in_reset) {
       rekills++;
     }
   }
+}
+
+aly::Result Core::read_result(Valy_vpu* top) const {
+  aly::Result result;
+  result.rd_kind = top->o_cp_result_rd_kind;
+  result.rd = top->o_cp_result_rd;
+  result.data = top->o_cp_result_data;
+  result.fflags = top->o_cp_result_fflags;
+  result.exc = top->o_cp_result_exc;
+  result.cause = top->o_cp_result_cause;
+  result.vstart = top->o_cp_result_vstart;
+  result.tval = top->o_cp_result_tval;
+  return result;
 }
 
 void Core::on_result(Entry& entry, const aly::Result& dut) {

@@ -19,6 +19,7 @@ struct CoreSettings {
   double result_ready_probability = 0.7;
   double junk_probability = 0.05;
   double rekill_probability = 0.02;
+  double bad_commit_probability = 0;   // commit messages whose id matches no instruction held, which the VPU ignores
   unsigned max_inflight = 24;
   unsigned max_ipc = 2;
   bool fault_memory_check = true;
@@ -63,6 +64,7 @@ class Core {
   uint64_t dumps = 0, fault_latency_worst = 0;   // exception result latency from the oldest entry's commit
   uint64_t illegal_reported = 0;                  // since the last reset
   uint64_t mirror_issues_at_edge = 0;             // vector memory issues in the first cycle the PMP mirror rule allows
+  uint64_t bad_commits = 0;                       // commit messages with a wrong id, sent on purpose
   bool watchdog_tcm = false;                      // access faults with tval 0 are watchdog aborts at the reported element
 
  private:
@@ -165,6 +167,14 @@ class Core {
   bool primed_ = false;
 
   bool issue_valid_ = false, commit_valid_ = false, commit_kill_ = false, result_ready_ = false;
+  bool bad_commit_ = false;
+  unsigned bad_commit_id_ = 0;
+
+  // result message held while the core is not ready
+  bool result_held_ = false;
+  aly::Result held_result_;
+  unsigned held_id_ = 0;
+  aly::Result read_result(Valy_vpu* top) const;
   size_t commit_index_ = 0;
   uint64_t last_progress_ = 0;
   std::deque<Pending> harness_;

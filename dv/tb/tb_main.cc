@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdlib>
 #include <functional>
+#include <map>
 #include <memory>
 #include <sstream>
 
@@ -46,6 +47,8 @@ struct ProgramConfig {
   bool watchdog_tcm = false;              // TCM accesses are aborted at an element only the design knows
   unsigned mirror_edge = 0;               // vector memory issues expected in the first cycle the PMP rule allows
   uint32_t wdog_budget = 0;               // WDOG_BUDGET written before the program starts
+  std::vector<std::pair<std::string, double>> core;        // core model settings of the program
+  std::vector<std::pair<std::string, uint64_t>> witness;   // port events the program must show at least so often
 };
 
 ProgramConfig parse_config(const ElfImage& image) {
@@ -91,6 +94,16 @@ ProgramConfig parse_config(const ElfImage& image) {
       config.watchdog_tcm = true;
     } else if (key == "mirror_edge") {
       words >> config.mirror_edge;
+    } else if (key == "core") {
+      std::string name;
+      double value = 0;
+      words >> name >> value;
+      config.core.push_back({name, value});
+    } else if (key == "witness") {
+      std::string name;
+      uint64_t count = 1;
+      words >> name >> count;
+      config.witness.push_back({name, count});
     } else if (key == "wdog_budget") {
       std::string value;
       words >> value;
@@ -364,6 +377,15 @@ int main(int argc, char** argv) {
     core.settings.junk_probability = 0;
     core.settings.rekill_probability = 0;
   }
+  for (auto& [name, value] : config.core) {
+    if (name == "issue_valid") core.settings.issue_valid_probability = value;
+    else if (name == "commit_delay") core.settings.commit_delay_max = unsigned(value);
+    else if (name == "result_ready") core.settings.result_ready_probability = value;
+    else if (name == "junk") core.settings.junk_probability = value;
+    else if (name == "rekill") core.settings.rekill_probability = value;
+    else if (name == "bad_commit") core.settings.bad_commit_probability = value;
+    else fail("unknown core setting %s", name.c_str());
+  }
   core.check_ranges = config.checks;
   if (core.check_ranges.empty()) core.check_ranges = {{TCM_BASE, 0x18000}, {TCM_BASE + 0x1C000, 0x3800}};
   // the macros are read directly, so a memory fault compares the whole checked image
@@ -392,6 +414,10 @@ int main(int argc, char** argv) {
   uint64_t reset_edges = 0;
   bool irq_last = false;
   uint64_t irq_edges = 0;
+
+  // coprocessor port events where requests meet, counted as the program's witnesses
+  std::map<std::string, uint64_t> events = {{"kill_full", 0}, {"commit_full", 0}, {"issue_kill", 0},
+                                            {"trap_held", 0}, {"bad_commit", 0}, {"offer_full", 0}};
   uint64_t committed_at[32] = {};
   uint64_t last_result = 0, access_faults = 0;
   int64_t worst_over = 0, best_over = 0;
@@ -452,6 +478,14 @@ int main(int argc, char** argv) {
     sub.sample(top.get(), in_reset);
     apb.sample(top.get(), in_reset);
     if (top->o_irq_error && !irq_last) irq_edges++;
+    if (!in_reset) {
+      bool commit = top->i_cp_commit_valid, kill = commit && top->i_cp_commit_kill;
+      if (kill && !top->o_cp_issue_ready) events["kill_full"]++;
+      if (commit && !kill && !top->o_cp_issue_ready) events["commit_full"]++;
+      if (kill && top->i_cp_issue_valid && top->o_cp_issue_ready) events["issue_kill"]++;
+      if (top->i_cp_issue_valid && !top->o_cp_issue_ready) events["offer_full"]++;
+      if (top->o_cp_result_valid && top->o_cp_result_exc && !top->i_cp_result_ready) events["trap_held"]++;
+    }
 
     // watchdog timing from the ports: an instruction is oldest once committed and every older result is taken
     if (!in_reset) {
@@ -590,6 +624,20 @@ int main(int argc, char** argv) {
     std::printf("axi in flight: at most %u reads and %u writes\n", l2.max_reads, l2.max_writes);
     if (l2.max_reads < config.min_reads) fail("at most %u AXI reads in flight, expected %u", l2.max_reads, config.min_reads);
     if (l2.max_writes < config.min_writes) fail("at most %u AXI writes in flight, expected %u", l2.max_writes, config.min_writes);
+  }
+  events["bad_commit"] = core.bad_commits;
+  if (!config.witness.empty()) {
+    std::printf("port events:");
+    for (auto& [name, count] : events) std::printf(" %s %llu", name.c_str(), (unsigned long long)count);
+    std::printf("\n");
+  }
+  for (auto& [name, count] : config.witness) {
+    auto it = events.find(name);
+    if (it == events.end())
+      fail("unknown witness %s", name.c_str());
+    else if (it->second < count)
+      fail("port event %s seen %llu times, expected at least %llu", name.c_str(), (unsigned long long)it->second,
+           (unsigned long long)count);
   }
   if (sub.armed_left()) fail("%zu subordinate transfers armed by the program never started", sub.armed_left());
   if (config.mirror_edge) {
