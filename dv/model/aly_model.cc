@@ -258,5 +258,6 @@ uint8_t Model::read8(uint64_t addr) const { return impl_->mem_read8(addr); }
 void Model::write8(uint64_t addr, uint8_t value) { impl_->mem_write8(addr, value); }
 void Model::inject_ecc_error(uint64_t addr) { impl_->ecc_words.insert(addr & ~7ull); }
 void Model::clear_ecc_errors() { impl_->ecc_words.clear(); }
+void Model::clear_ecc_error(uint64_t addr) { impl_->ecc_words.erase(addr & ~7ull); }
 
 }  // namespace aly

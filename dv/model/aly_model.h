@@ -113,6 +113,7 @@ class Model {
   // faults, and so does a store unless its merged writes cover the word, which clears it
   void inject_ecc_error(uint64_t addr);
   void clear_ecc_errors();
+  void clear_ecc_error(uint64_t addr);   // a full-word write from the other port replaces the word
 
  private:
   struct Impl;

@@ -377,7 +377,11 @@ bool Core::store(uint64_t addr, unsigned size, uint64_t value, bool& blocked) {
     sub_wait_ = true;
     return true;
   }
-  for (unsigned i = 0; i < size; i++) ref_.write8(addr + i, uint8_t(value >> (8 * i)));
+  // a partial write to a TCM word with a double-bit error is refused, and a full-word write replaces the word
+  bool refused = in_tcm(addr) && size != 8 && ecc_double_at((addr - TCM_BASE) & ~7ull);
+  if (!refused)
+    for (unsigned i = 0; i < size; i++) ref_.write8(addr + i, uint8_t(value >> (8 * i)));
+  if (in_tcm(addr) && size == 8 && !(addr & 7)) ref_.clear_ecc_error(addr);
   if (tohost_ && addr == tohost_) {
     exit_code_ = value;
     state_ = State::kDrain;
@@ -399,7 +403,7 @@ bool Core::store(uint64_t addr, unsigned size, uint64_t value, bool& blocked) {
   transfer.size = size == 8 ? 3 : size == 4 ? 2 : size == 2 ? 1 : 0;
   transfer.data = {value << (8 * (addr & 7))};
   transfer.strb = {uint8_t(((1u << size) - 1) << (addr & 7))};
-  transfer.expect = {size == 8 || !ecc_double_at((addr - TCM_BASE) & ~7ull) ? 0 : 2};
+  transfer.expect = {refused ? 2 : 0};
   transfer.done = [this](const SubTransfer&, const std::vector<uint64_t>&, const std::vector<int>&) {
     sub_wait_ = false;
     s_.pc += 4;

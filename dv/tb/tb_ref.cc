@@ -1,5 +1,7 @@
 #include "tb_ref.h"
 
+#include <algorithm>
+
 namespace tb {
 
 Reference::~Reference() { delete model_; }
@@ -54,6 +56,11 @@ void Reference::inject_ecc_error(uint64_t addr) {
     model_->inject_ecc_error(addr);
   else
     pending_ecc_.push_back(addr);
+}
+void Reference::clear_ecc_error(uint64_t addr) {
+  auto word = [addr](uint64_t pending) { return (pending & ~7ull) == (addr & ~7ull); };
+  pending_ecc_.erase(std::remove_if(pending_ecc_.begin(), pending_ecc_.end(), word), pending_ecc_.end());
+  if (model_) model_->clear_ecc_error(addr);
 }
 void Reference::clear_ecc_errors() {
   pending_ecc_.clear();

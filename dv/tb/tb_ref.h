@@ -42,6 +42,7 @@ class Reference {
   void write8(uint64_t addr, uint8_t value);
   void inject_ecc_error(uint64_t addr);
   void clear_ecc_errors();
+  void clear_ecc_error(uint64_t addr);
   void set_pmp(const aly::ModelConfig& mirror);
   void abort_next(uint32_t element);
   void release_hang(uint64_t addr);
