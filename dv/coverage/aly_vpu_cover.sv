@@ -16,7 +16,16 @@ module aly_vpu_cover #(
     input logic [           1:0] i_maxi_bresp,
     input logic                  i_maxi_rvalid,
     input logic                  o_maxi_rready,
-    input logic [           1:0] i_maxi_rresp
+    input logic [           1:0] i_maxi_rresp,
+    input logic                  i_cp_issue_valid,
+    input logic                  o_cp_issue_ready,
+    input logic                  i_cp_commit_valid,
+    input logic                  i_cp_commit_kill,
+    input logic                  o_cp_result_valid,
+    input logic                  o_cp_result_exc,
+    input logic                  i_cp_result_ready,
+    input logic                  i_saxi_awvalid,
+    input logic                  i_saxi_arvalid
 );
 
   localparam logic [APB_ADDR_W-1:0] FLOG_INFO = 'h020;
@@ -86,4 +95,24 @@ module aly_vpu_cover #(
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_maxi_rvalid && o_maxi_rready && i_maxi_rresp == RESP_SLVERR);
   cover_axi_r_decerr :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_maxi_rvalid && o_maxi_rready && i_maxi_rresp == RESP_DECERR);
+
+  // coprocessor port requests that meet
+  cover_cp_kill_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cp_commit_valid && i_cp_commit_kill && !o_cp_issue_ready);
+  cover_cp_commit_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cp_commit_valid && !i_cp_commit_kill && !o_cp_issue_ready);
+  cover_cp_issue_kill :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cp_issue_valid && o_cp_issue_ready && i_cp_commit_valid && i_cp_commit_kill);
+  cover_cp_trap_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cp_result_valid && o_cp_result_exc && !i_cp_result_ready && $past(o_cp_result_valid && !i_cp_result_ready));
+
+  // transfers offered in the first cycle after reset
+  cover_reset_first_issue :
+  cover property (@(posedge i_clk) !$past(i_rst_n) && i_rst_n && i_cp_issue_valid);
+  cover_reset_first_apb :
+  cover property (@(posedge i_clk) !$past(i_rst_n) && i_rst_n && i_apb_psel);
+  cover_reset_first_sub :
+  cover property (@(posedge i_clk) !$past(i_rst_n) && i_rst_n && (i_saxi_awvalid || i_saxi_arvalid));
 endmodule
