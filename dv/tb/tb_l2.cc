@@ -57,6 +57,7 @@ void L2Model::release_hang(uint64_t addr) {
 
 void L2Model::reset() {
   hung_issued.clear();
+  read_counts_.clear();
   reads_.clear();
   writes_.clear();
   error_open_ = close_pending_ = false;
@@ -178,6 +179,12 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     note("axi AR %#llx len %u size %u", (unsigned long long)burst.addr, burst.len, burst.size);
     reads_.push_back(burst);
     if (kind_at(burst.addr) == L2Kind::kHang || kind_at(burst.addr) == L2Kind::kHangData) hung_issued.push_back(burst.addr);
+    for (unsigned beat = 0; beat <= burst.len && !read_once.empty(); beat++) {
+      uint64_t addr = beat_addr(burst, beat) & ~((1ull << burst.size) - 1);
+      for (auto& [base, size] : read_once)
+        if (addr >= base && addr < base + size && ++read_counts_[addr] > 1)
+          fail("axi read of %#llx issued a second time in a range the program reads once", (unsigned long long)addr);
+    }
     if (reads_.size() > max_reads) max_reads = reads_.size();
     if (reads_.size() > MAXI_OUTSTANDING) fail("axi: %zu reads in flight", reads_.size());
   }

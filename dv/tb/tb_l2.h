@@ -1,6 +1,8 @@
 #pragma once
 
 #include <deque>
+#include <map>
+#include <vector>
 
 #include "Valy_vpu.h"
 #include "tb_util.h"
@@ -58,6 +60,8 @@ class L2Model {
   }
   // addresses of transactions issued to a hung target, taken by the core model at the next memory fault
   std::vector<uint64_t> hung_issued;
+  // ranges the program reads exactly once, so a second read of an address there is a read issued speculatively
+  std::vector<std::pair<uint64_t, uint64_t>> read_once;
   unsigned max_reads = 0;
   unsigned max_writes = 0;
   uint64_t beats_read = 0;
@@ -93,6 +97,7 @@ class L2Model {
   uint64_t ar_seen_[4] = {}, aw_seen_[4] = {};
   uint32_t w_seen_[9] = {};
   uint64_t serial_ = 0;
+  std::map<uint64_t, unsigned> read_counts_;
   bool error_open_ = false;
   bool close_pending_ = false;
 };

@@ -37,6 +37,7 @@ struct ProgramConfig {
   std::vector<L2Region> regions;
   std::vector<std::pair<uint64_t, uint64_t>> checks;
   std::vector<std::pair<uint64_t, uint64_t>> fault_checks;
+  std::vector<std::pair<uint64_t, uint64_t>> read_once;
   uint64_t max_cycles = 0;
   int traffic = -1;
   int latency_min = -1, latency_max = -1;
@@ -71,6 +72,10 @@ ProgramConfig parse_config(const ElfImage& image) {
       std::string base, size;
       words >> base >> size;
       config.checks.push_back({std::stoull(base, nullptr, 0), std::stoull(size, nullptr, 0)});
+    } else if (key == "read_once") {
+      std::string base, size;
+      words >> base >> size;
+      config.read_once.push_back({std::stoull(base, nullptr, 0), std::stoull(size, nullptr, 0)});
     } else if (key == "fault_check") {
       std::string base, size;
       words >> base >> size;
@@ -354,6 +359,7 @@ int main(int argc, char** argv) {
                            : region.kind == L2Kind::kOkay ? aly::RegionKind::kAxiOkay : aly::RegionKind::kAxiHang;
     reference.config.regions.push_back({region.base, region.size, kind});
   }
+  l2.read_once = config.read_once;
   if (config.latency_min >= 0) {
     l2.settings.latency_min = config.latency_min;
     l2.settings.latency_max = config.latency_max;
