@@ -213,9 +213,8 @@ Verification gaps:
   900 s on a loaded machine, so it is not in `make formal`.
 - Line and branch coverage: the permutation unit is 5 branches short of 90% and the
   top level one branch short; the uncovered lines and branches are listed in the
-  report that `make coverage` writes. `dv/coverage/known_figures.txt` is still empty, so
-  `make coverage` reports each unit against 90% without failing on a drop, because no
-  single full `make coverage` run has finished on this build.
+  report that `make coverage` writes. `dv/coverage/known_figures.txt` holds the figures
+  of the last CI run of `make coverage`, and a later run fails on a drop below them.
 - `make regress` and `make spike-check` were last run on the build before the final
   harness and design merges (figures above); the full 1,020 programs were not rerun
   after them.
