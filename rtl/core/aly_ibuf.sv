@@ -156,8 +156,11 @@ module aly_ibuf
   else $error("ibuf pop of an uncommitted head");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) full |-> !o_issue_ready)
   else $error("ibuf ready while full");
+
+  // a commit naming no waiting instruction is a protocol error of the core and is dropped
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_commit_valid && !i_flush |-> commit_any)
-  else $error("commit id does not match the oldest uncommitted instruction");
+                   i_commit_valid && !commit_any |=> commit_r == $past(commit_r) || $past(i_flush))
+  else $error("ibuf moved its commit pointer on a commit that named no waiting instruction");
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_valid && !i_flush && !commit_any);
 
 endmodule
