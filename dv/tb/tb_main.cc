@@ -48,6 +48,7 @@ struct ProgramConfig {
   bool watchdog_tcm = false;              // TCM accesses are aborted at an element only the design knows
   unsigned mirror_edge = 0;               // vector memory issues expected in the first cycle the PMP rule allows
   uint32_t wdog_budget = 0;               // WDOG_BUDGET written before the program starts
+  bool reset_on_trap = false;             // the reset of --reset-at waits for a trap message that the core holds off
   std::vector<std::pair<std::string, double>> core;        // core model settings of the program
   std::vector<std::pair<std::string, uint64_t>> witness;   // port events the program must show at least so often
 };
@@ -93,6 +94,8 @@ ProgramConfig parse_config(const ElfImage& image) {
       words >> config.min_reads >> config.min_writes;
     } else if (key == "stalls") {
       words >> config.ready_probability >> config.valid_probability;
+    } else if (key == "reset_on_trap") {
+      config.reset_on_trap = true;
     } else if (key == "eager") {
       config.eager = true;
     } else if (key == "watchdog_tcm") {
@@ -418,12 +421,14 @@ int main(int argc, char** argv) {
   bool second_started = false;
   uint64_t reset_left = rng.range(5, 12);
   uint64_t reset_edges = 0;
+  bool reset_taken = false;
   bool irq_last = false;
   uint64_t irq_edges = 0;
 
   // coprocessor port events where requests meet, counted as the program's witnesses
   std::map<std::string, uint64_t> events = {{"kill_full", 0}, {"commit_full", 0}, {"issue_kill", 0},
-                                            {"trap_held", 0}, {"bad_commit", 0}, {"offer_full", 0}};
+                                            {"trap_held", 0}, {"bad_commit", 0}, {"offer_full", 0},
+                                            {"reset_trap_held", 0}, {"reset_buffer_full", 0}};
   uint64_t committed_at[32] = {};
   uint64_t last_result = 0, access_faults = 0;
   int64_t worst_over = 0, best_over = 0;
@@ -560,7 +565,12 @@ int main(int argc, char** argv) {
     }
 
     // reset under traffic, with the bus models reset together with the design
-    if (options.reset_at && started && cycle == start_cycle + options.reset_at) {
+    bool reset_due = options.reset_at && started && !reset_taken && cycle >= start_cycle + options.reset_at;
+    if (reset_due && config.reset_on_trap) reset_due = top->o_cp_result_valid && top->o_cp_result_exc;
+    if (reset_due) {
+      reset_taken = true;
+      if (top->o_cp_result_valid && top->o_cp_result_exc) events["reset_trap_held"]++;
+      if (!top->o_cp_issue_ready) events["reset_buffer_full"]++;
       reset_left = rng.range(3, 10);
       l2.reset();
       sub.reset();
