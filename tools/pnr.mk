@@ -33,7 +33,6 @@ $(PNR_UNITS:%=pnr-%): pnr-%:
 	  OPENROAD_EXE=$$(command -v $(LAYPNR)) RUN_SCRIPT=$(REPO)/syn/pnr/corners.tcl RUN_LOG_NAME_STEM=corners run \
 	  > corners.out 2>&1 || { tail -20 corners.out; exit 1; }
 	cp $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/eq/routed.v
-	cp $(PNR_DIR)/$*/net.v $(PNR_DIR)/$*/ref.v $(PNR_DIR)/$*/ref.v.boxes $(PNR_DIR)/$*/eq/
 	$(MAKE) -s pnr-eq-$*
 
 # equivalence of a routed unit with its RTL. A unit of PNR_EQ_STEPS is too large for one search
@@ -45,6 +44,7 @@ EQ_BUDGET ?= 1800
 $(PNR_UNITS:%=pnr-eq-%): pnr-eq-%:
 	@command -v $(EQCHECK) >/dev/null || { echo "pnr: $(EQCHECK) not found"; exit 1; }
 	@test -f $(PNR_DIR)/$*/eq/routed.v || { echo "pnr: $* has no routed netlist"; exit 1; }
+	cp $(PNR_DIR)/$*/net.v $(PNR_DIR)/$*/ref.v $(PNR_DIR)/$*/ref.v.boxes $(PNR_DIR)/$*/eq/
 	rm -f $(PNR_DIR)/$*/eq*.log
 	for step in $(if $(filter $*,$(PNR_EQ_STEPS)),synthesis layout,rtl); do \
 	  REPO=$(REPO) UNIT=$* LIBDIR=$(ASAP7_LIB_DIR) EQ_STEP=$$step EQ_BUDGET=$(EQ_BUDGET) EQ_THREADS=$(PNR_CORES) \
