@@ -21,13 +21,20 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export DIE_AREA = 0 0 100 185
 export CORE_AREA = 4 4 96 181
+else ifeq ($(UNIT),aly_perm)
+# the crossbar is wires more than cells: at 50% the global routes overflowed by 17,000
+export CORE_UTILIZATION = 25
 else
 export CORE_UTILIZATION = 50
 endif
 
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+ifeq ($(UNIT),aly_perm)
+export PLACE_DENSITY = 0.35
+else
 export PLACE_DENSITY = 0.60
+endif
 export HOLD_SLACK_MARGIN = 10
 export SETUP_SLACK_MARGIN = 0
 export SKIP_LAST_GASP = 1
