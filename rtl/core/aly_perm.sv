@@ -1,10 +1,7 @@
 module aly_perm
   import aly_pkg::*;
   import aly_perm_pkg::*;
-#(
-    // without the FPU's reduction adder, FP reductions end as illegal
-    parameter bit FP_RED = 1'b0
-) (
+(
     input  logic               i_clk,
     input  logic               i_rst_n,
     input  logic               i_flush,
@@ -92,8 +89,8 @@ module aly_perm
   assign op_class = perm_class(op_r.func);
   // FP minimum and maximum reduce as a tree in the integer reduction engine
   assign fminmax_op = (op_r.func == 8'(PERM_FREDMIN)) || (op_r.func == 8'(PERM_FREDMAX));
-  assign fsum_op = FP_RED && (op_class == CLASS_FRED) && !fminmax_op;
-  assign red_op = (op_class == CLASS_RED) || (FP_RED && fminmax_op);
+  assign fsum_op = (op_class == CLASS_FRED) && !fminmax_op;
+  assign red_op = (op_class == CLASS_RED) || fminmax_op;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -203,8 +200,7 @@ module aly_perm
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(i_flush),
-      .i_valid(op_valid_r && ((op_class == CLASS_MASK) ||
-                              (!FP_RED && (op_class == CLASS_FRED)))),
+      .i_valid(op_valid_r && (op_class == CLASS_MASK)),
       .i_op   (op_r),
       .i_opa  (opa),
       .i_opb  (opb),
@@ -293,9 +289,6 @@ module aly_perm
       if (pop && queue_head.done) begin
         done_r.valid <= 1'b1;
         done_r.tag <= queue_head.tag;
-        done_r.fault <= queue_head.fault;
-        done_r.cause <= queue_head.fault ? CAUSE_ILLEGAL : CAUSE_NONE;
-        done_r.src <= queue_head.fault ? FSRC_ILLEGAL : FSRC_NONE;
         done_r.scalar_valid <= queue_head.scalar_valid;
         done_r.scalar <= queue_head.scalar;
         done_r.fflags <= queue_head.fflags;

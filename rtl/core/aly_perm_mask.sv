@@ -347,12 +347,7 @@ module aly_perm_mask
         writes = 1'b1;
         o_out.data = EG_W'(s2_value_r);
       end
-      default: begin
-        // FP reductions need the FP adder, which is not built; they end as illegal
-        if (perm_class(s2_ctrl_r.func) == CLASS_FRED) begin
-          o_out.fault = 1'b1;
-        end
-      end
+      default: ;
     endcase
     o_out.wr = writes;
   end

@@ -71,7 +71,6 @@ package aly_perm_pkg;
     logic [EG_W-1:0]         data;
     logic                    scalar_valid;
     logic [63:0]             scalar;
-    logic                    fault;
     logic [4:0]              fflags;
   } perm_out_t;
 

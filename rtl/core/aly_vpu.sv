@@ -125,16 +125,9 @@ module aly_vpu
     output logic                    o_apb_pslverr
 );
 
-  // units not in this build
-  localparam logic BUILT_MUL = 1'b1;
-  localparam logic BUILT_FPU = 1'b1;
-  localparam logic BUILT_PERM = 1'b1;
-  localparam logic BUILT_FP_RED = 1'b1;
-
   // dispatch
   logic              disp_valid;
   insn_t             disp_insn;
-  insn_t             win_insn;
   logic              win_insn_ready;
   logic              retire_valid;
   logic              retire_set_vl;
@@ -196,25 +189,6 @@ module aly_vpu
       .o_stamp        (stamp)
   );
 
-  // instructions whose unit is not built trap as illegal
-  logic unit_missing;
-
-  always_comb begin
-    case (disp_insn.unit)
-      U_MUL: unit_missing = !BUILT_MUL;
-      U_FPU: unit_missing = !BUILT_FPU;
-      U_PERM:
-      unit_missing = !BUILT_PERM ||
-          (!BUILT_FP_RED && (aly_perm_pkg::perm_class(disp_insn.func) == aly_perm_pkg::CLASS_FRED));
-      U_NONE, U_ALU, U_LD, U_ST, U_CSR: unit_missing = 1'b0;
-      default: unit_missing = 1'b0;
-    endcase
-    win_insn = disp_insn;
-    if (unit_missing && disp_insn.nops != '0) begin
-      win_insn.illegal = 1'b1;
-    end
-  end
-
   // window
   vrf_rd_t  [         VRF_RD_PORTS-1:0] rd_req;
   logic     [                 VLEN-1:0] v0;
@@ -262,7 +236,7 @@ module aly_vpu
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_insn_valid       (disp_valid),
-      .i_insn             (win_insn),
+      .i_insn             (disp_insn),
       .o_insn_ready       (win_insn_ready),
       .o_retire_valid     (retire_valid),
       .o_retire_set_vl    (retire_set_vl),
@@ -402,9 +376,7 @@ module aly_vpu
   );
 
   // permutes, reductions and mask scans
-  aly_perm #(
-      .FP_RED(BUILT_FP_RED)
-  ) u_perm (
+  aly_perm u_perm (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_flush   (flush),

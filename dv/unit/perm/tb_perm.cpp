@@ -13,10 +13,6 @@
 #include "aly_softfp.h"
 #include "verilated.h"
 
-#ifndef TB_FP_RED
-#define TB_FP_RED 1
-#endif
-
 namespace {
 
 constexpr int kVlen = 512;
@@ -84,7 +80,6 @@ struct Active {
   int dst_egs = 0;
   bool scalar_expected = false;
   uint64_t scalar = 0;
-  bool fault_expected = false;
   uint8_t fflags_expected = 0;
   uint8_t fflags = 0;
   int last_eg = -1;
@@ -450,10 +445,6 @@ void reference(Active& a) {
       if (in.vstart < in.vl) set_elem(vd, sb, 0, x);
       break;
     default: {
-      if (!TB_FP_RED) {
-        a.fault_expected = true;
-        break;
-      }
       using namespace aly::fp;
       bool wide = is_wide(f);
       bool unordered = f == FREDUSUM || f == FWREDUSUM;
@@ -756,7 +747,7 @@ struct Bench {
       fail(a, msg);
       ok = false;
     }
-    if (bool(dut->o_done_fault) != a.fault_expected) {
+    if (dut->o_done_fault) {
       fail(a, "fault flag");
       ok = false;
     }
@@ -782,7 +773,7 @@ struct Bench {
       ok = false;
     }
     int latency = int(cycle_count - a.last_issue);
-    bool fsum = TB_FP_RED && is_fred(a.insn.func) && a.insn.func != FREDMIN &&
+    bool fsum = is_fred(a.insn.func) && a.insn.func != FREDMIN &&
                 a.insn.func != FREDMAX;
     if (grant_mode == 0 && !fsum && latency > max_latency) max_latency = latency;
     if (grant_mode == 0 && !fsum && latency > 24) {
@@ -945,7 +936,6 @@ void run_fred(Bench& bench, int f, int sew, int lmul, int vl, bool vm, int frm, 
 // sums the reference must give in element order, and the cycle figures of long sums
 void directed_fsum(Bench& bench) {
   using namespace aly::fp;
-  if (!TB_FP_RED) return;
   const uint64_t big = 0x4341C37937E08000ULL;  // 1e16
   const uint64_t one = 0x3FF0000000000000ULL;
   const uint64_t minus_zero = 0x8000000000000000ULL;
@@ -993,7 +983,6 @@ void directed_fsum(Bench& bench) {
 // the SoftFloat minimum and maximum vectors as one-element reductions, vs1[0] = a, vs2[0] = b
 void fixture_minmax(Bench& bench) {
   using namespace aly::fp;
-  if (!TB_FP_RED) return;
   const char* path = "dv/tests/fixtures/fpu/softfloat_vectors.txt";
   FILE* file = std::fopen(path, "r");
   if (!file) {

@@ -1,9 +1,7 @@
 module tb_perm_top
   import aly_pkg::*;
   import aly_perm_pkg::*;
-#(
-    parameter bit FP_RED = 1'b1
-) (
+(
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  logic                    i_flush,
@@ -96,9 +94,7 @@ module tb_perm_top
   assign rd_data[2] = i_rd_data2;
 
 
-  aly_perm #(
-      .FP_RED(FP_RED)
-  ) u_perm (
+  aly_perm u_perm (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_flush   (i_flush),

@@ -19,19 +19,13 @@ JOBS ?= $(shell nproc)
 
 UNIT_TESTS += test-perm
 
-# built twice: with the FP reductions on the FPU's reduction adder, and without them, where
-# FP reductions end as illegal
 .PHONY: test-perm
 test-perm:
-	for fp in 1 0; do \
-	  mkdir -p $(PERM_TEST_DIR)/fp$$fp && \
-	  verilator --cc --exe --build --assert -j $(JOBS) -Wno-fatal \
-	    $(UNIT_VFLAGS) -Mdir $(PERM_TEST_DIR)/fp$$fp --top-module tb_perm_top -GFP_RED=$$fp \
-	    -CFLAGS "-O1 -std=c++17 -DTB_FP_RED=$$fp -I$(abspath dv/model)" \
-	    $(PERM_TEST_SRC) $(PERM_TEST_CPP) -o tb_perm || exit 1; \
-	done
-	for fp in 1 0; do \
-	  for seed in $(PERM_SEEDS); do \
-	    $(PERM_TEST_DIR)/fp$$fp/tb_perm +seed=$$seed || exit 1; \
-	  done; \
+	@mkdir -p $(PERM_TEST_DIR)
+	verilator --cc --exe --build --assert -j $(JOBS) -Wno-fatal \
+	  $(UNIT_VFLAGS) -Mdir $(PERM_TEST_DIR) --top-module tb_perm_top \
+	  -CFLAGS "-O1 -std=c++17 -I$(abspath dv/model)" \
+	  $(PERM_TEST_SRC) $(PERM_TEST_CPP) -o tb_perm
+	for seed in $(PERM_SEEDS); do \
+	  $(PERM_TEST_DIR)/tb_perm +seed=$$seed || exit 1; \
 	done
