@@ -170,12 +170,21 @@ and the last three also read the old vd, whose masked-off bits they keep.
 Reductions take element 0 of vs1 with the first op and write element 0 of vd after
 the last. Every permutation finishes in a time bounded by vl.
 
-The integer reductions, vfredmin and vfredmax reduce as a tree. Each lane slot
-keeps the result of its own elements across the EGs of the group, then four folding
-stages combine the lanes and the start value joins last. A masked-off FP element
-enters as the canonical NaN, which minimum and maximum drop, so an empty lane passes
-the other input and never an infinity. The result and flags of vfredmin and
-vfredmax do not depend on the order, and the engine takes one EG per cycle.
+The integer reductions, vfredmin and vfredmax reduce as a tree in three stages. The
+operand stage reduces the active elements of each 64-bit lane of an EG to one
+element of the result width. The accumulate stage combines it with the lane's
+result of the earlier EGs, and the first op starts lane 0 from the start value and
+the other lanes from the neutral element. In the cycle after the last op the fold
+stage combines the four lanes, so the result enters the output queue three cycles
+after the last op issues, as the results of the other permutations do. Each stage
+is one level of operations. A sum of more than two elements passes carry-save steps
+before its one carry-propagate add, and a minimum or maximum compares every pair of
+its inputs at once and selects the element that wins against all the others, the
+lower index on a tie. A masked-off element enters as the neutral element, which is
+the canonical NaN for FP minimum and maximum, so an empty lane never passes an
+infinity. The result and flags of vfredmin and vfredmax do not depend on the order,
+and the engine takes one EG per cycle. Issue skips the cycle after the last op of a
+reduction, because the fold stage reads the accumulator and its control in place.
 
 The FP sums (vfredosum, vfredusum, vfwredosum, vfwredusum) add in element order on
 the reduction adder of the FPU, a pipeline of 5 stages beside the FMA lanes. The

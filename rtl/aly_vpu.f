@@ -37,6 +37,7 @@ rtl/core/aly_mul_cluster.sv
 rtl/core/aly_mul_tree.sv
 rtl/core/aly_perm_xbar.sv
 rtl/core/aly_perm_compress.sv
+rtl/core/aly_perm_combine.sv
 rtl/core/aly_perm_red.sv
 rtl/core/aly_perm_fsum.sv
 rtl/core/aly_perm_mask.sv

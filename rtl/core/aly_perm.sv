@@ -31,8 +31,6 @@ module aly_perm
   perm_class_e                   op_class;
   logic        [PIPE_STAGES-1:0] stage_valid;
   logic        [PIPE_STAGES-2:0] later_valid_r;
-  logic        [      GAP_W-1:0] gap_r;
-  logic        [      GAP_W-1:0] gap_nxt;
   logic                          op_blocks;
 
   // engines
@@ -42,7 +40,6 @@ module aly_perm
   perm_out_t                     compress_out;
   logic                          red_push;
   perm_out_t                     red_out;
-  logic                          red_busy;
   logic                          mask_push;
   perm_out_t                     mask_out;
   logic                          red_op;
@@ -110,33 +107,13 @@ module aly_perm
 
   assign stage_valid = {later_valid_r, op_valid_r};
 
-  // a reduction writes its result three cycles after the other classes would, and vcompress
-  // may end with a second write, so issue pauses behind their last op and no two writes meet
-  always_comb begin
-    op_blocks = 1'b0;
-    gap_nxt   = (gap_r != '0) ? gap_r - GAP_W'(1'b1) : '0;
-    if (op_valid_r && op_r.last) begin
-      if (red_op) begin
-        op_blocks = 1'b1;
-        gap_nxt   = GAP_W'(RED_GAP - 1);
-      end else if (op_class == CLASS_COMPRESS) begin
-        op_blocks = 1'b1;
-        gap_nxt   = GAP_W'(COMPRESS_GAP - 1);
-      end
-    end
-  end
+  // Issue skips the cycle after the last op of a reduction, which folds its accumulator in
+  // place then, and of a vcompress, which may end with a second write.
+  assign op_blocks   = op_valid_r && op_r.last && (red_op || (op_class == CLASS_COMPRESS));
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      gap_r <= '0;
-    end else begin
-      gap_r <= gap_nxt;
-    end
-  end
-
-  // every op in flight may still add one queue entry, and so may a late reduction result
+  // every op in flight may still add one queue entry, and so may the FP sum
   always_comb begin
-    pending = queue_count + OUT_CNT_W'(red_busy) + OUT_CNT_W'(fsum_busy) + OUT_CNT_W'(gap_r != '0);
+    pending = queue_count + OUT_CNT_W'(fsum_busy);
     for (int unsigned s = 0; s < PIPE_STAGES; s++) begin
       pending = pending + OUT_CNT_W'(stage_valid[s]);
     end
@@ -153,7 +130,7 @@ module aly_perm
   end
 
   // one spare entry covers the second write of a vcompress
-  assign o_ready = i_rst_n && !i_flush && !op_blocks && (gap_r == '0) &&
+  assign o_ready = i_rst_n && !i_flush && !op_blocks &&
                    (!fsum_engaged || (fsum_more && fsum_room)) &&
                    (pending < OUT_CNT_W'(OUT_DEPTH - 1));
 
@@ -192,8 +169,7 @@ module aly_perm
       .i_opa  (opa),
       .i_opb  (opb),
       .o_push (red_push),
-      .o_out  (red_out),
-      .o_busy (red_busy)
+      .o_out  (red_out)
   );
 
   aly_perm_mask u_mask (

@@ -24,11 +24,6 @@ package aly_perm_pkg;
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
-  // issue slots kept free behind the last op of an instruction whose final write comes late
-  localparam int unsigned RED_GAP = 3;
-  localparam int unsigned COMPRESS_GAP = 1;
-  localparam int unsigned GAP_W = 2;
-
   typedef enum logic [2:0] {
     CLASS_XBAR,
     CLASS_COMPRESS,
@@ -36,6 +31,17 @@ package aly_perm_pkg;
     CLASS_MASK,
     CLASS_FRED
   } perm_class_e;
+
+  // a reduction's operation, decoded once at its operand stage; none set is an integer sum
+  typedef struct packed {
+    logic and_op;
+    logic or_op;
+    logic xor_op;
+    logic minmax;
+    logic take_max;
+    logic signed_key;
+    logic fp;
+  } red_kind_t;
 
   // source EGs buffered ahead of the FP sum sequencer
   localparam int unsigned FSUM_EGS = 2;

@@ -16,244 +16,217 @@ module aly_perm_red
     input  logic      [EG_W-1:0] i_opb,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                 o_push,
-    output perm_out_t            o_out,
-    output logic                 o_busy
+    output perm_out_t            o_out
 );
+
+  localparam red_kind_t SUM = '0;
 
   typedef struct packed {
     logic [TAG_W-1:0]    tag;
-    logic [7:0]          func;
+    red_kind_t           kind;
     sew_e                width;
     logic [EG_IDX_W-1:0] base;
     logic [63:0]         start;
-    logic                fp;
-    logic                any;
-    logic                invalid;
   } ctrl_t;
 
   // operand stage
-  logic               wide;
-  sew_e               width;
-  logic  [  EG_W-1:0] operand;
-  logic  [      63:0] start;
-  logic               fp_op;
-  logic               signaling;
+  red_kind_t                         kind;
+  logic                              wide;
+  logic                              signed_wide;
+  sew_e                              width;
+  logic      [     63:0]             neutral;
+  logic      [LANES-1:0][ 7:0][ 7:0] bytes;
+  logic      [LANES-1:0][ 7:0][15:0] bytes_wide;
+  logic      [LANES-1:0][ 3:0][15:0] halves;
+  logic      [LANES-1:0][ 3:0][31:0] halves_wide;
+  logic      [LANES-1:0][ 1:0][31:0] words;
+  logic      [LANES-1:0][ 1:0][63:0] words_wide;
+  logic      [LANES-1:0][ 7:0]       bytes_result;
+  logic      [LANES-1:0][15:0]       bytes_wide_result;
+  logic      [LANES-1:0][15:0]       halves_result;
+  logic      [LANES-1:0][31:0]       halves_wide_result;
+  logic      [LANES-1:0][31:0]       words_result;
+  logic      [LANES-1:0][63:0]       words_wide_result;
+  logic      [LANES-1:0][63:0]       partial;
+  logic      [     63:0]             start;
+  logic                              signaling;
 
   // accumulate stage
-  logic               s1_valid_r;
-  logic               s1_first_r;
-  logic               s1_last_r;
-  ctrl_t              s1_ctrl_r;
-  logic  [  EG_W-1:0] s1_operand_r;
-  logic  [  EG_W-1:0] acc_r;
-  logic  [  EG_W-1:0] acc_nxt;
-  logic               s1_any_r;
-  logic               s1_invalid_r;
-  logic               any_r;
-  logic               invalid_r;
-  logic               any_nxt;
-  logic               invalid_nxt;
+  logic                              s1_valid_r;
+  logic                              s1_first_r;
+  logic                              s1_last_r;
+  ctrl_t                             s1_ctrl_r;
+  logic      [LANES-1:0][63:0]       s1_partial_r;
+  logic                              s1_any_r;
+  logic                              s1_invalid_r;
+  logic      [     63:0]             acc_neutral;
+  logic      [LANES-1:0][63:0]       acc_in;
+  logic      [LANES-1:0][ 7:0]       acc_bytes;
+  logic      [LANES-1:0][15:0]       acc_halves;
+  logic      [LANES-1:0][31:0]       acc_words;
+  logic      [LANES-1:0][63:0]       acc_doubles;
+  logic      [LANES-1:0][63:0]       acc_nxt;
+  logic      [LANES-1:0][63:0]       acc_r;
+  logic                              any_nxt;
+  logic                              invalid_nxt;
+  logic                              any_r;
+  logic                              invalid_r;
 
-  // folding stages
-  logic  [       3:0] fold_valid_r;
-  ctrl_t [       3:0] fold_ctrl_r;
-  logic  [  EG_W-1:0] fold0_r;
-  logic  [EG_W/2-1:0] fold_half;
-  logic  [LANE_W-1:0] fold1_r;
-  logic  [LANE_W-1:0] fold2_r;
-  logic  [LANE_W-1:0] fold3_r;
-  logic  [LANE_W-1:0] lane_fold;
-  logic  [LANE_W-1:0] result;
-  logic  [       4:0] result_flags;
+  // fold stage
+  logic                              fold_valid_r;
+  logic      [      7:0]             fold_byte;
+  logic      [     15:0]             fold_half;
+  logic      [     31:0]             fold_word;
+  logic      [     63:0]             fold_double;
+  logic      [     63:0]             result;
+  logic      [      4:0]             result_flags;
 
-  function automatic logic fp_signaling(logic [62:0] x, sew_e sew);
-    if (sew == SEW64) begin
-      return (x[62:52] == '1) && !x[51] && (x[50:0] != '0);
-    end
-    return (x[30:23] == '1) && !x[22] && (x[21:0] != '0);
+  function automatic red_kind_t red_kind(logic [7:0] func);
+    red_kind_t decoded;
+    decoded.and_op = func == 8'(PERM_REDAND);
+    decoded.or_op = func == 8'(PERM_REDOR);
+    decoded.xor_op = func == 8'(PERM_REDXOR);
+    decoded.fp = (func == 8'(PERM_FREDMIN)) || (func == 8'(PERM_FREDMAX));
+    decoded.signed_key = (func == 8'(PERM_REDMIN)) || (func == 8'(PERM_REDMAX));
+    decoded.take_max = (func == 8'(PERM_REDMAXU)) || (func == 8'(PERM_REDMAX)) ||
+        (func == 8'(PERM_FREDMAX));
+    decoded.minmax = decoded.fp || decoded.signed_key || decoded.take_max ||
+        (func == 8'(PERM_REDMINU));
+    return decoded;
   endfunction
 
-  // One compare serves every minimum and maximum: signed integers flip their sign bit, and FP
-  // values map to a key whose unsigned order is the FP order with -0.0 below +0.0. FP minimum
-  // and maximum drop a NaN operand and give the canonical NaN when both are NaN.
-  function automatic logic [63:0] elem_op(logic [63:0] a, logic [63:0] b, logic [7:0] func,
-                                          int unsigned bits);
-    logic [63:0] keep;
-    logic [63:0] top;
-    logic [63:0] infinity;
-    logic [63:0] ua;
-    logic [63:0] ub;
-    logic [63:0] key_a;
-    logic [63:0] key_b;
-    logic [64:0] difference;
-    logic        fp;
-    logic        less;
-    logic        nan_a;
-    logic        nan_b;
-    keep = (bits == 64) ? '1 : ((64'd1 << bits) - 64'd1);
-    top = 64'd1 << (bits - 1);
-    infinity = (bits == 64) ? 64'h7FF0_0000_0000_0000 : 64'h7F80_0000;
-    ua = a & keep;
-    ub = b & keep;
-    fp = (func == 8'(PERM_FREDMIN)) || (func == 8'(PERM_FREDMAX));
-    key_a = ua;
-    key_b = ub;
-    if (fp) begin
-      key_a = ((ua & top) != '0) ? (~ua & keep) : (ua | top);
-      key_b = ((ub & top) != '0) ? (~ub & keep) : (ub | top);
-    end else if ((func == 8'(PERM_REDMIN)) || (func == 8'(PERM_REDMAX))) begin
-      key_a = ua ^ top;
-      key_b = ub ^ top;
-    end
-    difference = prefix_add(key_a, ~key_b & keep, 1'b1);
-    less = !difference[bits];
-    nan_a = (ua & ~top) > infinity;
-    nan_b = (ub & ~top) > infinity;
-    case (func)
-      8'(PERM_REDAND): return ua & ub;
-      8'(PERM_REDOR): return ua | ub;
-      8'(PERM_REDXOR): return ua ^ ub;
-      8'(PERM_REDMINU), 8'(PERM_REDMIN): return less ? ua : ub;
-      8'(PERM_REDMAXU), 8'(PERM_REDMAX): return less ? ub : ua;
-      8'(PERM_FREDMIN), 8'(PERM_FREDMAX): begin
-        if (bits < 32) begin
-          return ua;
-        end else if (nan_a && nan_b) begin
-          return (bits == 64) ? 64'h7FF8_0000_0000_0000 : 64'h7FC0_0000;
-        end else if (nan_a) begin
-          return ub;
-        end else if (nan_b) begin
-          return ua;
-        end
-        return (less != (func == 8'(PERM_FREDMAX))) ? ua : ub;
-      end
-      default: return 64'(prefix_add(ua, ub, 1'b0)) & keep;
-    endcase
-  endfunction
-
-  // one 64-bit lane of elements at the given width
-  function automatic logic [63:0] lane_op(logic [63:0] a, logic [63:0] b, logic [7:0] func,
-                                          sew_e sew);
-    logic [63:0] lanes;
-    lanes = '0;
-    case (sew)
-      SEW8: begin
-        for (int unsigned k = 0; k < 8; k++) begin
-          lanes[k*8+:8] = 8'(elem_op(64'(a[k*8+:8]), 64'(b[k*8+:8]), func, 8));
-        end
-      end
-      SEW16: begin
-        for (int unsigned k = 0; k < 4; k++) begin
-          lanes[k*16+:16] = 16'(elem_op(64'(a[k*16+:16]), 64'(b[k*16+:16]), func, 16));
-        end
-      end
-      SEW32: begin
-        for (int unsigned k = 0; k < 2; k++) begin
-          lanes[k*32+:32] = 32'(elem_op(64'(a[k*32+:32]), 64'(b[k*32+:32]), func, 32));
-        end
-      end
-      SEW64:   lanes = elem_op(a, b, func, 64);
-      default: lanes = '0;
-    endcase
-    return lanes;
-  endfunction
-
-  // neutral element for masked-off inputs. FP minimum and maximum take the canonical NaN, which
-  // they drop, so an empty lane passes the other input.
-  function automatic logic [63:0] identity(logic [7:0] func, sew_e sew);
+  // neutral element, for masked-off elements and the lanes that do not hold the start value.
+  // FP minimum and maximum take the canonical NaN, which they drop.
+  function automatic logic [63:0] identity(red_kind_t op, sew_e sew);
     logic [63:0] ones;
     logic [63:0] top;
+    logic [63:0] value;
     ones = (sew == SEW64) ? '1 : ((64'd1 << (8 << sew)) - 64'd1);
     top  = 64'd1 << ((8 << sew) - 1);
-    case (func)
-      8'(PERM_REDAND), 8'(PERM_REDMINU): return ones;
-      8'(PERM_REDMIN): return ones ^ top;
-      8'(PERM_REDMAX): return top;
-      8'(PERM_FREDMIN), 8'(PERM_FREDMAX):
-      return (sew == SEW64) ? 64'h7FF8_0000_0000_0000 : 64'h7FC0_0000;
-      default: return '0;
-    endcase
+    if (op.fp) begin
+      value = (sew == SEW64) ? 64'h7FF8_0000_0000_0000 : 64'h7FC0_0000;
+    end else if (op.and_op) begin
+      value = ones;
+    end else if (op.or_op || op.xor_op || !op.minmax) begin
+      value = '0;
+    end else if (op.signed_key) begin
+      value = op.take_max ? top : (ones ^ top);
+    end else begin
+      value = op.take_max ? '0 : ones;
+    end
+    return value;
   endfunction
 
-  // masked operand, with element pairs added first for widening sums
-  assign wide  = (i_op.func == 8'(PERM_WREDSUMU)) || (i_op.func == 8'(PERM_WREDSUM));
+  function automatic logic fp_signaling(logic [62:0] x, sew_e sew);
+    logic double_nan;
+    logic single_nan;
+    double_nan = (x[62:52] == '1) && !x[51] && (x[50:0] != '0);
+    single_nan = (x[30:23] == '1) && !x[22] && (x[21:0] != '0);
+    return (sew == SEW64) ? double_nan : single_nan;
+  endfunction
+
+  // operand stage: the active elements of each lane of the EG reduced to one element of the
+  // result width, widening sums extending every element to twice its width first
+  assign kind = red_kind(i_op.func);
+  assign wide = (i_op.func == 8'(PERM_WREDSUMU)) || (i_op.func == 8'(PERM_WREDSUM));
+  assign signed_wide = i_op.func == 8'(PERM_WREDSUM);
   assign width = wide ? sew_e'(2'(i_op.sew) + 2'd1) : i_op.sew;
+  assign neutral = identity(kind, i_op.sew);
 
   always_comb begin
-    logic [         63:0] neutral;
-    logic [EG_ELEM_W-1:0] even;
-    logic [EG_ELEM_W-1:0] odd;
-    logic [         63:0] low;
-    logic [         63:0] high;
-    neutral = identity(i_op.func, i_op.sew);
-    operand = '0;
-    even = '0;
-    odd = '0;
-    low = '0;
-    high = '0;
-    if (wide) begin
-      for (int unsigned m = 0; m < MAX_ELEMS_EG / 2; m++) begin
-        even = EG_ELEM_W'(2 * m);
-        odd  = EG_ELEM_W'(2 * m + 1);
-        low  = i_op.elem_en[even] ? eg_elem(i_opa, i_op.sew, even) : '0;
-        high = i_op.elem_en[odd] ? eg_elem(i_opa, i_op.sew, odd) : '0;
-        if (i_op.func == 8'(PERM_WREDSUM)) begin
-          case (i_op.sew)
-            SEW8: begin
-              low  = {{56{low[7]}}, low[7:0]};
-              high = {{56{high[7]}}, high[7:0]};
-            end
-            SEW16: begin
-              low  = {{48{low[15]}}, low[15:0]};
-              high = {{48{high[15]}}, high[15:0]};
-            end
-            SEW32, SEW64: begin
-              low  = {{32{low[31]}}, low[31:0]};
-              high = {{32{high[31]}}, high[31:0]};
-            end
-            default: ;
-          endcase
-        end
-        case (i_op.sew)
-          SEW8: begin
-            if (m < 16) operand[m*16+:16] = 16'(low + high);
-          end
-          SEW16: begin
-            if (m < 8) operand[m*32+:32] = 32'(low + high);
-          end
-          SEW32, SEW64: begin
-            if (m < 4) operand[m*64+:64] = 64'(prefix_add(low, high, 1'b0));
-          end
-          default: ;
-        endcase
+    for (int unsigned l = 0; l < LANES; l++) begin
+      for (int unsigned k = 0; k < 8; k++) begin
+        bytes[l][k] = i_op.elem_en[l*8+k] ? i_opa[l*LANE_W+k*8+:8] : neutral[7:0];
+        bytes_wide[l][k] = i_op.elem_en[l*8+k] ?
+            {{8{signed_wide && i_opa[l*LANE_W+k*8+7]}}, i_opa[l*LANE_W+k*8+:8]} : '0;
       end
-    end else begin
-      for (int unsigned k = 0; k < MAX_ELEMS_EG; k++) begin
-        case (i_op.sew)
-          SEW8: operand[k*8+:8] = i_op.elem_en[k] ? i_opa[k*8+:8] : neutral[7:0];
-          SEW16: begin
-            if (k < 16) operand[k*16+:16] = i_op.elem_en[k] ? i_opa[k*16+:16] : neutral[15:0];
-          end
-          SEW32: begin
-            if (k < 8) operand[k*32+:32] = i_op.elem_en[k] ? i_opa[k*32+:32] : neutral[31:0];
-          end
-          SEW64: begin
-            if (k < 4) operand[k*64+:64] = i_op.elem_en[k] ? i_opa[k*64+:64] : neutral;
-          end
-          default: ;
-        endcase
+      for (int unsigned k = 0; k < 4; k++) begin
+        halves[l][k] = i_op.elem_en[l*4+k] ? i_opa[l*LANE_W+k*16+:16] : neutral[15:0];
+        halves_wide[l][k] = i_op.elem_en[l*4+k] ?
+            {{16{signed_wide && i_opa[l*LANE_W+k*16+15]}}, i_opa[l*LANE_W+k*16+:16]} : '0;
+      end
+      for (int unsigned k = 0; k < 2; k++) begin
+        words[l][k] = i_op.elem_en[l*2+k] ? i_opa[l*LANE_W+k*32+:32] : neutral[31:0];
+        words_wide[l][k] = i_op.elem_en[l*2+k] ?
+            {{32{signed_wide && i_opa[l*LANE_W+k*32+31]}}, i_opa[l*LANE_W+k*32+:32]} : '0;
       end
     end
   end
 
-  // FP minimum and maximum: any active element, and any signaling NaN among them
-  assign fp_op = (i_op.func == 8'(PERM_FREDMIN)) || (i_op.func == 8'(PERM_FREDMAX));
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    aly_perm_combine #(
+        .COUNT(8),
+        .BITS (8)
+    ) u_bytes (
+        .i_kind  (kind),
+        .i_elems (bytes[l]),
+        .o_result(bytes_result[l])
+    );
 
+    aly_perm_combine #(
+        .COUNT(8),
+        .BITS (16)
+    ) u_bytes_wide (
+        .i_kind  (SUM),
+        .i_elems (bytes_wide[l]),
+        .o_result(bytes_wide_result[l])
+    );
+
+    aly_perm_combine #(
+        .COUNT(4),
+        .BITS (16)
+    ) u_halves (
+        .i_kind  (kind),
+        .i_elems (halves[l]),
+        .o_result(halves_result[l])
+    );
+
+    aly_perm_combine #(
+        .COUNT(4),
+        .BITS (32)
+    ) u_halves_wide (
+        .i_kind  (SUM),
+        .i_elems (halves_wide[l]),
+        .o_result(halves_wide_result[l])
+    );
+
+    aly_perm_combine #(
+        .COUNT(2),
+        .BITS (32)
+    ) u_words (
+        .i_kind  (kind),
+        .i_elems (words[l]),
+        .o_result(words_result[l])
+    );
+
+    aly_perm_combine #(
+        .COUNT(2),
+        .BITS (64)
+    ) u_words_wide (
+        .i_kind  (SUM),
+        .i_elems (words_wide[l]),
+        .o_result(words_wide_result[l])
+    );
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      case (i_op.sew)
+        SEW8: partial[l] = wide ? 64'(bytes_wide_result[l]) : 64'(bytes_result[l]);
+        SEW16: partial[l] = wide ? 64'(halves_wide_result[l]) : 64'(halves_result[l]);
+        SEW32: partial[l] = wide ? words_wide_result[l] : 64'(words_result[l]);
+        default: partial[l] = i_op.elem_en[l] ? i_opa[l*LANE_W+:LANE_W] : neutral;
+      endcase
+    end
+  end
+
+  // FP minimum and maximum: any signaling NaN among the active elements
   always_comb begin
     signaling = 1'b0;
     for (int unsigned k = 0; k < MAX_ELEMS_EG / 4; k++) begin
-      if (i_op.elem_en[k] && ((i_op.sew == SEW32) || (k < MAX_ELEMS_EG / 8)) &&
-          fp_signaling(63'(eg_elem(i_opa, i_op.sew, EG_ELEM_W'(k))), i_op.sew)) begin
+      if (i_op.elem_en[k] && ((i_op.sew == SEW32) || (k < MAX_ELEMS_EG / 8)) && fp_signaling(
+              63'(eg_elem(i_opa, i_op.sew, EG_ELEM_W'(k))), i_op.sew
+          )) begin
         signaling = 1'b1;
       end
     end
@@ -265,18 +238,17 @@ module aly_perm_red
       SEW8: start = 64'(i_opb[7:0]);
       SEW16: start = 64'(i_opb[15:0]);
       SEW32: start = 64'(i_opb[31:0]);
-      SEW64: start = i_opb[63:0];
-      default: start = '0;
+      default: start = i_opb[63:0];
     endcase
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       s1_valid_r   <= 1'b0;
-      fold_valid_r <= '0;
+      fold_valid_r <= 1'b0;
     end else begin
       s1_valid_r   <= i_valid;
-      fold_valid_r <= {fold_valid_r[2:0], s1_valid_r && s1_last_r};
+      fold_valid_r <= s1_valid_r && s1_last_r;
     end
   end
 
@@ -284,35 +256,79 @@ module aly_perm_red
     if (i_valid) begin
       s1_first_r <= i_op.first;
       s1_last_r <= i_op.last;
-      s1_operand_r <= operand;
+      s1_partial_r <= partial;
       s1_ctrl_r.tag <= i_op.tag;
-      s1_ctrl_r.func <= i_op.func;
+      s1_ctrl_r.kind <= kind;
       s1_ctrl_r.width <= width;
       s1_ctrl_r.base <= i_op.dst.eg - EG_IDX_W'(i_op.idx);
-      s1_ctrl_r.fp <= fp_op;
-      s1_ctrl_r.any <= 1'b0;
-      s1_ctrl_r.invalid <= 1'b0;
-      s1_any_r <= fp_op && (i_op.elem_en != '0);
-      s1_invalid_r <= fp_op && signaling;
+      s1_any_r <= kind.fp && (i_op.elem_en != '0);
+      s1_invalid_r <= kind.fp && signaling;
       if (i_op.first) begin
         s1_ctrl_r.start <= start;
       end
     end
   end
 
-  // element-wise accumulation across the EGs of the group
+  // accumulate stage: lane by lane across the EGs of the group, the first op starting from the
+  // start value in lane 0 and the neutral element in the others
+  assign acc_neutral = identity(s1_ctrl_r.kind, s1_ctrl_r.width);
+
+  always_comb begin
+    acc_in = acc_r;
+    if (s1_first_r) begin
+      acc_in = {{(LANES - 1) {acc_neutral}}, s1_ctrl_r.start};
+    end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_acc
+    aly_perm_combine #(
+        .COUNT(2),
+        .BITS (8)
+    ) u_bytes (
+        .i_kind  (s1_ctrl_r.kind),
+        .i_elems ({s1_partial_r[l][7:0], acc_in[l][7:0]}),
+        .o_result(acc_bytes[l])
+    );
+
+    aly_perm_combine #(
+        .COUNT(2),
+        .BITS (16)
+    ) u_halves (
+        .i_kind  (s1_ctrl_r.kind),
+        .i_elems ({s1_partial_r[l][15:0], acc_in[l][15:0]}),
+        .o_result(acc_halves[l])
+    );
+
+    aly_perm_combine #(
+        .COUNT(2),
+        .BITS (32)
+    ) u_words (
+        .i_kind  (s1_ctrl_r.kind),
+        .i_elems ({s1_partial_r[l][31:0], acc_in[l][31:0]}),
+        .o_result(acc_words[l])
+    );
+
+    aly_perm_combine #(
+        .COUNT(2),
+        .BITS (64)
+    ) u_doubles (
+        .i_kind  (s1_ctrl_r.kind),
+        .i_elems ({s1_partial_r[l], acc_in[l]}),
+        .o_result(acc_doubles[l])
+    );
+  end
+
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
-      acc_nxt[l*LANE_W+:LANE_W] = lane_op(acc_r[l*LANE_W+:LANE_W], s1_operand_r[l*LANE_W+:LANE_W],
-                                          s1_ctrl_r.func, s1_ctrl_r.width);
+      case (s1_ctrl_r.width)
+        SEW8: acc_nxt[l] = 64'(acc_bytes[l]);
+        SEW16: acc_nxt[l] = 64'(acc_halves[l]);
+        SEW32: acc_nxt[l] = 64'(acc_words[l]);
+        default: acc_nxt[l] = acc_doubles[l];
+      endcase
     end
-    any_nxt = any_r || s1_any_r;
-    invalid_nxt = invalid_r || s1_invalid_r;
-    if (s1_first_r) begin
-      acc_nxt = s1_operand_r;
-      any_nxt = s1_any_r;
-      invalid_nxt = s1_invalid_r;
-    end
+    any_nxt = s1_any_r || (!s1_first_r && any_r);
+    invalid_nxt = s1_invalid_r || (!s1_first_r && invalid_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -323,70 +339,60 @@ module aly_perm_red
     end
   end
 
-  // fold the accumulator down to one element, then add the start value
-  // two element steps a stage: lanes to one lane, one lane to 16 bits, the last SEW 8 step, and
-  // the start value
-  always_comb begin
-    for (int unsigned l = 0; l < LANES / 2; l++) begin
-      fold_half[l*LANE_W+:LANE_W] = lane_op(
-          fold0_r[l*LANE_W+:LANE_W],
-          fold0_r[(l+LANES/2)*LANE_W+:LANE_W],
-          fold_ctrl_r[0].func,
-          fold_ctrl_r[0].width
-      );
-    end
-  end
+  // Fold stage: the four lanes to one element, in the cycle after the last op's accumulation.
+  // The accumulator and the control are read in place, because issue skips the cycle after a
+  // reduction's last op, so the next op reaches the accumulate stage a cycle later.
+  aly_perm_combine #(
+      .COUNT(LANES),
+      .BITS (8)
+  ) u_fold_byte (
+      .i_kind  (s1_ctrl_r.kind),
+      .i_elems ({acc_r[3][7:0], acc_r[2][7:0], acc_r[1][7:0], acc_r[0][7:0]}),
+      .o_result(fold_byte)
+  );
+
+  aly_perm_combine #(
+      .COUNT(LANES),
+      .BITS (16)
+  ) u_fold_half (
+      .i_kind  (s1_ctrl_r.kind),
+      .i_elems ({acc_r[3][15:0], acc_r[2][15:0], acc_r[1][15:0], acc_r[0][15:0]}),
+      .o_result(fold_half)
+  );
+
+  aly_perm_combine #(
+      .COUNT(LANES),
+      .BITS (32)
+  ) u_fold_word (
+      .i_kind  (s1_ctrl_r.kind),
+      .i_elems ({acc_r[3][31:0], acc_r[2][31:0], acc_r[1][31:0], acc_r[0][31:0]}),
+      .o_result(fold_word)
+  );
+
+  aly_perm_combine #(
+      .COUNT(LANES),
+      .BITS (64)
+  ) u_fold_double (
+      .i_kind  (s1_ctrl_r.kind),
+      .i_elems (acc_r),
+      .o_result(fold_double)
+  );
 
   always_comb begin
-    sew_e       sew;
-    logic [7:0] func;
-    sew = fold_ctrl_r[1].width;
-    func = fold_ctrl_r[1].func;
-    lane_fold = fold1_r;
-    if (sew != SEW64) begin
-      lane_fold = lane_op(64'(lane_fold[31:0]), 64'(lane_fold[63:32]), func, sew);
-    end
-    if ((sew == SEW8) || (sew == SEW16)) begin
-      lane_fold = lane_op(64'(lane_fold[15:0]), 64'(lane_fold[31:16]), func, sew);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (s1_valid_r && s1_last_r) begin
-      fold0_r <= acc_nxt;
-      fold_ctrl_r[0] <= s1_ctrl_r;
-      fold_ctrl_r[0].any <= any_nxt;
-      fold_ctrl_r[0].invalid <= invalid_nxt;
-    end
-    if (fold_valid_r[0]) begin
-      fold1_r <= lane_op(
-          fold_half[LANE_W-1:0], fold_half[EG_W/2-1:LANE_W], fold_ctrl_r[0].func, fold_ctrl_r[0].width
-      );
-      fold_ctrl_r[1] <= fold_ctrl_r[0];
-    end
-    if (fold_valid_r[1]) begin
-      fold2_r <= lane_fold;
-      fold_ctrl_r[2] <= fold_ctrl_r[1];
-    end
-    if (fold_valid_r[2]) begin
-      fold3_r <= fold2_r;
-      if (fold_ctrl_r[2].width == SEW8) begin
-        fold3_r <= lane_op(64'(fold2_r[7:0]), 64'(fold2_r[15:8]), fold_ctrl_r[2].func, SEW8);
-      end
-      fold_ctrl_r[3] <= fold_ctrl_r[2];
-    end
-  end
-
-  // an FP minimum or maximum with no active element returns the start value as it is
-  always_comb begin
-    result = lane_op(fold3_r, fold_ctrl_r[3].start, fold_ctrl_r[3].func, fold_ctrl_r[3].width);
+    case (s1_ctrl_r.width)
+      SEW8: result = 64'(fold_byte);
+      SEW16: result = 64'(fold_half);
+      SEW32: result = 64'(fold_word);
+      default: result = fold_double;
+    endcase
     result_flags = '0;
-    if (fold_ctrl_r[3].fp) begin
-      if (!fold_ctrl_r[3].any) begin
-        result = fold_ctrl_r[3].start;
+    if (s1_ctrl_r.kind.fp) begin
+      // an FP minimum or maximum with no active element returns the start value as it is
+      if (!any_r) begin
+        result = s1_ctrl_r.start;
       end
-      result_flags[FFLAG_NV] = fold_ctrl_r[3].any && (fold_ctrl_r[3].invalid ||
-          fp_signaling(63'(fold_ctrl_r[3].start), fold_ctrl_r[3].width));
+      result_flags[FFLAG_NV] = any_r &&
+          (invalid_r || fp_signaling(63'(s1_ctrl_r.start), s1_ctrl_r.width));
     end
   end
 
@@ -394,23 +400,24 @@ module aly_perm_red
     o_out = '0;
     o_out.wr = 1'b1;
     o_out.done = 1'b1;
-    o_out.tag = fold_ctrl_r[3].tag;
-    o_out.dst = '{eg: fold_ctrl_r[3].base, mode: WM_FULL, half: 1'b0, midx: '0, eg_done: 1'b1};
-    o_out.sew = fold_ctrl_r[3].width;
+    o_out.tag = s1_ctrl_r.tag;
+    o_out.dst = '{eg: s1_ctrl_r.base, mode: WM_FULL, half: 1'b0, midx: '0, eg_done: 1'b1};
+    o_out.sew = s1_ctrl_r.width;
     o_out.elem_en = MAX_ELEMS_EG'(1'b1);
     o_out.data = EG_W'(result);
     o_out.fflags = result_flags;
   end
 
-  assign o_push = fold_valid_r[3];
-  assign o_busy = |fold_valid_r;
+  assign o_push = fold_valid_r;
 
   // assertions
   a_fp_width :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && fp_op |-> (i_op.sew == SEW32) || (i_op.sew == SEW64));
-  a_one_fold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s1_valid_r && s1_last_r |-> fold_valid_r[2:0] == '0);
+    i_valid && kind.fp |-> (i_op.sew == SEW32) || (i_op.sew == SEW64));
+  a_no_wide_sew64 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && wide |-> i_op.sew != SEW64);
+  a_fold_in_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    s1_valid_r && s1_last_r |=> !s1_valid_r);
 
 endmodule

@@ -7,6 +7,7 @@ PERM_TEST_SRC := rtl/pkg/aly_pkg.sv \
   rtl/lib/aly_fifo.sv \
   rtl/core/aly_perm_xbar.sv \
   rtl/core/aly_perm_compress.sv \
+  rtl/core/aly_perm_combine.sv \
   rtl/core/aly_perm_red.sv \
   rtl/core/aly_perm_fsum.sv \
   rtl/core/aly_perm_mask.sv \
