@@ -49,6 +49,7 @@ struct ProgramConfig {
   unsigned mirror_edge = 0;               // vector memory issues expected in the first cycle the PMP rule allows
   uint32_t wdog_budget = 0;               // WDOG_BUDGET written before the program starts
   bool reset_on_trap = false;             // the reset of --reset-at waits for a trap message that the core holds off
+  bool reset_noise = false;               // every port is offered transfers while the design is in reset
   std::vector<std::pair<std::string, double>> core;        // core model settings of the program
   std::vector<std::pair<std::string, uint64_t>> witness;   // port events the program must show at least so often
 };
@@ -94,6 +95,8 @@ ProgramConfig parse_config(const ElfImage& image) {
       words >> config.min_reads >> config.min_writes;
     } else if (key == "stalls") {
       words >> config.ready_probability >> config.valid_probability;
+    } else if (key == "reset_noise") {
+      config.reset_noise = true;
     } else if (key == "reset_on_trap") {
       config.reset_on_trap = true;
     } else if (key == "eager") {
@@ -472,6 +475,43 @@ int main(int argc, char** argv) {
     l2.drive(top.get(), in_reset);
     sub.drive(top.get(), in_reset);
     apb.drive(top.get(), in_reset);
+
+    // transfers offered in reset, from the first clock edge in reset on; any that is taken shows up later as a
+    // stray response, a changed TCM word or a register away from its reset value
+    if (in_reset && reset_edges > 0 && config.reset_noise) {
+      top->i_cp_issue_valid = 1;
+      top->i_cp_commit_valid = 1;
+      top->i_cp_result_ready = 1;
+      top->i_saxi_awvalid = 1;
+      top->i_saxi_awaddr = TCM_BASE + (rng.next() & 0x17ff8);
+      top->i_saxi_awlen = rng.next() & 3;
+      top->i_saxi_awsize = 3;
+      top->i_saxi_awburst = 1;
+      top->i_saxi_wvalid = 1;
+      top->i_saxi_wdata = rng.next();
+      top->i_saxi_wstrb = 0xff;
+      top->i_saxi_wlast = rng.next() & 1;
+      top->i_saxi_arvalid = 1;
+      top->i_saxi_araddr = TCM_BASE + (rng.next() & 0x17ff8);
+      top->i_saxi_bready = 1;
+      top->i_saxi_rready = 1;
+      top->i_maxi_arready = 1;
+      top->i_maxi_awready = 1;
+      top->i_maxi_wready = 1;
+      top->i_maxi_rvalid = 1;
+      top->i_maxi_rid = 0;
+      top->i_maxi_rresp = rng.next() & 3;
+      top->i_maxi_rlast = 1;
+      top->i_maxi_bvalid = 1;
+      top->i_maxi_bid = 0;
+      top->i_maxi_bresp = rng.next() & 3;
+      top->i_apb_psel = 1;
+      top->i_apb_penable = rng.next() & 1;
+      top->i_apb_pwrite = 1;
+      top->i_apb_paddr = 0x004 + 4 * (rng.next() % 6);
+      top->i_apb_pwdata = uint32_t(rng.next());
+      top->i_apb_pstrb = 0xf;
+    }
     top->i_clk = 0;
     top->eval();
     core.settle(top.get());
