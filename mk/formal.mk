@@ -1,10 +1,10 @@
 # proofs of the bank arbiter, the AXI manager, the window and the store release
 
-FORMAL_PROOFS ?= axi/bmc bank/bmc store/bmc
-FORMAL_SECONDS ?= 900
+FORMAL_PROOFS ?= axi/bmc bank/bmc store/bmc window/bmc
+FORMAL_SECONDS ?= 1800
 FORMAL_JOBS ?= 4
 
-.PHONY: formal formal-bank formal-axi
+.PHONY: formal formal-bank formal-axi formal-window
 
 formal:
 	FORMAL_SECONDS=$(FORMAL_SECONDS) FORMAL_JOBS=$(FORMAL_JOBS) dv/formal/run.sh $(FORMAL_PROOFS)
@@ -14,3 +14,6 @@ formal-bank:
 
 formal-axi:
 	FORMAL_SECONDS=$(FORMAL_SECONDS) dv/formal/run.sh axi/bmc
+
+formal-window:
+	FORMAL_SECONDS=$(FORMAL_SECONDS) dv/formal/run.sh window/bmc

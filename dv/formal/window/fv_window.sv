@@ -7,7 +7,7 @@ module fv_window
     input logic                         i_insn_valid,
     input insn_t                        i_insn,
     input logic                         i_result_ready,
-    input logic    [          VLEN-1:0] i_v0,
+    input logic    [          VLEN-1:0] i_v0_write,
     input vrf_wr_t                      i_wr0,
     input logic                         i_alu_ready,
     input logic                         i_mul_ready,
@@ -67,6 +67,7 @@ module fv_window
   logic                                idx_valid;
   logic                                idx_store;
   logic     [                    15:0] idx_latency;
+  logic     [                VLEN-1:0] v0_r;
 
   aly_window u_dut (
       .i_clk              (i_clk),
@@ -94,7 +95,7 @@ module fv_window
       .o_result_vstart    (result_vstart),
       .o_result_tval      (result_tval),
       .o_rd               (rd),
-      .i_v0               (i_v0),
+      .i_v0               (v0_r),
       .i_wr               (wr),
       .o_alu_valid        (alu_valid),
       .o_alu_op           (alu_op),
@@ -137,7 +138,21 @@ module fv_window
   assign wr[0] = i_wr0;
   assign wr[1] = wr1;
 
-  // ops in the fixed pipes, by cycles left to their write
+  // the v0 shadow changes only in the cycle after a write to one of its EGs, to any value, and
+  // starts from any value
+  logic v0_written;
+
+  assign v0_written = (wr[0].valid && (wr[0].dst.eg < EG_IDX_W'(EGS_PER_REG))) ||
+                      (wr[1].valid && (wr[1].dst.eg < EG_IDX_W'(EGS_PER_REG)));
+
+  always_ff @(posedge i_clk) begin
+    if (v0_written) begin
+      v0_r <= i_v0_write;
+    end
+  end
+
+  // ops in the fixed pipes, by cycles left to their write; an op without a register write
+  // leaves its slot empty
   localparam int unsigned PIPE_SLOTS = 8;
 
   typedef struct packed {
@@ -153,13 +168,13 @@ module fv_window
   always_comb begin
     pipe_set = pipe_r;
     if (alu_valid && i_alu_ready) begin
-      pipe_set[LAT_ALU] = '{valid: 1'b1, tag: alu_op.tag, last: alu_op.last, dst: alu_op.dst};
+      pipe_set[LAT_ALU] = '{valid: alu_op.wr, tag: alu_op.tag, last: alu_op.last, dst: alu_op.dst};
     end
     if (mul_valid && i_mul_ready) begin
-      pipe_set[i_mul_lat[2:0]] = '{valid: 1'b1, tag: mul_op.tag, last: mul_op.last, dst: mul_op.dst};
+      pipe_set[i_mul_lat[2:0]] = '{valid: mul_op.wr, tag: mul_op.tag, last: mul_op.last, dst: mul_op.dst};
     end
     if (fpu_valid && i_fpu_ready) begin
-      pipe_set[i_fpu_lat[2:0]] = '{valid: 1'b1, tag: fpu_op.tag, last: fpu_op.last, dst: fpu_op.dst};
+      pipe_set[i_fpu_lat[2:0]] = '{valid: fpu_op.wr, tag: fpu_op.tag, last: fpu_op.last, dst: fpu_op.dst};
     end
   end
 
@@ -196,6 +211,45 @@ module fv_window
     return !group.valid || (7'(group.base) + 7'(group.count) <= 7'(64) && group.count != '0);
   endfunction
 
+  // latency of the last op sent to each variable-latency pipe
+  logic [LAT_W-1:0] mul_lat_r;
+  logic [LAT_W-1:0] fpu_lat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (mul_valid) begin
+      mul_lat_r <= i_mul_lat;
+    end
+    if (fpu_valid) begin
+      fpu_lat_r <= i_fpu_lat;
+    end
+  end
+
+  // entries that have sent an op with a register write to the load or permutation unit
+  logic [WINDOW-1:0] sent_write_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || u_dut.flush_r) begin
+      sent_write_r <= '0;
+    end else begin
+      if (u_dut.alloc) begin
+        sent_write_r[u_dut.tail_r] <= 1'b0;
+      end
+      if (perm_valid && perm_op.wr) begin
+        sent_write_r[perm_op.tag] <= 1'b1;
+      end
+      if (mem_valid && mem_op.wr) begin
+        sent_write_r[mem_op.tag] <= 1'b1;
+      end
+    end
+  end
+
+  function automatic logic own_write(vrf_wr_t write);
+    grp_t group;
+    group = u_dut.insn_r[write.tag].dst;
+    return sent_write_r[write.tag] && group.valid && (write.dst.eg >= group.base) &&
+           (7'(write.dst.eg) < 7'(group.base) + 7'(group.count));
+  endfunction
+
   // units answer only for open entries, and the memory pipe checks only memory entries;
   // register data and scalars carry no control, so they are left at zero
   always_comb begin
@@ -206,6 +260,13 @@ module fv_window
       assume (group_fits(i_insn.dst));
       assume (i_insn.unit inside {U_NONE, U_CSR} || i_insn.illegal || i_insn.nops != '0);
       assume (i_insn.rs1 == '0 && i_insn.rs2 == '0);
+      // a masked instruction reads v0, and only a mask result may overwrite it
+      if (!(i_insn.unit inside {U_NONE, U_CSR}) && !i_insn.illegal) begin
+        assume (i_insn.mask_src == !i_insn.vm);
+        if (i_insn.mask_src && !i_insn.mask_dst && i_insn.dst.valid) begin
+          assume (i_insn.dst.base >= EG_IDX_W'(EGS_PER_REG));
+        end
+      end
       // a two-pass permutation collects its whole vs2 group before its first emit op
       if (is_two_pass(i_insn.unit, i_insn.func)) begin
         assume (i_insn.src2.valid && i_insn.nops > $bits(i_insn.nops)'(i_insn.src2.count));
@@ -214,6 +275,9 @@ module fv_window
     // the fixed pipes write port 0 exactly their latency after issue, to the EG their op names
     assume (i_mul_lat != '0 && i_mul_lat < LAT_W'(PIPE_SLOTS));
     assume (i_fpu_lat != '0 && i_fpu_lat < LAT_W'(PIPE_SLOTS));
+    // every op of one instruction takes the latency of its first
+    if (mul_valid && !mul_op.first) assume (i_mul_lat == mul_lat_r);
+    if (fpu_valid && !fpu_op.first) assume (i_fpu_lat == fpu_lat_r);
     assume (i_wr0.valid == pipe_r[0].valid);
     if (pipe_r[0].valid) begin
       assume (i_wr0.tag == pipe_r[0].tag && i_wr0.last == pipe_r[0].last);
@@ -229,6 +293,10 @@ module fv_window
     // the load unit holds its data until the write barrier has passed the load
     if (i_ldu_wr.valid) assume (entry_of(i_ldu_wr.tag, U_LD) && mem_clear[i_ldu_wr.tag]);
     if (i_perm_wr.valid) assume (entry_of(i_perm_wr.tag, U_PERM));
+    // the load and permutation units write only the destination group of their instruction,
+    // and only after an op that writes has been sent to them
+    if (i_ldu_wr.valid) assume (own_write(i_ldu_wr));
+    if (i_perm_wr.valid) assume (own_write(i_perm_wr));
     if (i_mem_done.valid) assume (open_tag(i_mem_done.tag));
     if (i_mem_checked_valid) begin
       assume (u_dut.valid_r[i_mem_checked_tag] && u_dut.is_mem_r[i_mem_checked_tag]);

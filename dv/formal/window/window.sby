@@ -6,7 +6,7 @@ mode bmc
 depth 9
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -DFORMAL aly_pkg.sv aly_window_pkg.sv aly_window_uq.sv aly_issue_seq.sv aly_window_elem.sv aly_window_skip.sv aly_scoreboard.sv aly_wresv.sv aly_rdport_alloc.sv aly_wp1_arb.sv aly_window_issue.sv aly_window_retire.sv aly_window.sv fv_window.sv --top fv_window
