@@ -1,15 +1,23 @@
 [tasks]
 bmc
+order
+bound
 
 [options]
-mode bmc
-depth 9
+bmc: mode bmc
+bmc: depth 9
+order: mode prove
+bound: mode prove
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+order: abc pdr
+bound: abc pdr
 
 [script]
-read_slang -DFORMAL aly_pkg.sv aly_agu_pkg.sv aly_store_hold.sv aly_bank_queue.sv fv_bank.sv --top fv_bank
+bmc: read_slang -DFORMAL aly_pkg.sv aly_agu_pkg.sv aly_store_hold.sv aly_bank_queue.sv fv_bank.sv --top fv_bank
+bound: read_slang -DFORMAL aly_pkg.sv aly_agu_pkg.sv aly_store_hold.sv aly_bank_queue.sv fv_bank.sv --top fv_bank
+order: read_slang -DFORMAL aly_pkg.sv aly_agu_pkg.sv aly_store_hold.sv aly_bank_queue.sv fv_bank.sv --top fv_bank -G BOUND=0
 prep -top fv_bank
 
 [files]

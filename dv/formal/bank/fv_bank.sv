@@ -9,6 +9,7 @@ module fv_bank
     parameter  int unsigned SLOT_PERIOD = 4,
     parameter  int unsigned MAX_AGE     = 48,
     parameter  bit          MERGE       = 1'b0,
+    parameter  bit          BOUND       = 1'b1,
     localparam int unsigned PTR_W       = $clog2(DEPTH) + 1
 ) (
     input logic                            i_clk,
@@ -264,8 +265,8 @@ module fv_bank
         if (marked_drop[b]) assert (dropped_r && pending_r);
         if (marked_cut[b]) assert (track_we_r && pending_r);
       end
-      if (pending_r) assert (age_r < 8'(MAX_AGE));
-      if (granted_r && !answered_r && !dead_r) assert (age_r < 8'(MAX_AGE));
+      if (BOUND && pending_r) assert (age_r < 8'(MAX_AGE));
+      if (BOUND && granted_r && !answered_r && !dead_r) assert (age_r < 8'(MAX_AGE));
     end
   end
 
