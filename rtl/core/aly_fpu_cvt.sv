@@ -33,6 +33,8 @@ module aly_fpu_cvt
   logic    [ 63:0] int_value;
   logic            int_negative;
   logic    [ 63:0] int_mag;
+  logic    [ 63:0] int_ones;
+  logic            int_power;
   logic    [  6:0] int_zeros;
   logic    [  6:0] sig_zeros;
   exp_t            exp_biased;
@@ -49,6 +51,7 @@ module aly_fpu_cvt
   /* verilator lint_on UNUSEDSIGNAL */
   logic    [ 63:0] b_int_mag_r;
   logic            b_int_negative_r;
+  logic            b_int_power_r;
   logic    [  6:0] b_int_zeros_r;
   logic    [  6:0] b_sig_zeros_r;
   exp_t            b_exp_biased_r;
@@ -112,6 +115,17 @@ module aly_fpu_cvt
   fp_res_t         res;
   fp_res_t         res_r;
 
+  // two's complement by a tree of ANDs over the bits below, since a carry chain through 64 bits
+  // does not fit beside the mask and the count
+  function automatic logic [63:0] negate(logic [63:0] word);
+    logic [63:0] zeros;
+    zeros = ~word;
+    for (int unsigned d = 1; d < 64; d = d * 2) begin
+      zeros = zeros & ((zeros << d) | ((64'd1 << d) - 64'd1));
+    end
+    return ~word ^ {zeros[62:0], 1'b1};
+  endfunction
+
   always_comb begin
     kind = i_f2i ? KIND_F2I : (i_i2f ? KIND_I2F : KIND_F2F);
     value = fp_unpack(i_a, i_src32);
@@ -120,10 +134,21 @@ module aly_fpu_cvt
       int_mask = '1;
     end
     int_value = i_a & int_mask;
-    int_negative = i_signed && ((int_value & ~(int_mask >> 1)) != '0);
-    int_mag = int_negative ? ((~int_value + 64'd1) & int_mask) : int_value;
-    int_zeros = lzc64(int_mag);
-    sig_zeros = lzc64({value.sig, 11'd0});
+    unique case (i_int_log2)
+      2'd0: int_negative = i_signed && i_a[7];
+      2'd1: int_negative = i_signed && i_a[15];
+      2'd2: int_negative = i_signed && i_a[31];
+      default: int_negative = i_signed && i_a[63];
+    endcase
+    int_mag = int_negative ? (negate(int_value) & int_mask) : int_value;
+
+    // the leading zeros are counted on the ones' complement, beside the increment; it has one
+    // zero more exactly when the magnitude is a power of two, which is when the complement is a
+    // run of ones from bit 0, and the next stage puts that case right
+    int_ones = int_negative ? (~int_value & int_mask) : int_value;
+    int_power = int_negative && (((int_ones >> 1) & ~int_ones) == '0);
+    int_zeros = lead_zeros64(int_ones);
+    sig_zeros = lead_zeros64({value.sig, 11'd0});
     exp_biased = value.exp + (i_dst32 ? exp_t'(BIAS32) : exp_t'(BIAS64));
 
     special = 1'b0;
@@ -140,7 +165,7 @@ module aly_fpu_cvt
         special_value = fp_zero(i_dst32, value.sign);
       end
     end else if (kind == KIND_I2F) begin
-      special = int_mag == '0;
+      special = int_value == '0;
     end
   end
 
@@ -160,6 +185,7 @@ module aly_fpu_cvt
       b_value_r <= value;
       b_int_mag_r <= int_mag;
       b_int_negative_r <= int_negative;
+      b_int_power_r <= int_power;
       b_int_zeros_r <= int_zeros;
       b_sig_zeros_r <= sig_zeros;
       b_exp_biased_r <= exp_biased;
@@ -202,8 +228,9 @@ module aly_fpu_cvt
     raw.sticky = 1'b0;
     if (b_kind_r == KIND_I2F) begin
       raw.sign = b_int_negative_r;
-      raw.exp  = exp_t'(63) - exp_t'(b_int_zeros_r) + (b_dst32_r ? exp_t'(BIAS32) : exp_t'(BIAS64));
-      raw.sig  = b_int_mag_r << b_int_zeros_r;
+      raw.exp = (b_int_power_r ? exp_t'(64) : exp_t'(63)) - exp_t'(b_int_zeros_r) +
+          (b_dst32_r ? exp_t'(BIAS32) : exp_t'(BIAS64));
+      raw.sig = b_int_power_r ? {1'b1, 63'd0} : (b_int_mag_r << b_int_zeros_r);
     end else begin
       raw.exp = b_exp_biased_r - exp_t'(b_sig_zeros_r);
       raw.sig = sig_full << b_sig_zeros_r;

@@ -37,8 +37,9 @@ module aly_fpu_divsqrt
   logic    [      P-1:0] sig_a;
   logic    [      P-1:0] sig_b;
   exp_t                  exp_a;
-  exp_t                  exp_b;
   logic    [        P:0] radicand;
+  exp_t                  exp_fields;
+  exp_t                  lz_diff;
   exp_t                  load_exp;
   logic                  special;
   logic    [       63:0] special_value;
@@ -60,6 +61,7 @@ module aly_fpu_divsqrt
   logic    [        4:0] special_flags_r;
   logic    [  REM_W-1:0] partial;
   logic    [  REM_W-1:0] trial;
+  logic    [    REM_W:0] diff;
   logic    [  REM_W-1:0] rem_nxt;
   logic                  take;
 
@@ -68,32 +70,38 @@ module aly_fpu_divsqrt
   exp_t                  exp_biased_r;
   exp_t                  exp_lower_r;
   logic    [        6:0] denorm_shift_r;
+  logic    [       63:0] denorm_lost_r;
   logic                  exp_below_r;
   logic                  exp_one_r;
   logic                  flush_top_r;
   logic                  flush_low_r;
   logic                  top;
   logic                  denorm;
-  logic    [      127:0] wide;
+  logic    [       63:0] denorm_sig;
   logic                  finish_r;
   logic                  round_r;
   logic    [       63:0] quo_sig;
   fp_raw_t               raw;
   fp_raw_t               raw_r;
+  fp_res_t               rounded32;
+  fp_res_t               rounded64;
   fp_res_t               res_r;
 
   always_comb begin
     val_a = fp_unpack(i_a, i_is32);
     val_b = fp_unpack(i_b, i_is32);
-    lz_a = lzc64({val_a.sig, 11'd0});
-    lz_b = lzc64({val_b.sig, 11'd0});
+    lz_a = lead_zeros64({val_a.sig, 11'd0});
+    lz_b = lead_zeros64({val_b.sig, 11'd0});
     sig_a = P'(({val_a.sig, 11'd0} << lz_a) >> (64 - P));
     sig_b = P'(({val_b.sig, 11'd0} << lz_b) >> (64 - P));
     exp_a = val_a.exp - exp_t'(lz_a);
-    exp_b = val_b.exp - exp_t'(lz_b);
-    // an odd exponent doubles the radicand
+    // an odd exponent doubles the radicand, and the halved exponent rounds down
+    // the quotient's exponent takes the difference of the fields, which is ready before the
+    // leading zeros, and the difference of the counts after them
     radicand = exp_a[0] ? {sig_a, 1'b0} : {1'b0, sig_a};
-    load_exp = i_sqrt ? ((exp_a - exp_t'(exp_a[0])) >>> 1) : (exp_a - exp_b);
+    exp_fields = val_a.exp - val_b.exp;
+    lz_diff = exp_t'(lz_b) - exp_t'(lz_a);
+    load_exp = i_sqrt ? (exp_a >>> 1) : (exp_fields + lz_diff);
 
     special = 1'b1;
     special_value = fp_qnan(i_is32);
@@ -130,7 +138,29 @@ module aly_fpu_divsqrt
     end
   end
 
+  // difference with its borrow on top, by a prefix network, because the step has time for
+  // no ripple through REM_W bits
+  function automatic logic [REM_W:0] minus(logic [REM_W-1:0] x, logic [REM_W-1:0] y);
+    logic [REM_W-1:0] g;
+    logic [REM_W-1:0] p;
+    logic [REM_W-1:0] g_prev;
+    logic [REM_W-1:0] p_prev;
+    g = x & ~y;
+    p = x ^ ~y;
+    g[0] = g[0] || p[0];
+    for (int unsigned d = 1; d < REM_W; d = d * 2) begin
+      g_prev = g;
+      p_prev = p;
+      for (int unsigned i = d; i < REM_W; i++) begin
+        g[i] = g_prev[i] || (p_prev[i] && g_prev[i-d]);
+        p[i] = p_prev[i] && p_prev[i-d];
+      end
+    end
+    return {!g[REM_W-1], (x ^ ~y) ^ {g[REM_W-2:0], 1'b1}};
+  endfunction
+
   // one quotient or root bit per cycle
+  // the borrow of the one subtraction is the compare, so the step holds a single carry chain
   always_comb begin
     if (sqrt_r) begin
       partial = {rem_r[REM_W-3:0], bits_r[ROOT_W-1-:2]};
@@ -139,8 +169,9 @@ module aly_fpu_divsqrt
       partial = rem_r;
       trial   = divisor_r;
     end
-    take = partial >= trial;
-    rem_nxt = take ? (partial - trial) : partial;
+    diff = minus(partial, trial);
+    take = !diff[REM_W];
+    rem_nxt = take ? diff[REM_W-1:0] : partial;
   end
 
   always_ff @(posedge i_clk) begin
@@ -191,6 +222,8 @@ module aly_fpu_divsqrt
     exp_biased_r <= exp_r + (is32_r ? exp_t'(BIAS32) : exp_t'(BIAS_NATIVE));
     exp_lower_r <= exp_r + (is32_r ? exp_t'(BIAS32 - 1) : exp_t'(BIAS_NATIVE - 1));
     denorm_shift_r <= 7'(exp_t'(1) - exp_r - (is32_r ? exp_t'(BIAS32) : exp_t'(BIAS_NATIVE)));
+    denorm_lost_r <= ~({64{1'b1}} << 7'(exp_t'(1) - exp_r -
+                                        (is32_r ? exp_t'(BIAS32) : exp_t'(BIAS_NATIVE))));
     exp_below_r <= exp_r < (is32_r ? exp_t'(1 - BIAS32) : exp_t'(1 - BIAS_NATIVE));
     exp_one_r <= exp_r == (is32_r ? exp_t'(1 - BIAS32) : exp_t'(1 - BIAS_NATIVE));
     flush_top_r <= exp_r < (is32_r ? exp_t'(-64 - BIAS32) : exp_t'(-64 - BIAS_NATIVE));
@@ -205,7 +238,7 @@ module aly_fpu_divsqrt
         {quo_r, (64 - STEPS)'(0)};
     top = quo_sig[63];
     denorm = exp_below_r || (exp_one_r && !top);
-    wide = {quo_sig, 64'd0} >> denorm_shift_r;
+    denorm_sig = quo_sig >> denorm_shift_r;
     raw.sign = sign_r;
     raw.sticky = (rem_r != '0) || (sqrt_r && (bits_r != '0));
     raw.exp = top ? exp_biased_r : exp_lower_r;
@@ -216,10 +249,16 @@ module aly_fpu_divsqrt
         raw.sticky = raw.sticky || (quo_sig != '0);
         raw.sig = '0;
       end else begin
-        raw.sticky = raw.sticky || (wide[63:0] != '0);
-        raw.sig = wide[127:64];
+        raw.sticky = raw.sticky || ((quo_sig & denorm_lost_r) != '0);
+        raw.sig = denorm_sig;
       end
     end
+  end
+
+  // both formats are rounded and the format picks one, to keep its flag off the long path
+  always_comb begin
+    rounded32 = fp_round(raw_r, rm_r, 1'b1, 1'b0);
+    rounded64 = (MAN_W == 52) ? fp_round(raw_r, rm_r, 1'b0, 1'b0) : rounded32;
   end
 
   always_ff @(posedge i_clk) begin
@@ -231,7 +270,7 @@ module aly_fpu_divsqrt
         res_r.value <= special_value_r;
         res_r.flags <= special_flags_r;
       end else begin
-        res_r <= fp_round(raw_r, rm_r, is32_r, 1'b0);
+        res_r <= is32_r ? rounded32 : rounded64;
       end
     end
   end

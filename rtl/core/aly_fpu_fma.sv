@@ -32,8 +32,10 @@ module aly_fpu_fma
   localparam int unsigned ADD_POS = 2 * P + 3;
   localparam int unsigned D_MAX = 3 * P + 4;
   localparam int unsigned SHIFT_W = $clog2(WIN_W + 1);
-  localparam int unsigned S1_LEVELS = 5;
+  localparam int unsigned S1_LEVELS = 4;
   localparam int BIAS_NATIVE = (MAN_W == 52) ? BIAS64 : BIAS32;
+  // the normalization shift is split: multiples of 8 in stage 4, the rest in stage 5
+  localparam int unsigned NORM_W = 64 + 7;
 
   function automatic int unsigned rows_after(int unsigned rows, int unsigned levels);
     int unsigned count;
@@ -76,20 +78,11 @@ module aly_fpu_fma
   logic    [        6:0] lz_c;
   logic    [      P-1:0] norm_a;
   logic    [      P-1:0] norm_b;
-  exp_t                  prod_exp;
-  exp_t                  add_exp;
-  exp_t                  prod_min;
-  exp_t                  distance;
-  exp_t                  distance_raw;
-  exp_t                  distance_min;
-  logic                  clamp;
   logic                  prod_sign;
   logic                  add_sign;
   logic                  prod_zero;
   logic                  add_zero;
-  logic                  add_top;
-  logic    [SHIFT_W-1:0] align;
-  exp_t                  base_exp;
+  exp_t                  prod_min_s1;
   logic    [ PROD_W-1:0] pp_rows            [      P];
   logic    [ PROD_W-1:0] s1_rows            [S2_ROWS];
   logic                  special;
@@ -105,17 +98,35 @@ module aly_fpu_fma
   logic                  s2_valid_r;
   logic    [ PROD_W-1:0] s2_rows_r          [S2_ROWS];
   logic    [      P-1:0] s2_sig_c_r;
-  logic    [SHIFT_W-1:0] s2_align_r;
+  exp_t                  s2_prod_base_r;
+  exp_t                  s2_dist_base_r;
+  exp_t                  s2_add_base_r;
+  exp_t                  s2_dmin_base_r;
+  logic    [        6:0] s2_lz_a_r;
+  logic    [        6:0] s2_lz_b_r;
+  logic    [        6:0] s2_lz_c_r;
+  logic                  s2_prod_zero_r;
+  logic                  s2_add_zero_r;
   logic                  s2_sub_r;
   logic                  s2_prod_sign_r;
   logic                  s2_add_sign_r;
-  exp_t                  s2_base_r;
   logic                  s2_res32_r;
   logic    [        2:0] s2_rm_r;
   logic                  s2_special_r;
   logic    [       63:0] s2_special_value_r;
   logic    [        4:0] s2_special_flags_r;
   logic    [ PROD_W-1:0] s2_rows            [      2];
+  exp_t                  prod_exp;
+  exp_t                  add_exp;
+  exp_t                  prod_min;
+  logic    [        7:0] lz_ab;
+  exp_t                  distance;
+  exp_t                  distance_raw;
+  exp_t                  distance_min;
+  logic                  clamp;
+  logic                  add_top;
+  logic    [SHIFT_W-1:0] align;
+  exp_t                  base_exp;
   logic    [ALIGN_W-1:0] aligned;
   logic    [  SUM_W-1:0] addend_row;
   logic    [  SUM_W-1:0] csa_a;
@@ -159,10 +170,19 @@ module aly_fpu_fma
   logic                  s4_special_r;
   logic    [       63:0] s4_special_value_r;
   logic    [        4:0] s4_special_flags_r;
-  fp_raw_t               raw;
+  logic    [ NORM_W-1:0] coarse;
+  logic    [        2:0] fine;
+  exp_t                  norm_exp;
+  logic                  norm_sticky;
 
   // stage 5
-  fp_raw_t               s5_raw_r;
+  logic    [ NORM_W-1:0] s5_coarse_r;
+  logic    [        2:0] s5_fine_r;
+  logic                  s5_sign_r;
+  exp_t                  s5_exp_r;
+  logic                  s5_sticky_r;
+  logic    [ NORM_W-1:0] fine_shifted;
+  fp_raw_t               s5_raw;
   logic                  s5_zero_r;
   logic                  s5_zero_sign_r;
   logic                  s5_res32_r;
@@ -172,15 +192,13 @@ module aly_fpu_fma
   logic    [        4:0] s5_special_flags_r;
   fp_res_t               rounded;
 
+  // by the tree of the package, with a stop bit below the significand so zero counts as P
   function automatic logic [6:0] lzc_sig(logic [P-1:0] value);
-    logic [6:0] count;
-    count = 7'(P);
-    for (int i = 0; i < int'(P); i++) begin
-      if (value[i]) begin
-        count = 7'(int'(P) - 1 - i);
-      end
-    end
-    return count;
+    return lead_zeros64({value, 1'b1, (63 - P)'(0)});
+  endfunction
+
+  function automatic exp_t min_product(logic res32);
+    return (res32 ? exp_t'(-149) : exp_t'(1 - BIAS_NATIVE - int'(MAN_W))) - exp_t'(2 * P + 3);
   endfunction
 
   always_comb begin
@@ -199,42 +217,10 @@ module aly_fpu_fma
     lz_c = (i_c32 && !i_res32) ? lzc_sig(sig_c) : '0;
 
     prod_sign = val_a.sign ^ val_b.sign ^ i_neg_prod;
+    prod_min_s1 = min_product(i_res32);
     add_sign = i_no_add ? prod_sign : (val_c.sign ^ i_neg_add);
     prod_zero = val_a.zero || val_b.zero;
     add_zero = i_no_add || val_c.zero;
-
-    // exponents of bit 0 of the product and of the addend
-    prod_exp = val_a.exp + val_b.exp - exp_t'(lz_a) - exp_t'(lz_b) - exp_t'(2 * MAN_W);
-    add_exp = val_c.exp - exp_t'(lz_c) - exp_t'(MAN_W);
-
-    // a product far below the smallest subnormal only counts as sticky, so its exponent is
-    // clamped to keep the normalization shift inside the window; the clamped product stays
-    // below the guard bit of the tininess check as well
-    // the distance is summed for the product exponent and for the clamp at once, so the clamp
-    // does not wait for the product exponent
-    prod_min = (i_res32 ? exp_t'(-149) : exp_t'(1 - BIAS_NATIVE - int'(MAN_W))) - exp_t'(2 * P + 3);
-    clamp = prod_exp < prod_min;
-    distance_raw = exp_t'(ADD_POS) + val_a.exp + val_b.exp - exp_t'(lz_a) - exp_t'(lz_b) -
-        exp_t'(2 * MAN_W) - val_c.exp + exp_t'(lz_c) + exp_t'(MAN_W);
-    distance_min = exp_t'(ADD_POS) + prod_min - val_c.exp + exp_t'(lz_c) + exp_t'(MAN_W);
-    if (clamp) begin
-      prod_exp = prod_min;
-      distance = distance_min;
-    end else begin
-      distance = distance_raw;
-    end
-
-    add_top = !add_zero && (prod_zero || (distance < exp_t'(0)));
-    if (add_zero) begin
-      align = SHIFT_W'(D_MAX);
-      base_exp = prod_exp;
-    end else if (add_top) begin
-      align = '0;
-      base_exp = add_exp - exp_t'(ADD_POS);
-    end else begin
-      align = (distance > exp_t'(D_MAX)) ? SHIFT_W'(D_MAX) : SHIFT_W'(distance);
-      base_exp = prod_exp;
-    end
 
     for (int unsigned r = 0; r < P; r++) begin
       pp_rows[r] = norm_b[r] ? (PROD_W'(norm_a) << r) : '0;
@@ -291,11 +277,19 @@ module aly_fpu_fma
     if (i_valid) begin
       s2_rows_r <= s1_rows;
       s2_sig_c_r <= add_zero ? '0 : (sig_c << lz_c);
-      s2_align_r <= align;
+      s2_prod_base_r <= val_a.exp + val_b.exp - exp_t'(2 * MAN_W);
+      s2_dist_base_r <= exp_t'(ADD_POS) + val_a.exp + val_b.exp - exp_t'(2 * MAN_W) - val_c.exp +
+          exp_t'(MAN_W);
+      s2_add_base_r <= val_c.exp - exp_t'(MAN_W);
+      s2_dmin_base_r <= exp_t'(ADD_POS) + prod_min_s1 - val_c.exp + exp_t'(MAN_W);
+      s2_lz_a_r <= lz_a;
+      s2_lz_b_r <= lz_b;
+      s2_lz_c_r <= lz_c;
+      s2_prod_zero_r <= prod_zero;
+      s2_add_zero_r <= add_zero;
       s2_sub_r <= prod_sign != add_sign;
       s2_prod_sign_r <= prod_sign;
       s2_add_sign_r <= add_sign;
-      s2_base_r <= base_exp;
       s2_res32_r <= i_res32;
       s2_rm_r <= i_rm;
       s2_special_r <= special;
@@ -316,8 +310,43 @@ module aly_fpu_fma
       .o_rows(s2_rows)
   );
 
+  // exponents of bit 0 of the product and of the addend; the sums of the fields come from
+  // stage 1 and only the leading zeros are taken off here
+  // a product far below the smallest subnormal only counts as sticky, so its exponent is
+  // clamped to keep the normalization shift inside the window; the clamped product stays
+  // below the guard bit of the tininess check as well
+  // the distance is summed for the product exponent and for the clamp at once, so the clamp
+  // does not wait for the product exponent
   always_comb begin
-    aligned = {1'b0, s2_sig_c_r, (ALIGN_W - P - 1)'(0)} >> s2_align_r;
+    lz_ab = {1'b0, s2_lz_a_r} + {1'b0, s2_lz_b_r};
+    prod_exp = s2_prod_base_r - exp_t'(lz_ab);
+    add_exp = s2_add_base_r - exp_t'(s2_lz_c_r);
+    prod_min = min_product(s2_res32_r);
+    clamp = prod_exp < prod_min;
+    distance_raw = s2_dist_base_r - exp_t'(lz_ab) + exp_t'(s2_lz_c_r);
+    distance_min = s2_dmin_base_r + exp_t'(s2_lz_c_r);
+    if (clamp) begin
+      prod_exp = prod_min;
+      distance = distance_min;
+    end else begin
+      distance = distance_raw;
+    end
+
+    add_top = !s2_add_zero_r && (s2_prod_zero_r || (distance < exp_t'(0)));
+    if (s2_add_zero_r) begin
+      align = SHIFT_W'(D_MAX);
+      base_exp = prod_exp;
+    end else if (add_top) begin
+      align = '0;
+      base_exp = add_exp - exp_t'(ADD_POS);
+    end else begin
+      align = (distance > exp_t'(D_MAX)) ? SHIFT_W'(D_MAX) : SHIFT_W'(distance);
+      base_exp = prod_exp;
+    end
+  end
+
+  always_comb begin
+    aligned = {1'b0, s2_sig_c_r, (ALIGN_W - P - 1)'(0)} >> align;
     addend_row = SUM_W'(aligned[ALIGN_W-1-:WIN_W]);
     if (s2_sub_r) begin
       addend_row = ~addend_row;
@@ -340,7 +369,7 @@ module aly_fpu_fma
       s3_sub_r <= s2_sub_r;
       s3_prod_sign_r <= s2_prod_sign_r;
       s3_add_sign_r <= s2_add_sign_r;
-      s3_base_r <= s2_base_r;
+      s3_base_r <= base_exp;
       s3_res32_r <= s2_res32_r;
       s3_rm_r <= s2_rm_r;
       s3_special_r <= s2_special_r;
@@ -404,19 +433,26 @@ module aly_fpu_fma
 
   // stage 4: leading-zero count and normalization, stopped at the smallest exponent
   aly_fpu_norm #(
-      .WIDTH(WIN_W)
+      .WIDTH (WIN_W),
+      .KEEP_W(NORM_W)
   ) u_norm (
       .i_mag    (s4_mag_r),
       .i_top_exp(s4_top_r),
       .i_floor  (s4_floor_r),
-      .i_sign   (s4_sign_r),
       .i_sticky (s4_sticky_r),
-      .o_raw    (raw)
+      .o_coarse (coarse),
+      .o_fine   (fine),
+      .o_exp    (norm_exp),
+      .o_sticky (norm_sticky)
   );
 
   always_ff @(posedge i_clk) begin
     if (s4_valid_r) begin
-      s5_raw_r <= raw;
+      s5_coarse_r <= coarse;
+      s5_fine_r <= fine;
+      s5_sign_r <= s4_sign_r;
+      s5_exp_r <= norm_exp;
+      s5_sticky_r <= norm_sticky;
       s5_zero_r <= (s4_mag_r == '0) && !s4_sticky_r;
       s5_zero_sign_r <= s4_sub_r ? (s4_rm_r == FRM_RDN) : s4_sign_r;
       s5_res32_r <= s4_res32_r;
@@ -427,9 +463,14 @@ module aly_fpu_fma
     end
   end
 
-  // stage 5: round and pick the result
+  // stage 5: last three places of the normalization, round and pick the result
   always_comb begin
-    rounded = fp_round(s5_raw_r, s5_rm_r, s5_res32_r, 1'b0);
+    fine_shifted = s5_coarse_r << s5_fine_r;
+    s5_raw.sign = s5_sign_r;
+    s5_raw.exp = s5_exp_r;
+    s5_raw.sig = fine_shifted[NORM_W-1-:64];
+    s5_raw.sticky = s5_sticky_r || (fine_shifted[NORM_W-65:0] != '0);
+    rounded = fp_round(s5_raw, s5_rm_r, s5_res32_r, 1'b0);
     if (s5_special_r) begin
       o_res.value = s5_special_value_r;
       o_res.flags = s5_special_flags_r;

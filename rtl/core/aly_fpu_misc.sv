@@ -1,6 +1,7 @@
 module aly_fpu_misc
   import aly_pkg::*;
   import aly_fpu_pkg::*;
+  import aly_perm_pkg::prefix_add;
 (
     input  fpu_op_e        i_func,
     input  logic           i_is32,
@@ -27,6 +28,10 @@ module aly_fpu_misc
   logic           less;
   logic           greater;
   logic           unordered;
+  // only the carry of the magnitude compare is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [64:0] mag_diff;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic           mag_less;
   logic           mag_equal;
   logic    [ 9:0] class_bits;
@@ -65,7 +70,9 @@ module aly_fpu_misc
     val_b = fp_unpack(b, i_is32);
 
     // ordering of two non-NaN values
-    mag_less = (a & ~sign_bit) < (b & ~sign_bit);
+    // by a prefix network, as the compare is the longest path of this stage
+    mag_diff = prefix_add(a & ~sign_bit, ~(b & ~sign_bit), 1'b1);
+    mag_less = !mag_diff[64];
     mag_equal = (a & ~sign_bit) == (b & ~sign_bit);
     unordered = val_a.nan || val_b.nan;
     equal = !unordered && ((val_a.zero && val_b.zero) || ((a == b)));
@@ -101,12 +108,8 @@ module aly_fpu_misc
   always_comb begin
     bias = i_is32 ? exp_t'(BIAS32) : exp_t'(BIAS64);
     frac = val_a.sig[51:0];
-    frac_zeros = '0;
-    for (int i = 0; i < 52; i++) begin
-      if (frac[i]) begin
-        frac_zeros = 6'(51 - i);
-      end
-    end
+    // the bit below the fraction stops the count of a zero fraction, which is never subnormal
+    frac_zeros = 6'(lead_zeros64({frac, 12'h800}));
     if (val_a.sub) begin
       in_exp = -exp_t'(frac_zeros);
       norm_frac = frac << (frac_zeros + 6'd1);

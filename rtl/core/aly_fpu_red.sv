@@ -20,6 +20,7 @@ module aly_fpu_red
   localparam int unsigned ADD_W = 53 + GUARD_W;
   localparam int unsigned SUM_W = ADD_W + 1;
   localparam int unsigned ALIGN_W = $clog2(ADD_W + 1);
+  localparam int unsigned NORM_W = 64 + 7;
 
   typedef logic signed [EXP_I_W-1:0] exp_t;
 
@@ -98,6 +99,11 @@ module aly_fpu_red
   logic                      s3_special_r;
   logic        [       63:0] s3_special_value_r;
   logic        [        4:0] s3_special_flags_r;
+  logic        [ NORM_W-1:0] coarse;
+  logic        [        2:0] fine;
+  logic        [ NORM_W-1:0] fine_shifted;
+  exp_t                      norm_exp;
+  logic                      norm_sticky;
   fp_raw_t                   raw;
 
   // stage 4
@@ -285,15 +291,26 @@ module aly_fpu_red
 
   // stage 3: normalize
   aly_fpu_norm #(
-      .WIDTH(SUM_W)
+      .WIDTH (SUM_W),
+      .KEEP_W(NORM_W)
   ) u_norm (
       .i_mag    (s3_sum_r),
       .i_top_exp(exp_t'(s3_exp_r) + exp_t'(1)),
       .i_floor  (s3_floor_r),
-      .i_sign   (s3_sign_r),
       .i_sticky (s3_sticky_r),
-      .o_raw    (raw)
+      .o_coarse (coarse),
+      .o_fine   (fine),
+      .o_exp    (norm_exp),
+      .o_sticky (norm_sticky)
   );
+
+  always_comb begin
+    fine_shifted = coarse << fine;
+    raw.sign = s3_sign_r;
+    raw.exp = norm_exp;
+    raw.sig = fine_shifted[NORM_W-1-:64];
+    raw.sticky = norm_sticky || (fine_shifted[NORM_W-65:0] != '0);
+  end
 
   always_ff @(posedge i_clk) begin
     if (s3_valid_r) begin
