@@ -25,6 +25,7 @@ module aly_scoreboard
     input logic    [       UNITS-1:0] i_last,
     input logic                       i_retire,
     input logic    [       TAG_W-1:0] i_retire_tag,
+    input logic    [      WINDOW-1:0] i_retire_oh,
 
     output logic [UNITS-1:0] o_ready,
     output logic [UNITS-1:0] o_mask_ready
@@ -102,10 +103,7 @@ module aly_scoreboard
 
   // older producers and consumers of the new instruction's groups
   always_comb begin
-    retire_mask = '0;
-    if (i_retire) begin
-      retire_mask[i_retire_tag] = 1'b1;
-    end
+    retire_mask = i_retire ? i_retire_oh : '0;
     writer = i_valid & ~i_complete & dst_valid_r & ~retire_mask;
     for (int unsigned w = 0; w < WINDOW; w++) begin
       for (int unsigned g = 0; g < GROUPS; g++) begin
@@ -180,16 +178,18 @@ module aly_scoreboard
         waw_r[i_alloc_tag] <= new_waw;
         war_r[i_alloc_tag] <= new_war;
       end
-      if (i_retire) begin
-        for (int unsigned t = 0; t < WINDOW; t++) begin
-          for (int unsigned g = 0; g < GROUPS; g++) begin
-            raw_r[t][g][i_retire_tag] <= 1'b0;
+      for (int unsigned w = 0; w < WINDOW; w++) begin
+        if (retire_mask[w]) begin
+          for (int unsigned t = 0; t < WINDOW; t++) begin
+            for (int unsigned g = 0; g < GROUPS; g++) begin
+              raw_r[t][g][w] <= 1'b0;
+            end
+            waw_r[t][w] <= 1'b0;
+            war_r[t][w] <= 1'b0;
           end
-          waw_r[t][i_retire_tag] <= 1'b0;
-          war_r[t][i_retire_tag] <= 1'b0;
+          dst_valid_r[w] <= 1'b0;
+          src_valid_r[w] <= '0;
         end
-        dst_valid_r[i_retire_tag] <= 1'b0;
-        src_valid_r[i_retire_tag] <= '0;
       end
     end
   end
@@ -340,6 +340,8 @@ module aly_scoreboard
   a_retire_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_retire || (i_valid[i_retire_tag] && i_complete[i_retire_tag]));
+  a_retire_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_oh == (WINDOW'(1) << i_retire_tag));
   a_no_self_dep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_alloc || (!new_waw[i_alloc_tag] && !new_war[i_alloc_tag]));

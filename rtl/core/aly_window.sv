@@ -107,6 +107,8 @@ module aly_window
   logic   [WINDOW-1:0][     63:0] data_r;
 
   logic   [ TAG_W-1:0]            head_r;
+  logic   [WINDOW-1:0]            head_oh_r;
+  logic   [WINDOW-1:0][WINDOW-1:0] older_r;
   logic   [ TAG_W-1:0]            tail_r;
   logic   [ CNT_W-1:0]            count_r;
   logic                           trap_r;
@@ -118,6 +120,9 @@ module aly_window
   logic                           alloc_issues;
   logic                           alloc_vset;
   logic                           retire;
+  logic                           head_valid;
+  logic                           head_complete;
+  logic                           head_fault;
   logic                           block;
   logic   [WINDOW-1:0]            complete_set;
   logic   [WINDOW-1:0]            issued_set;
@@ -146,8 +151,11 @@ module aly_window
                       ((i_insn.func == 8'(CSR_VSETVLI)) || (i_insn.func == 8'(CSR_VSETIVLI)) ||
                        (i_insn.func == 8'(CSR_VSETVL)));
 
-  // retire
-  assign retire = valid_r[head_r] && complete_r[head_r] && (!res_valid || i_result_ready) && !block;
+  // retire, with the head entry's flags picked by the one-hot head
+  assign head_valid = |(valid_r & head_oh_r);
+  assign head_complete = |(valid_r & complete_r & head_oh_r);
+  assign head_fault = |(valid_r & fault_r & head_oh_r);
+  assign retire = head_complete && (!res_valid || i_result_ready) && !block;
 
   // completion and progress events
   always_comb begin
@@ -178,6 +186,7 @@ module aly_window
       axi_r <= '0;
       fflags_r <= '0;
       head_r <= '0;
+      head_oh_r <= WINDOW'(1);
       tail_r <= '0;
       count_r <= '0;
       trap_r <= 1'b0;
@@ -186,7 +195,7 @@ module aly_window
     end else begin
       // a retired fault holds everything behind it until the core has taken its result, since
       // the core still commits younger instructions up to that point
-      trap_r <= (trap_r && !(res_valid && i_result_ready)) || (retire && fault_r[head_r]);
+      trap_r <= (trap_r && !(res_valid && i_result_ready)) || (retire && head_fault);
       flush_pend_r <= trap_r && res_valid && i_result_ready;
       flush_r <= flush_pend_r;
 
@@ -235,6 +244,7 @@ module aly_window
       if (retire) begin
         valid_r[head_r] <= 1'b0;
         head_r <= head_r + TAG_W'(1'b1);
+        head_oh_r <= {head_oh_r[WINDOW-2:0], head_oh_r[WINDOW-1]};
       end
       count_r <= count_r + CNT_W'(alloc) - CNT_W'(retire);
 
@@ -244,6 +254,20 @@ module aly_window
         tail_r  <= head_r;
         count_r <= '0;
       end
+    end
+  end
+
+  // program order of the entries: a row holds the entries older than its own, set when the
+  // entry is allocated, and a new entry leaves every column as it is younger than all
+  // stale bits of retired entries are masked by their valid bits and cleared on reuse
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      older_r <= '0;
+    end else if (alloc) begin
+      for (int unsigned t = 0; t < WINDOW; t++) begin
+        older_r[t][tail_r] <= 1'b0;
+      end
+      older_r[tail_r] <= valid_r;
     end
   end
 
@@ -323,26 +347,20 @@ module aly_window
   assign o_retire_valid = ret_valid;
   assign o_flush = flush_r && i_rst_n;
   assign o_window_empty = (count_r == '0) && !ret_valid && !block;
-  assign o_oldest_valid = valid_r[head_r] && !block;
+  assign o_oldest_valid = head_valid && !block;
   assign o_oldest_tag = head_r;
   assign o_store_pending = |(valid_r & is_store_r);
-  assign o_head_fault = valid_r[head_r] && fault_r[head_r] && !trap_r;
+  assign o_head_fault = head_fault && !trap_r;
 
   // write barrier: an unchecked memory entry or a known fault holds younger writes, and so
   // does a retired fault until the flush has removed everything behind it
   always_comb begin
     logic [WINDOW-1:0] blocker;
     for (int unsigned t = 0; t < WINDOW; t++) begin
-      age[t] = TAG_W'(t) - head_r;
       blocker[t] = valid_r[t] && (fault_r[t] || (is_mem_r[t] && !checked_r[t] && !complete_r[t]));
     end
     for (int unsigned t = 0; t < WINDOW; t++) begin
-      barrier[t] = 1'b0;
-      for (int unsigned j = 0; j < WINDOW; j++) begin
-        if (blocker[j] && (age[j] < age[t])) begin
-          barrier[t] = 1'b1;
-        end
-      end
+      barrier[t] = |(older_r[t] & blocker);
       o_mem_clear[t] = valid_r[t] && !barrier[t] && !block;
     end
   end
@@ -370,6 +388,8 @@ module aly_window
       .i_complete_set(complete_set),
       .i_mem_clear   (o_mem_clear),
       .i_head        (head_r),
+      .i_head_oh     (head_oh_r),
+      .i_older       (older_r),
       .i_retire      (retire),
       .o_issued_set  (issued_set),
       .o_rd          (o_rd),
@@ -413,6 +433,9 @@ module aly_window
 
   always_comb begin
     for (int unsigned t = 0; t < WINDOW; t++) begin
+      age[t] = TAG_W'(t) - head_r;
+    end
+    for (int unsigned t = 0; t < WINDOW; t++) begin
       live[t] = CNT_W'(age[t]) < count_r;
       behind_fault[t] = 1'b0;
       for (int unsigned j = 0; j < WINDOW; j++) begin
@@ -423,14 +446,33 @@ module aly_window
     end
   end
 
+  // the order matrix agrees with the distance from the head for every pair of live entries
+  logic [WINDOW-1:0] order_wrong;
+
+  always_comb begin
+    for (int unsigned t = 0; t < WINDOW; t++) begin
+      order_wrong[t] = 1'b0;
+      for (int unsigned j = 0; j < WINDOW; j++) begin
+        if (valid_r[t] && valid_r[j] && (older_r[t][j] != (age[j] < age[t]))) begin
+          order_wrong[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_order_matrix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_wrong == '0);
+
   logic retire_fault;
   logic trap_taken;
 
-  assign retire_fault = retire && fault_r[head_r];
+  assign retire_fault = retire && head_fault;
   assign trap_taken   = trap_r && res_valid && i_result_ready;
 
   a_live_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r == live);
+  a_head_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_oh_r == (WINDOW'(1) << head_r));
 
   // the proof tools take one expression per property, so implications are written out there
 `ifndef FORMAL

@@ -21,6 +21,8 @@ module aly_window_issue
     input  logic  [WINDOW-1:0] i_complete_set,
     input  logic  [WINDOW-1:0] i_mem_clear,
     input  logic  [ TAG_W-1:0] i_head,
+    input  logic  [WINDOW-1:0] i_head_oh,
+    input  logic  [WINDOW-1:0][WINDOW-1:0] i_older,
     input  logic               i_retire,
     output logic  [WINDOW-1:0] o_issued_set,
 
@@ -167,6 +169,7 @@ module aly_window_issue
       .i_last        (last),
       .i_retire      (i_retire),
       .i_retire_tag  (i_head),
+      .i_retire_oh   (i_head_oh),
       .o_ready       (sb_ready),
       .o_mask_ready  (mask_ready)
   );
@@ -189,7 +192,7 @@ module aly_window_issue
       port_need[u] = PORT_W'(cand[u].src[SLOT_VS1].valid) + PORT_W'(cand[u].src[SLOT_VS2].valid) +
                      PORT_W'(cand[u].src[SLOT_VD].valid);
       for (int unsigned v = 0; v < UNITS; v++) begin
-        older[u][v] = (v != u) && ((cand[v].tag - i_head) < (cand[u].tag - i_head));
+        older[u][v] = (v != u) && i_older[cand[u].tag][cand[v].tag];
       end
     end
     for (int unsigned u = 0; u < FIXED_UNITS; u++) begin
