@@ -2,13 +2,20 @@ module aly_alu
   import aly_pkg::*;
   import aly_alu_pkg::*;
 (
+    // swap and flip are applied to the adder operands a stage earlier
+    /* verilator lint_off UNUSEDSIGNAL */
     input  alu_ctrl_t                      i_ctrl,
-    input  sew_e                           i_sew,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // copies of the width keep each one's load small: one for the bits of every byte, then one
+    // for every element slot
+    input  sew_e                           i_sew      [2*MAX_ELEMS_LANE],
     input  vxrm_e                          i_vxrm,
     input  logic                           i_vm,
-    // operands arrive widened to the element width
+    // operands arrive widened to the element width, the adder's swapped and inverted
     input  logic      [        LANE_W-1:0] i_a,
     input  logic      [        LANE_W-1:0] i_b,
+    input  logic      [        LANE_W-1:0] i_x,
+    input  logic      [        LANE_W-1:0] i_y,
     input  logic      [MAX_ELEMS_LANE-1:0] i_elem_en,
     input  logic      [MAX_ELEMS_LANE-1:0] i_mask_bits,
     output logic      [        LANE_W-1:0] o_result,
@@ -23,15 +30,18 @@ module aly_alu
   endfunction
 
   // element helpers
-  function automatic logic [LANE_W-1:0] expand(logic [MAX_ELEMS_LANE-1:0] elems, sew_e sew);
+  // bit i reads the width copy of its byte, element j the copy of byte j
+  function automatic logic [LANE_W-1:0] expand(logic [MAX_ELEMS_LANE-1:0] elems,
+                                               sew_e sew[MAX_ELEMS_LANE]);
     logic [LANE_W-1:0] bits;
     for (int unsigned i = 0; i < LANE_W; i++) begin
-      bits[i] = elems[elem_index(i, sew)];
+      bits[i] = elems[elem_index(i, sew[i/8])];
     end
     return bits;
   endfunction
 
-  function automatic logic [MAX_ELEMS_LANE-1:0] elem_or(logic [LANE_W-1:0] bits, sew_e sew);
+  function automatic logic [MAX_ELEMS_LANE-1:0] elem_or(logic [LANE_W-1:0] bits,
+                                                        sew_e sew[MAX_ELEMS_LANE]);
     logic [MAX_ELEMS_LANE-1:0] byte_or;
     logic [MAX_ELEMS_LANE-1:0] elems;
     for (int unsigned b = 0; b < MAX_ELEMS_LANE; b++) begin
@@ -40,7 +50,7 @@ module aly_alu
     elems = '0;
     for (int unsigned j = 0; j < MAX_ELEMS_LANE; j++) begin
       for (int unsigned b = 0; b < MAX_ELEMS_LANE; b++) begin
-        if ((b >> sew) == j) begin
+        if ((b >> sew[j]) == j) begin
           elems[j] = elems[j] | byte_or[b];
         end
       end
@@ -48,13 +58,14 @@ module aly_alu
     return elems;
   endfunction
 
-  function automatic logic [MAX_ELEMS_LANE-1:0] elem_bit(logic [LANE_W-1:0] bits, sew_e sew,
+  function automatic logic [MAX_ELEMS_LANE-1:0] elem_bit(logic [LANE_W-1:0] bits,
+                                                         sew_e sew[MAX_ELEMS_LANE],
                                                          int unsigned from_top, int unsigned pos);
     logic [MAX_ELEMS_LANE-1:0] elems;
     elems = '0;
     for (int unsigned s = 0; s < NUM_SEWS; s++) begin
-      if (sew == sew_e'(s)) begin
-        for (int unsigned j = 0; j < (MAX_ELEMS_LANE >> s); j++) begin
+      for (int unsigned j = 0; j < (MAX_ELEMS_LANE >> s); j++) begin
+        if (sew[j] == sew_e'(s)) begin
           elems[j] = bits[j*(8<<s)+((from_top!=0)?(8<<s)-1-pos : pos)];
         end
       end
@@ -62,14 +73,14 @@ module aly_alu
     return elems;
   endfunction
 
+  sew_e                          sew_bit          [MAX_ELEMS_LANE];
+  sew_e                          sew_elem         [MAX_ELEMS_LANE];
   result_e                       result_sel;
   carry_e                        carry_sel;
   logic_e                        logic_sel;
   compare_e                      compare_sel;
   logic                          sign;
-  logic                          swap;
   logic                          invert_y;
-  logic                          flip;
   logic                          invert_logic_b;
   logic                          invert_logic_out;
   logic                          pick_b_on_lt;
@@ -132,14 +143,19 @@ module aly_alu
   logic     [        LANE_W-1:0] narrow_out;
 
   // controls
+  always_comb begin
+    for (int unsigned b = 0; b < MAX_ELEMS_LANE; b++) begin
+      sew_bit[b]  = i_sew[b];
+      sew_elem[b] = i_sew[MAX_ELEMS_LANE+b];
+    end
+  end
+
   assign result_sel = i_ctrl.result_sel;
   assign carry_sel = i_ctrl.carry_sel;
   assign logic_sel = i_ctrl.logic_sel;
   assign compare_sel = i_ctrl.compare_sel;
   assign sign = i_ctrl.sign;
-  assign swap = i_ctrl.swap;
   assign invert_y = i_ctrl.invert_y;
-  assign flip = i_ctrl.flip;
   assign invert_logic_b = i_ctrl.invert_logic_b;
   assign invert_logic_out = i_ctrl.invert_logic_out;
   assign pick_b_on_lt = i_ctrl.pick_b_on_lt;
@@ -152,17 +168,17 @@ module aly_alu
     elem_valid = '0;
     msb_mask   = '0;
     for (int unsigned j = 0; j < MAX_ELEMS_LANE; j++) begin
-      elem_valid[j] = j < (MAX_ELEMS_LANE >> i_sew);
+      elem_valid[j] = j < (MAX_ELEMS_LANE >> sew_elem[j]);
     end
     for (int unsigned i = 0; i < LANE_W; i++) begin
-      msb_mask[i] = (i & ((8 << i_sew) - 1)) == ((8 << i_sew) - 1);
+      msb_mask[i] = (i & ((8 << sew_bit[i/8]) - 1)) == ((8 << sew_bit[i/8]) - 1);
     end
 
     a_ext = i_a;
     b_ext = i_b;
 
-    adder_x = (swap ? b_ext : a_ext) ^ (flip ? msb_mask : '0);
-    adder_y = (swap ? a_ext : b_ext) ^ (flip ? msb_mask : '0) ^ {LANE_W{invert_y}};
+    adder_x = i_x;
+    adder_y = i_y;
 
     carry_in = '0;
     unique case (carry_sel)
@@ -174,7 +190,7 @@ module aly_alu
   end
 
   aly_alu_adder u_adder (
-      .i_sew  (i_sew),
+      .i_sew  (sew_bit),
       .i_x    (adder_x),
       .i_y    (adder_y),
       .i_carry(carry_in),
@@ -184,7 +200,7 @@ module aly_alu
 
   // compares, min/max, merge, logic
   always_comb begin
-    equal = ~elem_or(a_ext ^ b_ext, i_sew);
+    equal = ~elem_or(a_ext ^ b_ext, sew_elem);
     less = ~carry_out;
 
     mask_out = '0;
@@ -200,8 +216,8 @@ module aly_alu
     mask_out = mask_out & elem_valid;
 
     for (int unsigned i = 0; i < LANE_W; i++) begin
-      minmax[i] = ((less[elem_index(i, i_sew)] == pick_b_on_lt) ? b_ext[i] : a_ext[i]);
-      merged[i] = (i_vm || i_mask_bits[elem_index(i, i_sew)]) ? b_ext[i] : a_ext[i];
+      minmax[i] = ((less[elem_index(i, sew_bit[i/8])] == pick_b_on_lt) ? b_ext[i] : a_ext[i]);
+      merged[i] = (i_vm || i_mask_bits[elem_index(i, sew_bit[i/8])]) ? b_ext[i] : a_ext[i];
     end
 
     logic_out = '0;
@@ -215,12 +231,12 @@ module aly_alu
 
   // saturating add and subtract
   always_comb begin
-    x_sign   = elem_bit(adder_x, i_sew, 1, 0);
-    y_sign   = elem_bit(adder_y, i_sew, 1, 0);
-    sum_sign = elem_bit(sum, i_sew, 1, 0);
+    x_sign   = elem_bit(adder_x, sew_elem, 1, 0);
+    y_sign   = elem_bit(adder_y, sew_elem, 1, 0);
+    sum_sign = elem_bit(sum, sew_elem, 1, 0);
     if (sign) begin
       add_sat = (x_sign ~^ y_sign) & (sum_sign ^ x_sign);
-      add_sat_value = expand(x_sign, i_sew) ~^ msb_mask;
+      add_sat_value = expand(x_sign, sew_bit) ~^ msb_mask;
     end else if (invert_y) begin
       add_sat = ~carry_out;
       add_sat_value = '0;
@@ -230,7 +246,7 @@ module aly_alu
     end
     add_sat = add_sat & elem_valid;
     for (int unsigned i = 0; i < LANE_W; i++) begin
-      saturated[i] = add_sat[elem_index(i, i_sew)] ? add_sat_value[i] : sum[i];
+      saturated[i] = add_sat[elem_index(i, sew_bit[i/8])] ? add_sat_value[i] : sum[i];
     end
   end
 
@@ -240,8 +256,8 @@ module aly_alu
       amount[j] = '0;
     end
     for (int unsigned s = 0; s < NUM_SEWS; s++) begin
-      if (i_sew == sew_e'(s)) begin
-        for (int unsigned j = 0; j < (MAX_ELEMS_LANE >> s); j++) begin
+      for (int unsigned j = 0; j < (MAX_ELEMS_LANE >> s); j++) begin
+        if (sew_elem[j] == sew_e'(s)) begin
           amount[j] = b_ext[j*(8<<s)+:AMOUNT_W] & AMOUNT_W'((LANE_W >> (32'd3 - s)) - 1'b1);
         end
       end
@@ -249,7 +265,7 @@ module aly_alu
   end
 
   aly_alu_shifter u_shifter (
-      .i_sew   (i_sew),
+      .i_sew   (sew_bit),
       .i_data  (a_ext),
       .i_amount(amount),
       .i_arith (sign),
@@ -278,45 +294,45 @@ module aly_alu
     logic [LANE_W-1:0] generate_bits;
     top = (sign ? (x_sign ^ y_sign) : {MAX_ELEMS_LANE{invert_y}}) ^ carry_out;
     for (int unsigned i = 0; i < LANE_W; i++) begin
-      average_base[i] = msb_mask[i] ? top[elem_index(i, i_sew)] : sum[(i+1)&(LANE_W-1)];
+      average_base[i] = msb_mask[i] ? top[elem_index(i, sew_bit[i/8])] : sum[(i+1)&(LANE_W-1)];
     end
 
     half_sum = adder_x ^ adder_y;
     generate_bits = adder_x & adder_y;
     for (int unsigned i = 0; i < LANE_W; i++) begin
       logic first;
-      first = (i & ((8 << i_sew) - 1)) == 0;
+      first = (i & ((8 << sew_bit[i/8]) - 1)) == 0;
       if (msb_mask[i]) begin
         ones_run[i] = 1'b0;
       end else if (first) begin
         ones_run[i] = half_sum[(i+1)&(LANE_W-1)] ^
-            (generate_bits[i] | (carry_in[elem_index(i, i_sew)] & half_sum[i]));
+            (generate_bits[i] | (carry_in[elem_index(i, sew_bit[i/8])] & half_sum[i]));
       end else begin
         ones_run[i] = half_sum[(i+1)&(LANE_W-1)] ^ generate_bits[i];
       end
     end
 
-    average_up = round_increment(i_vxrm, elem_bit(half_sum, i_sew, 0, 0) ^ carry_in, '0,
-                                 elem_bit(ones_run, i_sew, 0, 0)) & elem_valid;
+    average_up = round_increment(i_vxrm, elem_bit(half_sum, sew_elem, 0, 0) ^ carry_in, '0,
+                                 elem_bit(ones_run, sew_elem, 0, 0)) & elem_valid;
   end
 
   aly_alu_incr u_ones_run (
-      .i_sew(i_sew),
+      .i_sew(sew_bit),
       .i_x  (ones_run),
       .i_inc(elem_valid),
       .o_sum(ones_run_inc)
   );
 
-  assign average_rounded = average_base ^ ((ones_run_inc ^ ones_run) & expand(average_up, i_sew));
+  assign average_rounded = average_base ^ ((ones_run_inc ^ ones_run) & expand(average_up, sew_bit));
 
   // scaling shifts round behind the shifter
   always_comb begin
-    shift_lsb = elem_bit(shift_right, i_sew, 0, 0);
+    shift_lsb = elem_bit(shift_right, sew_elem, 0, 0);
     shift_up  = round_increment(i_vxrm, shift_guard, shift_sticky, shift_lsb) & elem_valid;
   end
 
   aly_alu_incr u_round (
-      .i_sew(i_sew),
+      .i_sew(sew_bit),
       .i_x  (shift_right),
       .i_inc(shift_up),
       .o_sum(shift_rounded)
@@ -328,43 +344,41 @@ module aly_alu
   // rounding sends into the upper half, in parallel with the increment
   always_comb begin
     for (int unsigned i = 0; i < LANE_W; i++) begin
-      upper_mask[i] = (i & ((8 << i_sew) - 1)) >= ((4 << i_sew) - (sign ? 1 : 0));
-      upper_rest_mask[i] = (i & ((8 << i_sew) - 1)) >= (4 << i_sew);
+      upper_mask[i] = (i & ((8 << sew_bit[i/8]) - 1)) >= ((4 << sew_bit[i/8]) - (sign ? 1 : 0));
+      upper_rest_mask[i] = (i & ((8 << sew_bit[i/8]) - 1)) >= (4 << sew_bit[i/8]);
       clip_value[i] = sign ? 1'b0 : 1'b1;
     end
-    lower_ones = ~elem_or(~shift_right & ~upper_mask, i_sew);
+    lower_ones = ~elem_or(~shift_right & ~upper_mask, sew_elem);
     upper_carry = shift_up & lower_ones;
-    upper_any_one = elem_or(shift_right & upper_mask, i_sew);
-    upper_any_zero = elem_or(~shift_right & upper_mask, i_sew);
-    upper_rest_ones = ~elem_or(~shift_right & upper_rest_mask, i_sew);
+    upper_any_one = elem_or(shift_right & upper_mask, sew_elem);
+    upper_any_zero = elem_or(~shift_right & upper_mask, sew_elem);
+    upper_rest_ones = ~elem_or(~shift_right & upper_rest_mask, sew_elem);
     if (sign) begin
       clip_sat = (upper_carry & ~upper_rest_ones) | (~upper_carry & upper_any_one & upper_any_zero);
     end else begin
       clip_sat = upper_any_one | upper_carry;
     end
     clip_sat  = clip_sat & elem_valid;
-    clip_sign = elem_bit(shift_right, i_sew, 1, 0);
+    clip_sign = elem_bit(shift_right, sew_elem, 1, 0);
     for (int unsigned s = 1; s < NUM_SEWS; s++) begin
-      if (i_sew == sew_e'(s)) begin
-        for (int unsigned j = 0; j < (MAX_ELEMS_LANE >> s); j++) begin
-          for (int unsigned p = 0; p < (4 << s); p++) begin
-            if (sign) begin
-              clip_value[j*(8<<s)+p] = (p == (4 << s) - 1) ? clip_sign[j] : !clip_sign[j];
-            end
+      for (int unsigned j = 0; j < (MAX_ELEMS_LANE >> s); j++) begin
+        for (int unsigned p = 0; p < (4 << s); p++) begin
+          if (sign && (sew_bit[(j*(8<<s)+p)/8] == sew_e'(s))) begin
+            clip_value[j*(8<<s)+p] = (p == (4 << s) - 1) ? clip_sign[j] : !clip_sign[j];
           end
         end
       end
     end
     for (int unsigned i = 0; i < LANE_W; i++) begin
-      clipped[i] = clip_sat[elem_index(i, i_sew)] ? clip_value[i] : shift_rounded[i];
+      clipped[i] = clip_sat[elem_index(i, sew_bit[i/8])] ? clip_value[i] : shift_rounded[i];
     end
 
     narrow_src = clip ? clipped : shift_right;
     narrow_out = '0;
     for (int unsigned s = 1; s < NUM_SEWS; s++) begin
-      if (i_sew == sew_e'(s)) begin
-        for (int unsigned j = 0; j < (MAX_ELEMS_LANE >> s); j++) begin
-          for (int unsigned p = 0; p < (4 << s); p++) begin
+      for (int unsigned j = 0; j < (MAX_ELEMS_LANE >> s); j++) begin
+        for (int unsigned p = 0; p < (4 << s); p++) begin
+          if (sew_bit[(j*(4<<s)+p)/8] == sew_e'(s)) begin
             narrow_out[j*(4<<s)+p] = narrow_src[j*(8<<s)+p];
           end
         end

@@ -1,7 +1,7 @@
 module aly_alu_adder
   import aly_pkg::*;
 (
-    input  sew_e                      i_sew,
+    input  sew_e                      i_sew  [LANE_W/8],
     input  logic [        LANE_W-1:0] i_x,
     input  logic [        LANE_W-1:0] i_y,
     input  logic [MAX_ELEMS_LANE-1:0] i_carry,
@@ -27,9 +27,9 @@ module aly_alu_adder
   // one gap bit below every byte kills, injects or passes the carry
   always_comb begin
     for (int unsigned b = 0; b < BYTES; b++) begin
-      start[b] = (b & ((1 << i_sew) - 1)) == 0;
-      x_wide[b*SLICE_W] = start[b] ? i_carry[byte_elem(b*8, i_sew)] : 1'b1;
-      y_wide[b*SLICE_W] = start[b] ? i_carry[byte_elem(b*8, i_sew)] : 1'b0;
+      start[b] = (b & ((1 << i_sew[b]) - 1)) == 0;
+      x_wide[b*SLICE_W] = start[b] ? i_carry[byte_elem(b*8, i_sew[b])] : 1'b1;
+      y_wide[b*SLICE_W] = start[b] ? i_carry[byte_elem(b*8, i_sew[b])] : 1'b0;
       x_wide[b*SLICE_W+1+:8] = i_x[b*8+:8];
       y_wide[b*SLICE_W+1+:8] = i_y[b*8+:8];
     end
@@ -69,7 +69,7 @@ module aly_alu_adder
     o_carry = '0;
     for (int unsigned b = 0; b < BYTES; b++) begin
       if ((b == BYTES - 1) || start[b+1]) begin
-        o_carry[byte_elem(b*8, i_sew)] = byte_carry_out[b];
+        o_carry[byte_elem(b*8, i_sew[b])] = byte_carry_out[b];
       end
     end
   end

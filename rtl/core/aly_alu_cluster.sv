@@ -47,16 +47,22 @@ module aly_alu_cluster
   logic                           rd_last_r;
   logic      [          EG_W-1:0] opnd_a;
   logic      [          EG_W-1:0] opnd_b;
+  logic      [        LANE_W-1:0] wide_a         [LANES];
+  logic      [        LANE_W-1:0] wide_b         [LANES];
+  logic      [        LANE_W-1:0] adder_x        [LANES];
+  logic      [        LANE_W-1:0] adder_y        [LANES];
 
   // execute
   logic                           ex_valid_r;
   logic                           ex_wr_r;
   alu_ctrl_t                      ex_ctrl_r      [LANES];
-  sew_e                           ex_width_r     [LANES];
+  sew_e                           ex_width_r     [LANES] [2*MAX_ELEMS_LANE];
   vxrm_e                          ex_vxrm_r      [LANES];
   logic                           ex_vm_r        [LANES];
   logic      [        LANE_W-1:0] ex_a_r         [LANES];
   logic      [        LANE_W-1:0] ex_b_r         [LANES];
+  logic      [        LANE_W-1:0] ex_x_r         [LANES];
+  logic      [        LANE_W-1:0] ex_y_r         [LANES];
   logic      [MAX_ELEMS_LANE-1:0] ex_lane_en_r   [LANES];
   logic      [MAX_ELEMS_LANE-1:0] ex_lane_mask_r [LANES];
   logic      [  MAX_ELEMS_EG-1:0] ex_elem_en_r;
@@ -159,7 +165,25 @@ module aly_alu_cluster
     end
   end
 
-  // operands widened and controls copied per lane ahead of the execute cycle
+  // operands widened, and the adder's operands swapped and inverted, ahead of the execute cycle
+  always_comb begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      logic [LANE_W-1:0] flip_mask;
+      wide_a[l] = alu_extend(opnd_a[l*LANE_W+:LANE_W], rd_width_r[l], rd_a_spread_r[l],
+                             rd_sign_r[l]);
+      wide_b[l] = alu_extend(opnd_b[l*LANE_W+:LANE_W], rd_width_r[l], {1'b0, rd_b_narrow_r[l]},
+                             rd_sign_r[l]);
+      for (int unsigned i = 0; i < LANE_W; i++) begin
+        flip_mask[i] = rd_ctrl_r.flip &&
+            ((i & ((8 << rd_width_r[l]) - 1)) == ((8 << rd_width_r[l]) - 1));
+      end
+      adder_x[l] = (rd_ctrl_r.swap ? wide_b[l] : wide_a[l]) ^ flip_mask;
+      adder_y[l] = (rd_ctrl_r.swap ? wide_a[l] : wide_b[l]) ^ flip_mask ^
+          {LANE_W{rd_ctrl_r.invert_y}};
+    end
+  end
+
+  // controls copied per lane, and the width per byte and per element slot
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ex_valid_r <= 1'b0;
@@ -173,14 +197,14 @@ module aly_alu_cluster
   always_ff @(posedge i_clk) begin
     if (rd_valid_r) begin
       for (int unsigned l = 0; l < LANES; l++) begin
-        ex_a_r[l] <= alu_extend(
-            opnd_a[l*LANE_W+:LANE_W], rd_width_r[l], rd_a_spread_r[l], rd_sign_r[l]
-        );
-        ex_b_r[l] <= alu_extend(
-            opnd_b[l*LANE_W+:LANE_W], rd_width_r[l], {1'b0, rd_b_narrow_r[l]}, rd_sign_r[l]
-        );
+        ex_a_r[l] <= wide_a[l];
+        ex_b_r[l] <= wide_b[l];
+        ex_x_r[l] <= adder_x[l];
+        ex_y_r[l] <= adder_y[l];
         ex_ctrl_r[l] <= rd_ctrl_r;
-        ex_width_r[l] <= rd_width_r[l];
+        for (int unsigned c = 0; c < 2 * MAX_ELEMS_LANE; c++) begin
+          ex_width_r[l][c] <= rd_width_r[l];
+        end
         ex_vxrm_r[l] <= rd_vxrm_r;
         ex_vm_r[l] <= rd_vm_r;
       end
@@ -201,6 +225,8 @@ module aly_alu_cluster
         .i_vm       (ex_vm_r[l]),
         .i_a        (ex_a_r[l]),
         .i_b        (ex_b_r[l]),
+        .i_x        (ex_x_r[l]),
+        .i_y        (ex_y_r[l]),
         .i_elem_en  (ex_lane_en_r[l]),
         .i_mask_bits(ex_lane_mask_r[l]),
         .o_result   (result[l*LANE_W+:LANE_W]),
@@ -215,7 +241,7 @@ module aly_alu_cluster
       wr_nxt.valid = 1'b1;
       wr_nxt.tag = ex_tag_r;
       wr_nxt.dst = ex_dst_r;
-      wr_nxt.sew = ex_width_r[0];
+      wr_nxt.sew = ex_width_r[0][0];
       wr_nxt.elem_en = ex_elem_en_r;
       wr_nxt.data = result;
       wr_nxt.last = ex_last_r;

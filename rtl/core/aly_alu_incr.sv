@@ -1,7 +1,7 @@
 module aly_alu_incr
   import aly_pkg::*;
 (
-    input  sew_e                      i_sew,
+    input  sew_e                      i_sew[LANE_W/8],
     input  logic [        LANE_W-1:0] i_x,
     input  logic [MAX_ELEMS_LANE-1:0] i_inc,
     output logic [        LANE_W-1:0] o_sum
@@ -24,9 +24,9 @@ module aly_alu_incr
   always_comb begin
     for (int unsigned b = 0; b < BYTES; b++) begin
       logic start;
-      start = (b & ((1 << i_sew) - 1)) == 0;
-      x_wide[b*SLICE_W] = start ? i_inc[byte_elem(b, i_sew)] : 1'b1;
-      inc_wide[b*SLICE_W] = start ? i_inc[byte_elem(b, i_sew)] : 1'b0;
+      start = (b & ((1 << i_sew[b]) - 1)) == 0;
+      x_wide[b*SLICE_W] = start ? i_inc[byte_elem(b, i_sew[b])] : 1'b1;
+      inc_wide[b*SLICE_W] = start ? i_inc[byte_elem(b, i_sew[b])] : 1'b0;
       x_wide[b*SLICE_W+1+:8] = i_x[b*8+:8];
       inc_wide[b*SLICE_W+1+:8] = '0;
     end

@@ -1,7 +1,7 @@
 module aly_alu_shifter
   import aly_pkg::*;
 (
-    input  sew_e                      i_sew,
+    input  sew_e                      i_sew   [LANE_W/8],
     input  logic [        LANE_W-1:0] i_data,
     input  logic [$clog2(LANE_W)-1:0] i_amount[MAX_ELEMS_LANE],
     input  logic                      i_arith,
@@ -31,8 +31,8 @@ module aly_alu_shifter
     for (int unsigned i = 0; i < LANE_W; i++) begin
       int unsigned width;
       logic [ELEM_IDX_W-1:0] elem;
-      width = 8 << i_sew;
-      elem  = bit_elem(i, i_sew);
+      width = 8 << i_sew[i/8];
+      elem  = bit_elem(i, i_sew[i/8]);
       for (int unsigned k = 0; k < AMOUNT_W; k++) begin
         amount_bit[k][i] = i_amount[elem][k];
       end
@@ -48,7 +48,7 @@ module aly_alu_shifter
       for (int unsigned i = 0; i < LANE_W; i++) begin
         int unsigned width;
         int unsigned pos;
-        width = 8 << i_sew;
+        width = 8 << i_sew[i/8];
         pos   = i & (width - 1);
         if (!amount_bit[k][i]) begin
           left_stage[k+1][i]  = left_stage[k][i];
@@ -69,9 +69,9 @@ module aly_alu_shifter
   always_comb begin
     for (int unsigned i = 0; i < LANE_W; i++) begin
       logic [AMOUNT_W:0] distance;
-      distance = (AMOUNT_W + 1)'(i & ((8 << i_sew) - 1)) + 1'b1;
-      guard_bits[i] = i_data[i] && (distance == {1'b0, i_amount[bit_elem(i, i_sew)]});
-      sticky_bits[i] = i_data[i] && (distance < {1'b0, i_amount[bit_elem(i, i_sew)]});
+      distance = (AMOUNT_W + 1)'(i & ((8 << i_sew[i/8]) - 1)) + 1'b1;
+      guard_bits[i] = i_data[i] && (distance == {1'b0, i_amount[bit_elem(i, i_sew[i/8])]});
+      sticky_bits[i] = i_data[i] && (distance < {1'b0, i_amount[bit_elem(i, i_sew[i/8])]});
     end
   end
 
@@ -86,7 +86,7 @@ module aly_alu_shifter
     o_sticky = '0;
     for (int unsigned j = 0; j < MAX_ELEMS_LANE; j++) begin
       for (int unsigned b = 0; b < BYTES; b++) begin
-        if ((b >> i_sew) == j) begin
+        if ((b >> i_sew[j]) == j) begin
           o_guard[j]  = o_guard[j] | guard_byte[b];
           o_sticky[j] = o_sticky[j] | sticky_byte[b];
         end
