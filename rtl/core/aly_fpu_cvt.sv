@@ -138,7 +138,7 @@ module aly_fpu_cvt
       2'd0: int_negative = i_signed && i_a[7];
       2'd1: int_negative = i_signed && i_a[15];
       2'd2: int_negative = i_signed && i_a[31];
-      default: int_negative = i_signed && i_a[63];
+      2'd3: int_negative = i_signed && i_a[63];
     endcase
     int_mag = int_negative ? (negate(int_value) & int_mask) : int_value;
 
