@@ -255,15 +255,27 @@ or to AXI.
 
 A memory op covers one chunk, 32 bytes of the wider of the data and index EEW, and
 carries the chunk number, and the fields of a segment chunk follow each other from
-field 0. An indexed access sends only the chunks that hold an active element. Once
-v0 is final the window moves from a chunk straight to the next chunk with an active
-element, and a first chunk without one is passed over in a cycle that takes no
-issue slot. The last field of the last such chunk carries the last flag, and a
-destination EG counts as written when no later op that is sent writes it. An
-indexed access with no active element still sends one op without enabled elements,
-because the memory pipeline reports completion at the last op. Unit-stride,
-strided, whole-register and mask accesses send every chunk, and the address
-generator passes a strided op without an active element in one cycle.
+field 0. Every access form sends only the chunks that hold an active element, an
+element being active when it lies in the body from vstart and, for a masked access,
+its mask bit is set. The window finds the first such chunk of the access at the head
+of the memory queue a cycle before the access is loaded, so its first op can issue
+in the cycle after the load. Until that op issues, the access moves to the lowest
+chunk with an active element under the v0 of each cycle, and an op issues only when
+its chunk is that chunk under the v0 of the issue cycle. A chunk found while the
+mask was still being written therefore costs a cycle but never skips an element.
+After the first op the window moves from a chunk straight to the next chunk with an
+active element. The last field of the last such chunk carries the last flag, and a
+destination EG counts as written when no later op that is sent writes it. An access
+with no active element still sends one op without enabled elements, because the
+memory pipeline reports completion at the last op.
+
+The address generator therefore takes every address from the op itself, never
+from the op before it. When an op is captured, the address of its first active
+element e is computed as the base plus e times the stride (a unit-stride segment
+access strides by its segment size) and kept with the op. Unit-stride word ops
+start at the base plus 32 bytes per chunk. A strided op starts its element groups
+at the first active element and a segment walk at the first active segment, so a
+chunk with one active element takes one beat.
 
 TCM requests enter per-bank queues, up to four per cycle. A load request enters a
 queue only with a reserved slot in the hold buffer, so a queued request never waits

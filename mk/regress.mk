@@ -1,11 +1,11 @@
-# generated programs on the design and on Spike, outside CI: make regress, make test-fred
+# generated programs on the design and on Spike, outside CI: make regress, make test-fred, make test-sparse
 
 REGRESS_SEEDS ?= dv/tests/cases/regress_seeds.txt
 REGRESS_BUILD := $(TB_BUILD)/regress
 # the machine is shared, so four jobs unless TB_JOBS is given
 REGRESS_JOBS ?= $(if $(filter command line environment,$(origin TB_JOBS)),$(TB_JOBS),4)
 
-.PHONY: regress regress-clean test-fred
+.PHONY: regress regress-clean test-fred test-sparse
 
 # programs that passed with the same harness binary keep their result, so an interrupted run
 # goes on where it stopped
@@ -23,3 +23,7 @@ regress-clean:
 test-fred: $(TB_TOP_BIN)
 	python3 $(TB_DIR)/run_top.py --bin $(TB_TOP_BIN) --build $(TB_BUILD)/fred --cases $(TB_CASES) --gen $(TB_GEN) \
 		--ld $(TB_LD) --cc $(RISCV_CC) --jobs 1 --only '^fred_cycles$$' --known dv/tests/known_failures.txt
+
+test-sparse: $(TB_TOP_BIN)
+	python3 $(TB_DIR)/run_top.py --bin $(TB_TOP_BIN) --build $(TB_BUILD)/sparse --cases $(TB_CASES) --gen $(TB_GEN) \
+		--ld $(TB_LD) --cc $(RISCV_CC) --jobs 1 --only '^masked_sparse_cycles$$' --known dv/tests/known_failures.txt

@@ -22,6 +22,14 @@ REDUCTION_SPANS = {
     6: "vfredosum SEW 32 LMUL 8 vl 128", 7: "vfredmin SEW 32 LMUL 8 vl 128", 8: "vfredmax SEW 32 LMUL 8 vl 128",
     9: "vfwredusum SEW 32 LMUL 8 vl 128", 10: "vfwredosum SEW 32 LMUL 8 vl 128", 11: "baseline span, SEW 32",
 }
+MARKER_SPARSE = 0x5350
+SPARSE_SPANS = {
+    0: "baseline span", 1: "vlse8 SEW 8 LMUL 8 vl 512", 2: "vsse8 SEW 8 LMUL 8 vl 512", 3: "vle8 SEW 8 LMUL 8 vl 512",
+    4: "vse8 SEW 8 LMUL 8 vl 512", 5: "vluxei8 SEW 8 LMUL 8 vl 512", 6: "vsuxei8 SEW 8 LMUL 8 vl 512",
+    7: "vlse64 SEW 64 LMUL 8 vl 64", 8: "vsse64 SEW 64 LMUL 8 vl 64", 9: "vlsseg2e16 LMUL 4 vl 128",
+    10: "vssseg2e16 LMUL 4 vl 128", 11: "vlseg4e8 LMUL 2 vl 128", 12: "vsseg4e8 LMUL 2 vl 128",
+    13: "vlse8 SEW 8 LMUL 8 vl 512, first and last active",
+}
 VECTOR_CSRS = {0x008, 0x009, 0x00A, 0x00F, 0xC20, 0xC21, 0xC22}
 SPIKE_CAUSES = {
     "trap_illegal_instruction": 2,
@@ -314,6 +322,17 @@ def reduction_cycles(output):
     return lines
 
 
+def sparse_cycles(output):
+    """Cycles of masked accesses with only their last element active, as masked_sparse_cycles reports them."""
+    lines = []
+    for match in re.finditer(r"program marker (\d+)", output):
+        value = int(match.group(1))
+        if value >> 48 == MARKER_SPARSE:
+            span = (value >> 32) & 0xFFFF
+            lines.append(f"{SPARSE_SPANS.get(span, span)}: {value & 0xFFFFFFFF} cycles")
+    return lines
+
+
 def spike_dtb(args, elf):
     dtb = os.path.join(args.build, "spike.dtb")
     if os.path.exists(dtb):
@@ -378,10 +397,10 @@ def execute(test, args):
     cycles = re.search(r"^cycles (\d+),", output, re.M)
     summary[-1:] = [f"{line} ({cycles.group(1) + ' cycles, ' if cycles else ''}{seconds:.0f} s)" for line in summary[-1:]]
     utilization = fma_utilization(output)
-    reductions = reduction_cycles(output)
+    reductions = reduction_cycles(output) or sparse_cycles(output)
     if reductions:
         summary = reductions + summary
-    elif test.name == "fred_cycles":
+    elif test.name in ("fred_cycles", "masked_sparse_cycles"):
         passed = False
         summary.insert(0, "no cycle counts reported")
     if utilization:

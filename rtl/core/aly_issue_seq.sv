@@ -15,6 +15,10 @@ module aly_issue_seq
     input  logic                i_active,
     input  logic                i_more,
     input  logic  [CHUNK_W-1:0] i_next_chunk,
+    input  logic                i_any,
+    input  logic  [CHUNK_W-1:0] i_first_chunk,
+    input  logic                i_load_jump,
+    input  logic  [CHUNK_W-1:0] i_load_chunk,
     output cand_t               o_cand,
     output logic                o_last,
     output logic                o_eg_done
@@ -65,7 +69,7 @@ module aly_issue_seq
     return next;
   endfunction
 
-  // field 0 of chunk t of a sparse memory instruction, with every position derived from t
+  // field 0 of chunk t of a memory instruction, with every position derived from t
   function automatic cand_t chunk_jump(cand_t c, logic [CHUNK_W-1:0] t);
     cand_t             next;
     logic  [OPI_W-1:0] at;
@@ -94,16 +98,15 @@ module aly_issue_seq
   always_comb begin
     // scalar-only fields of the instruction record stay behind
     /* verilator lint_off UNUSEDSIGNAL */
-    insn_t                  insn;
+    insn_t             insn;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic                   indexed;
-    logic                   whole_mode;
-    logic                   mask_mode;
-    logic        [     1:0] index_shift;
-    logic signed [     3:0] emul_log2;
-    logic        [     1:0] emul_regs_log2;
-    logic        [VL_W-1:0] whole_elems;
-    sew_e                   move_sew;
+    logic              indexed;
+    logic              whole_mode;
+    logic              mask_mode;
+    logic        [1:0] index_shift;
+    logic signed [3:0] emul_log2;
+    logic        [1:0] emul_regs_log2;
+    sew_e              move_sew;
 
     insn = i_load_insn;
     first_op = '0;
@@ -160,21 +163,11 @@ module aly_issue_seq
     first_op.last_field = (whole_mode || mask_mode) ? 3'd0 : insn.nf;
     first_op.field = 3'd0;
     first_op.field_off = '0;
-    whole_elems = VL_W'({1'b0, insn.nf} + 4'd1) << (3'd6 - 3'(insn.mem_eew));
 
     if (first_op.mem) begin
-      first_op.sparse = indexed;
-      first_op.bits   = 1'b0;
-      if (mask_mode) begin
-        first_op.wsew = SEW8;
-        first_op.evl  = (insn.vl + VL_W'(3'd7)) >> 3;
-      end else if (whole_mode) begin
-        first_op.wsew = insn.mem_eew;
-        first_op.evl  = whole_elems;
-      end else begin
-        first_op.wsew = (indexed && (insn.idx_eew > insn.mem_eew)) ? insn.idx_eew : insn.mem_eew;
-        first_op.evl  = insn.vl;
-      end
+      first_op.bits = 1'b0;
+      first_op.wsew = mem_span_sew(insn);
+      first_op.evl = mem_span_evl(insn);
       first_op.src[SLOT_VS1] = '0;
       first_op.src[SLOT_VS2] = src_from_grp(insn.src2, index_shift);
       first_op.src[SLOT_VS2].valid = insn.src2.valid && indexed;
@@ -295,24 +288,14 @@ module aly_issue_seq
         end
         default: ;
       endcase
+    end else if (cand_r.field == cand_r.last_field) begin
+      // the access goes on at the next chunk with an active element
+      next_op = chunk_jump(cand_r, i_next_chunk);
+      next_op.fresh = 1'b0;
     end else begin
-      if (cand_r.field == cand_r.last_field) begin
-        next_op.field = 3'd0;
-        next_op.field_off = '0;
-        next_op.kidx = cand_r.kidx + OPI_W'(1'b1);
-        next_op.src[SLOT_VS2] = src_step(cand_r.src[SLOT_VS2]);
-        next_op.src[SLOT_VS2].valid = cand_r.index_valid;
-        if (cand_r.chunk_part == part_max(cand_r.data_shift)) begin
-          next_op.chunk_part = 3'd0;
-          next_op.chunk_eg   = cand_r.chunk_eg + EG_IDX_W'(1'b1);
-        end else begin
-          next_op.chunk_part = cand_r.chunk_part + 3'd1;
-        end
-      end else begin
-        next_op.field = cand_r.field + 3'd1;
-        next_op.field_off = cand_r.field_off + EG_IDX_W'(cand_r.field_egs);
-        next_op.src[SLOT_VS2].valid = 1'b0;
-      end
+      next_op.field = cand_r.field + 3'd1;
+      next_op.field_off = cand_r.field_off + EG_IDX_W'(cand_r.field_egs);
+      next_op.src[SLOT_VS2].valid = 1'b0;
       data_eg = next_op.chunk_eg + next_op.field_off;
       next_op.src[SLOT_VD].eg = data_eg;
       next_op.src[SLOT_VD].part = next_op.chunk_part;
@@ -320,23 +303,17 @@ module aly_issue_seq
       next_op.dst.midx = 5'(next_op.chunk_part);
       next_op.dst.eg_done = (next_op.chunk_part == part_max(cand_r.data_shift)) ||
           (next_op.remain <= OPI_W'(cand_r.last_field - next_op.field));
-
-      // a sparse access goes on at the next chunk with an active element
-      if (cand_r.sparse && (cand_r.field == cand_r.last_field)) begin
-        next_op = chunk_jump(cand_r, i_next_chunk);
-        next_op.fresh = 1'b0;
-      end
     end
   end
 
-  // a sparse access ends with the last field of its last active chunk; with no active element at
-  // all it sends one op alone, which the memory pipe needs to report completion
+  // an access ends with the last field of its last active chunk; with no active element at all
+  // it sends one op alone, which the memory pipe needs to report completion
   assign o_last = (cand_r.remain == '0) || cand_r.lone ||
-      (cand_r.sparse && !i_more && (cand_r.field == cand_r.last_field));
+      (cand_r.mem && !i_more && (cand_r.field == cand_r.last_field));
 
   // a destination EG is complete when no later op that is sent writes it
   assign o_eg_done = cand_r.dst.eg_done ||
-      (cand_r.sparse && (!i_more ||
+      (cand_r.mem && (!i_more ||
                          ((i_next_chunk >> cand_r.data_shift) !=
                           CHUNK_W'(cand_r.kidx >> cand_r.data_shift))));
 
@@ -345,19 +322,26 @@ module aly_issue_seq
   assign finish = (i_issue && o_last) || i_drop;
   assign o_load_pop = i_load_valid && !i_flush && (!cand_r.valid || finish);
 
+  // a memory access loads at the chunk found for it a cycle before, and until its first op issues
+  // it moves to the lowest chunk with an active element under the current v0; the issue checks
+  // that chunk against the v0 of its own cycle, so a mask still being written costs only time
   always_comb begin
     cand_nxt = cand_r;
     if (i_flush) begin
       cand_nxt.valid = 1'b0;
     end else if (o_load_pop) begin
       cand_nxt = first_op;
+      if (i_load_jump && first_op.mem) begin
+        cand_nxt = chunk_jump(first_op, i_load_chunk);
+      end
     end else if (finish) begin
       cand_nxt.valid = 1'b0;
     end else if (i_issue) begin
       cand_nxt = next_op;
-    end else if (i_skip && i_more) begin
-      cand_nxt = chunk_jump(cand_r, i_next_chunk);
-    end else if (i_skip) begin
+    end else if (cand_r.valid && cand_r.mem && cand_r.fresh && !cand_r.lone && i_any &&
+                 (OPI_W'(i_first_chunk) != cand_r.kidx)) begin
+      cand_nxt = chunk_jump(cand_r, i_first_chunk);
+    end else if (i_skip && !i_any) begin
       cand_nxt.lone = 1'b1;
     end
   end
@@ -380,17 +364,18 @@ module aly_issue_seq
   a_collect_before_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(cand_r.valid && cand_r.collect) || cand_r.remain != '0);
-  a_skip_sparse :
+  a_skip_memory :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_skip || (cand_r.valid && cand_r.sparse && cand_r.fresh && !cand_r.lone && !i_issue &&
-                !i_active));
-  a_skip_forward :
+    !i_skip || (cand_r.valid && cand_r.mem && cand_r.fresh && !cand_r.lone && !i_issue));
+  // the first op goes at the lowest chunk with an active element
+  a_first_lowest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_skip && i_more) || (OPI_W'(i_next_chunk) > cand_r.kidx));
+    !(i_issue && cand_r.mem && cand_r.fresh && !cand_r.lone) ||
+    (i_any && OPI_W'(i_first_chunk) == cand_r.kidx));
   // the window passes over an op without an element before it issues, so each op it sends has one
-  a_sparse_active :
+  a_memory_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_issue && cand_r.sparse && !cand_r.lone) || i_active);
+    !(i_issue && cand_r.mem && !cand_r.lone) || i_active);
   a_collect_no_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(cand_r.valid && cand_r.collect) || (!cand_r.dst.valid && cand_r.src[SLOT_VS2].valid));

@@ -60,6 +60,11 @@ module aly_window_issue
   logic   [      UNITS-1:0]                   active;
   logic   [      UNITS-1:0]                   more;
   logic   [      UNITS-1:0][     CHUNK_W-1:0] next_chunk;
+  logic   [      UNITS-1:0]                   any_chunk;
+  logic   [      UNITS-1:0][     CHUNK_W-1:0] first_chunk;
+  logic   [      UNITS-1:0]                   early;
+  logic   [      UNITS-1:0]                   load_jump;
+  logic   [      UNITS-1:0][     CHUNK_W-1:0] load_chunk;
   logic   [      UNITS-1:0]                   hollow;
   logic   [      UNITS-1:0]                   skip;
   logic   [      UNITS-1:0]                   mask_ready;
@@ -99,22 +104,26 @@ module aly_window_issue
     );
 
     aly_issue_seq u_seq (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_flush     (i_flush),
-        .i_load_valid(uq_valid[u]),
-        .i_load_tag  (uq_tag[u]),
-        .i_load_insn (i_entry_insn[uq_tag[u]]),
-        .o_load_pop  (uq_pop[u]),
-        .i_issue     (issue[u]),
-        .i_drop      (drop[u]),
-        .i_skip      (skip[u]),
-        .i_active    (active[u]),
-        .i_more      (more[u]),
-        .i_next_chunk(next_chunk[u]),
-        .o_cand      (cand[u]),
-        .o_last      (last[u]),
-        .o_eg_done   (eg_done[u])
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_flush      (i_flush),
+        .i_load_valid (uq_valid[u]),
+        .i_load_tag   (uq_tag[u]),
+        .i_load_insn  (i_entry_insn[uq_tag[u]]),
+        .o_load_pop   (uq_pop[u]),
+        .i_issue      (issue[u]),
+        .i_drop       (drop[u]),
+        .i_skip       (skip[u]),
+        .i_active     (active[u]),
+        .i_more       (more[u]),
+        .i_next_chunk (next_chunk[u]),
+        .i_any        (any_chunk[u]),
+        .i_first_chunk(first_chunk[u]),
+        .i_load_jump  (load_jump[u]),
+        .i_load_chunk (load_chunk[u]),
+        .o_cand       (cand[u]),
+        .o_last       (last[u]),
+        .o_eg_done    (eg_done[u])
     );
 
     aly_window_elem u_elem (
@@ -131,8 +140,22 @@ module aly_window_issue
 
     assign active[u] = elem_en[u] != '0;
 
-    // only indexed accesses pass over chunks without an active element
+    // memory accesses pass over chunks without an active element
     if (u == UQ_MEM) begin : g_skip
+      logic                from_alloc;
+      insn_t               head_insn;
+      logic                head_any;
+      logic  [CHUNK_W-1:0] head_first;
+      logic                head_jump_r;
+      logic  [  TAG_W-1:0] head_tag_r;
+      logic  [CHUNK_W-1:0] head_chunk_r;
+      // the head's own chunk is 0, so the chunks after it are of no use
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic                head_more;
+      logic  [CHUNK_W-1:0] head_next;
+      logic                head_early;
+      /* verilator lint_on UNUSEDSIGNAL */
+
       aly_window_skip u_skip (
           .i_chunk (cand[u].kidx),
           .i_wsew  (cand[u].wsew),
@@ -141,11 +164,51 @@ module aly_window_issue
           .i_vm    (cand[u].vm),
           .i_v0    (i_v0),
           .o_more  (more[u]),
-          .o_next  (next_chunk[u])
+          .o_next  (next_chunk[u]),
+          .o_any   (any_chunk[u]),
+          .o_first (first_chunk[u]),
+          .o_early (early[u])
       );
+
+      // first active chunk of the instruction that the queue offers next, a cycle before its load:
+      // the head that stays, else the instruction allocated into this queue now
+      assign from_alloc = !uq_valid[u] || uq_pop[u];
+      assign head_insn  = from_alloc ? i_alloc_insn : i_entry_insn[uq_tag[u]];
+
+      aly_window_skip u_head_skip (
+          .i_chunk ('0),
+          .i_wsew  (mem_span_sew(head_insn)),
+          .i_evl   (mem_span_evl(head_insn)),
+          .i_vstart(head_insn.vstart),
+          .i_vm    (head_insn.vm),
+          .i_v0    (i_v0),
+          .o_more  (head_more),
+          .o_next  (head_next),
+          .o_any   (head_any),
+          .o_first (head_first),
+          .o_early (head_early)
+      );
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n || i_flush) begin
+          head_jump_r <= 1'b0;
+        end else begin
+          head_jump_r <= (!from_alloc || uq_push[u]) && head_any && head_first != '0;
+        end
+        head_tag_r   <= from_alloc ? i_alloc_tag : uq_tag[u];
+        head_chunk_r <= head_first;
+      end
+
+      assign load_jump[u]  = head_jump_r && head_tag_r == uq_tag[u];
+      assign load_chunk[u] = head_chunk_r;
     end else begin : g_no_skip
-      assign more[u] = 1'b0;
-      assign next_chunk[u] = '0;
+      assign more[u]        = 1'b0;
+      assign next_chunk[u]  = '0;
+      assign any_chunk[u]   = 1'b0;
+      assign first_chunk[u] = '0;
+      assign early[u]       = 1'b0;
+      assign load_jump[u]   = 1'b0;
+      assign load_chunk[u]  = '0;
     end
   end
 
@@ -181,8 +244,10 @@ module aly_window_issue
                    !i_complete[cand[u].tag];
 
       // an op without an active element is passed over once the mask is final, in place of an
-      // issue; it is kept out of the port request because the enables come late in the cycle
-      hollow[u] = cand[u].sparse && !cand[u].lone && !active[u];
+      // issue; it is kept out of the port request because the enables come late in the cycle; a
+      // first op also waits while a lower chunk holds an active element, which a late v0 write
+      // can leave behind
+      hollow[u] = cand[u].mem && !cand[u].lone && (!active[u] || (cand[u].fresh && early[u]));
       skip[u] = cand[u].valid && hollow[u] && mask_ready[u] && !i_block && !i_complete[cand[u].tag];
       req[u] = pre_req[u] && sb_ready[u] && !hollow[u];
       drop[u] = cand[u].valid && i_complete[cand[u].tag];

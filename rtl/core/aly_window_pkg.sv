@@ -52,8 +52,7 @@ package aly_window_pkg;
   typedef struct packed {
     logic                   valid;
     logic                   fresh;           // no op of the instruction issued yet
-    logic                   sparse;          // chunks without an active element are not sent
-    logic                   lone;            // sparse, with no active element at all
+    logic                   lone;            // memory access with no active element at all
     logic [TAG_W-1:0]       tag;
     logic [OPI_W-1:0]       idx;
     logic [OPI_W-1:0]       remain;
@@ -122,6 +121,24 @@ package aly_window_pkg;
            ((func == 8'(PERM_SLIDEDOWN)) || (func == 8'(PERM_SLIDE1DOWN)) ||
             (func == 8'(PERM_FSLIDE1DOWN)) || (func == 8'(PERM_RGATHER_VV)) ||
             (func == 8'(PERM_RGATHER_VX)) || (func == 8'(PERM_RGATHEREI16)));
+  endfunction
+
+  // element width and count by which a memory access numbers its chunks and enables its elements
+  function automatic sew_e mem_span_sew(insn_t insn);
+    if (insn.mem_mode == MM_MASK) return SEW8;
+    if ((insn.mem_mode == MM_IDX_UNORD || insn.mem_mode == MM_IDX_ORD) &&
+        (insn.idx_eew > insn.mem_eew)) begin
+      return insn.idx_eew;
+    end
+    return insn.mem_eew;
+  endfunction
+
+  function automatic logic [VL_W-1:0] mem_span_evl(insn_t insn);
+    if (insn.mem_mode == MM_MASK) return (insn.vl + VL_W'(3'd7)) >> 3;
+    if (insn.mem_mode == MM_WHOLE) begin
+      return VL_W'({1'b0, insn.nf} + 4'd1) << (3'd6 - 3'(insn.mem_eew));
+    end
+    return insn.vl;
   endfunction
 
   // v0 is an operand of merges and carry ops, not a mask, so every body element is written

@@ -9,7 +9,10 @@ module aly_window_skip
     input  logic               i_vm,
     input  logic [   VLEN-1:0] i_v0,
     output logic               o_more,
-    output logic [CHUNK_W-1:0] o_next
+    output logic [CHUNK_W-1:0] o_next,
+    output logic               o_any,
+    output logic [CHUNK_W-1:0] o_first,
+    output logic               o_early
 );
 
   localparam int unsigned GROUPS4 = VLEN / 4;
@@ -18,6 +21,7 @@ module aly_window_skip
   logic [GROUPS4-1:0] any4;
   logic [ CHUNKS-1:0] chunk_active;
   logic [ CHUNKS-1:0] after;
+  logic [ CHUNKS-1:0] below;
 
   // active elements of the body
   always_comb begin
@@ -39,24 +43,32 @@ module aly_window_skip
         default: chunk_active[k] = any4[k];
       endcase
       after[k] = chunk_active[k] && (OPI_W'(k) > i_chunk);
+      below[k] = chunk_active[k] && (OPI_W'(k) < i_chunk);
     end
   end
 
-  // lowest active chunk above the current one
+  // lowest active chunk above the current one, and of all
   always_comb begin
-    o_next = '0;
+    o_next  = '0;
+    o_first = '0;
     for (int k = CHUNKS - 1; k >= 0; k--) begin
       if (after[k]) begin
         o_next = CHUNK_W'(unsigned'(k));
       end
+      if (chunk_active[k]) begin
+        o_first = CHUNK_W'(unsigned'(k));
+      end
     end
   end
 
-  assign o_more = |after;
+  assign o_more  = |after;
+  assign o_any   = |chunk_active;
+  assign o_early = |below;
 
   // assertions
   always_comb begin
     a_next_active : assert (!o_more || after[o_next]);
+    a_first_active : assert (!o_any || chunk_active[o_first]);
   end
 
 endmodule

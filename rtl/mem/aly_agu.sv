@@ -37,6 +37,8 @@ module aly_agu
   eg_op_t    [OPQ_DEPTH-1:0]           opq_op_r;
   logic      [OPQ_DEPTH-1:0][EG_W-1:0] opq_index_r;
   logic      [OPQ_DEPTH-1:0][EG_W-1:0] opq_data_r;
+  logic      [OPQ_DEPTH-1:0][    63:0] opq_addr_r;
+  logic      [OPQ_DEPTH-1:0][     4:0] opq_first_r;
   logic      [   QPTR_W-1:0]           wr_ptr_r;
   logic      [   QPTR_W-1:0]           head_r;
   logic      [   QPTR_W-1:0]           used;
@@ -54,7 +56,6 @@ module aly_agu
   logic      [         63:0]           stride_r;
   logic      [         63:0]           stride3_r;
   logic      [         63:0]           unit_addr_r;
-  logic      [         63:0]           chunk_addr_r;
   logic      [         63:0]           group_addr_r;
   logic      [         63:0]           group_end_r;
   logic      [         63:0]           index_base_r;
@@ -104,6 +105,31 @@ module aly_agu
     endcase
   endfunction
 
+  // address of the first active element of a strided or segment op, and of the chunk of a
+  // unit-stride word op, so that the window can leave out chunks and stage 1 start at any of them
+  logic [63:0] capture_addr;
+  logic [ 4:0] capture_first;
+
+  always_comb begin
+    logic            unit_form;
+    logic [     2:0] log_elems;
+    logic [VL_W-1:0] elem;
+    logic [    63:0] stride;
+    unit_form = op_r.mem_mode == MM_WHOLE || op_r.mem_mode == MM_MASK ||
+        ((op_r.mem_mode == MM_UNIT || op_r.mem_mode == MM_FOF) && op_r.nf == '0);
+    log_elems = 3'd5 - {1'b0, op_r.mem_eew};
+    capture_first = '0;
+    for (int x = EG_BYTES - 1; x >= 0; x--) begin
+      if (op_r.elem_en[x]) capture_first = 5'(unsigned'(x));
+    end
+    elem = VL_W'(op_r.idx) << log_elems;
+    if (!unit_form) elem = elem | VL_W'(capture_first);
+    if (op_r.mem_mode == MM_STRIDE) stride = op_r.scalar2;
+    else if (unit_form) stride = 64'd1 << op_r.mem_eew;
+    else stride = 64'({1'b0, op_r.nf} + 4'd1) << op_r.mem_eew;
+    capture_addr = op_r.scalar + stride * 64'(elem);
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_op_valid && o_op_ready) begin
       op_r <= i_op;
@@ -112,6 +138,8 @@ module aly_agu
       opq_op_r[wr_ptr_r[OPQ_PTR_W-1:0]]    <= op_r;
       opq_index_r[wr_ptr_r[OPQ_PTR_W-1:0]] <= port_data(op_r.opa.port);
       opq_data_r[wr_ptr_r[OPQ_PTR_W-1:0]]  <= port_data(op_r.opc.port);
+      opq_addr_r[wr_ptr_r[OPQ_PTR_W-1:0]]  <= capture_addr;
+      opq_first_r[wr_ptr_r[OPQ_PTR_W-1:0]] <= capture_first;
     end
   end
 
@@ -131,6 +159,8 @@ module aly_agu
   eg_op_t            op;
   /* verilator lint_on UNUSEDSIGNAL */
   logic   [EG_W-1:0] op_data;
+  logic   [    63:0] op_addr;
+  logic   [     4:0] op_first_elem;
   logic              op_avail;
   logic   [     1:0] size_log;
   logic   [     1:0] wide_log;
@@ -150,9 +180,11 @@ module aly_agu
   logic              empty_op;
 
   assign op = opq_op_r[s1_ptr_r[OPQ_PTR_W-1:0]];
-  // the window numbers memory ops by chunk and leaves out indexed chunks without an active element
+  // the window numbers memory ops by chunk and leaves out chunks without an active element
   assign chunk = 6'(op.idx);
   assign op_data = opq_data_r[s1_ptr_r[OPQ_PTR_W-1:0]];
+  assign op_addr = opq_addr_r[s1_ptr_r[OPQ_PTR_W-1:0]];
+  assign op_first_elem = opq_first_r[s1_ptr_r[OPQ_PTR_W-1:0]];
   assign op_avail = s1_ptr_r != wr_ptr_r;
   assign indexed = op.mem_mode == MM_IDX_UNORD || op.mem_mode == MM_IDX_ORD;
   assign strided = op.mem_mode == MM_STRIDE;
@@ -180,11 +212,13 @@ module aly_agu
   logic                next_queued;
   logic                next_avail;
   logic   [      63:0] next_stride;
+  logic   [      63:0] next_unit_addr;
 
   assign next_ptr = s1_ptr_r + QPTR_W'(1'b1);
   assign next_queued = op_avail && next_ptr != wr_ptr_r;
   assign next_op = next_queued ? opq_op_r[next_ptr[OPQ_PTR_W-1:0]] : op_r;
   assign next_avail = next_queued || op_valid_r;
+  assign next_unit_addr = next_op.scalar + (64'(next_op.idx) << 5);
 
   always_comb begin
     logic [1:0] width_log;
@@ -304,6 +338,7 @@ module aly_agu
   logic s1_init;
   logic s1_setup;
   logic op_end;
+  logic load_next;
   logic prime;
 
   always_comb begin
@@ -328,8 +363,8 @@ module aly_agu
       endcase
     end
     op_end = s1_emit && (op_dead || beat.beat_last);
-    prime  = (op_end || (!op_avail && !redirect_replay && !redirect_fault)) && next_avail &&
-        next_op.first;
+    load_next = (op_end || (!op_avail && !redirect_replay && !redirect_fault)) && next_avail;
+    prime = load_next && next_op.first;
   end
 
   always_ff @(posedge i_clk) begin
@@ -373,8 +408,9 @@ module aly_agu
       end
       if (s1_setup) begin
         phase_r   <= PH_BEAT;
-        group_j_r <= restart_r;
+        group_j_r <= {1'b0, op_first_elem};
         if (indexed) group_j_r <= {first_group, 2'b00};
+        if (replay_r) group_j_r <= restart_r;
         replay_r <= 1'b0;
       end
       if (s1_emit) begin
@@ -412,22 +448,18 @@ module aly_agu
   logic [63:0] setup_end;
   logic [63:0] step_addr;
   logic [63:0] step_end;
-  logic [63:0] unit_next;
-  logic [63:0] chunk_next;
   logic [63:0] index_base_next;
   logic [63:0] index_end_next;
 
   always_comb begin
     logic [63:0] from;
     logic [63:0] offset;
-    from            = replay_r ? unit_addr_r : chunk_addr_r;
+    from            = replay_r ? unit_addr_r : op_addr;
     offset          = (replay_r ? 64'(restart_r) : 64'(field_r)) << size_log;
     setup_addr      = from + offset;
     setup_end       = from + (offset + size_bytes - 64'd1);
     step_addr       = group_addr_r + (stride_r << 2);
     step_end        = group_end_r + (stride_r << 2);
-    unit_next       = unit_addr_r + 64'd32;
-    chunk_next      = chunk_addr_r + (stride_r << chunk_log);
     index_base_next = base_r + (64'(field_r) << size_log);
     index_end_next  = base_r + ((64'(field_r) << size_log) + size_bytes - 64'd1);
   end
@@ -464,7 +496,8 @@ module aly_agu
       .i_index        (index_hold_r),
       .i_base         (base_r),
       .i_stride       (stride_r),
-      .i_chunk_addr   (chunk_addr_r),
+      .i_chunk_addr   (op_addr),
+      .i_first_seg    ({1'b0, op_first_elem}),
       .i_capture      (capture && seg_op && op.unit == U_ST),
       .i_capture_field(field_r),
       .i_capture_data (op_data),
@@ -486,9 +519,8 @@ module aly_agu
       stride3_r   <= 64'd3 << s2_r.eew;
     end else begin
       if (s1_init) begin
-        base_r       <= op.scalar;
-        unit_addr_r  <= op.scalar;
-        chunk_addr_r <= op.scalar;
+        base_r      <= op.scalar;
+        unit_addr_r <= op.scalar + (64'(op.idx) << 5);
         if (strided) begin
           stride_r <= op.scalar2;
         end else begin
@@ -504,20 +536,14 @@ module aly_agu
         index_base_r <= index_base_next;
         index_end_r  <= index_end_next;
       end
-      if (s1_emit && !op_dead) begin
-        if (op_end) begin
-          if (unit_class) unit_addr_r <= unit_next;
-          else if (field_r == fields) chunk_addr_r <= chunk_next;
-        end else if (elem_op && !seg_walk) begin
-          group_addr_r <= step_addr;
-          group_end_r  <= step_end;
-        end
+      if (s1_emit && !op_dead && !op_end && elem_op && !seg_walk) begin
+        group_addr_r <= step_addr;
+        group_end_r  <= step_end;
       end
+      if (load_next) unit_addr_r <= next_unit_addr;
       if (prime) begin
-        base_r       <= next_op.scalar;
-        unit_addr_r  <= next_op.scalar;
-        chunk_addr_r <= next_op.scalar;
-        stride_r     <= next_stride;
+        base_r   <= next_op.scalar;
+        stride_r <= next_stride;
       end
     end
   end

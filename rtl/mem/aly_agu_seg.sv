@@ -21,6 +21,7 @@ module aly_agu_seg
     input logic [            63:0] i_base,
     input logic [            63:0] i_stride,
     input logic [            63:0] i_chunk_addr,
+    input logic [             5:0] i_first_seg,
 
     // store fields, one EG per field op
     input logic            i_capture,
@@ -49,7 +50,8 @@ module aly_agu_seg
 
   assign o_walk = walk_r;
 
-  // next segment, indexed walks skip inactive segments
+  // next segment, indexed walks skip inactive segments and the others start at the first active
+  // segment, whose address is i_chunk_addr
   logic [ 5:0] seg_from;
   logic [ 5:0] seg_next;
   logic        seg_any;
@@ -59,7 +61,7 @@ module aly_agu_seg
     logic [EG_BYTES-1:0] rest;
     logic [         4:0] src;
     logic [        63:0] index;
-    seg_from = walk_r ? seg_j_r + 6'd1 : 6'd0;
+    seg_from = walk_r ? seg_j_r + 6'd1 : (i_indexed ? 6'd0 : i_first_seg);
     rest     = '0;
     for (int unsigned x = 0; x < EG_BYTES; x++) begin
       rest[x] = i_elem_en[x] && x >= unsigned'(32'(seg_from)) && x < (1 << i_chunk_log);

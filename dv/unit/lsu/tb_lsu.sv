@@ -396,7 +396,7 @@ module tb_lsu;
     if (x.store && in_tcm(a) && store_full_word(x, e, a)) ecc_bad[(a-TCM_BASE)/8] = 1'b0;
   endfunction
 
-  // EG ops in the window's order: ops carry their chunk, and an indexed access leaves out chunks
+  // EG ops in the window's order: ops carry their chunk, and every access leaves out chunks
   // without an active element, or sends only field 0 of chunk 0 when none is active
   function automatic void make_ops(insn_c x);
     int unsigned eb;
@@ -428,9 +428,9 @@ module tb_lsu;
         e = c * chunk_elems + j;
         if (e >= x.vstart && e < evl && (x.vm || v0_bit(e))) any = 1'b1;
       end
-      sent.push_back(!indexed(x) || any);
+      sent.push_back(any);
     end
-    none = indexed(x);
+    none = 1'b1;
     foreach (sent[c]) if (sent[c]) none = 1'b0;
     if (none) sent[0] = 1'b1;
     for (int unsigned c = 0; c < chunks; c++) next_sent.push_back(-1);
@@ -2129,7 +2129,10 @@ module tb_lsu;
         "watchdog": test_watchdog();
         "seg": test_segment_cases();
         "seg_load_words": test_seg_words(1'b1);
-        "sparse": test_sparse();
+        "sparse": begin
+          test_sparse();
+          test_sparse_forms();
+        end
         "fof_segment": test_fof_then_segment();
         default: ;
       endcase

@@ -487,6 +487,67 @@
     issue_pct = 80;
   endtask
 
+  // strided, unit-stride and segment accesses whose active elements are the last few of a full
+  // group, or that resume near the end: the window sends only the chunks with an active element,
+  // so each must finish within the figure of an indexed access that moves as many elements
+  task automatic test_sparse_forms();
+    mem_mode_e   modes [4] = '{MM_STRIDE, MM_UNIT, MM_UNIT, MM_STRIDE};
+    int unsigned nfs   [4] = '{0, 0, 1, 2};
+    tcm_ready_pct = 100;
+    gnt_pct = 100;
+    issue_pct = 100;
+    foreach (modes[m]) begin
+      for (int unsigned store = 0; store < 2; store++) begin
+        for (int unsigned eew = 0; eew < 4; eew += 3) begin
+          for (int unsigned active = 1; active <= 4; active = active * 4) begin
+            for (int unsigned resume = 0; resume < 2; resume++) begin
+              insn_c       x;
+              int unsigned eb;
+              int unsigned n;
+              int unsigned bound;
+              int unsigned took;
+              string       name;
+              eb = 1 << eew;
+              x = new_insn(store[0], modes[m], eew);
+              x.nf = nfs[m];
+              x.dregs = 8 / (x.nf + 1);
+              if (x.dregs > 4) x.dregs = 8;
+              else if (x.dregs > 2) x.dregs = 2;
+              x.vl = x.dregs * 64 / eb;
+              x.base = TCM_BASE + 8192;
+              x.stride = modes[m] == MM_STRIDE ? longint'(3 * eb * (x.nf + 1)) : 0;
+              // masked: the last active elements; resumed: unmasked from vl - active
+              x.vm = resume[0];
+              x.vstart = resume[0] ? x.vl - active : 0;
+              if (!resume[0]) begin
+                for (int unsigned e = 0; e < 512; e++) begin
+                  ref_vrf[e/256][e%256] = e < x.vl && e >= x.vl - active;
+                  vrf[e/256][e%256]     = ref_vrf[e/256][e%256];
+                end
+              end
+              name = $sformatf("%s %s eew %0d nf %0d %s %0d", store[0] ? "store" : "load",
+                               modes[m] == MM_STRIDE ? "strided" : "unit-stride", 8 * eb,
+                               x.nf + 1, resume[0] ? "vstart, last" : "masked, last", active);
+              batch.push_back(x);
+              run_batch(name);
+              n = active * (x.nf + 1);
+              bound = (8 * n + 6) / 7 + 20;
+              took = int'(x.done_cycle - x.issue_cycle);
+              if (verbose || took > bound) begin
+                $display("  sparse %s, vl %0d: %0d cycles, bound %0d", name, x.vl, took, bound);
+              end
+              if (took > bound) fail($sformatf("sparse %s: %0d cycles over %0d", name, took, bound));
+            end
+          end
+        end
+      end
+    end
+    randomize_regs();
+    tcm_ready_pct = 80;
+    gnt_pct = 60;
+    issue_pct = 80;
+  endtask
+
   // watchdog aborts of segment stores on slow banks: the fields performed form a prefix in
   // (segment, field) order that ends inside the reported segment, and the resume writes the rest
   task automatic test_seg_watchdog();

@@ -519,7 +519,7 @@ module tb_window;
     x.elems_per_op = elems;
     x.fields = fields;
     x.data_log2 = data_log2;
-    x.sparse = n.mem_mode == MM_IDX_ORD || n.mem_mode == MM_IDX_UNORD;
+    x.sparse = 1;
     for (int c = 0; c < chunks; c++) begin
       for (int f = 0; f < fields; f++) begin
         OpM m;
@@ -1128,7 +1128,7 @@ module tb_window;
     end
   endfunction
 
-  // next op of an indexed access under the mask the window sees: the following field, or field 0
+  // next op of a memory access under the mask the window sees: the following field, or field 0
   // of the next chunk with an active element; with nothing active at all, op 0 alone
   function automatic void sparse_expect(Instr x, inout int num, output bit last, output int done);
     int c;
@@ -1885,7 +1885,7 @@ module tb_window;
              st_faults, st_flushes, st_max_fault_lat, st_bp_cycles);
     $display("  resets in traffic %0d, memory ops passed over %0d, accesses sent as one empty op %0d",
              st_resets, st_skipped, st_empty);
-    if (!perf_mode && (st_skipped == 0 || st_empty == 0)) fail("no sparse indexed access seen");
+    if (!perf_mode && (st_skipped == 0 || st_empty == 0)) fail("no sparse memory access seen");
     if (!perf_mode && st_resets != 1) fail("the mid-traffic reset did not happen");
     if (perf_mode) begin
       int busy;
