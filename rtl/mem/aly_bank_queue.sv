@@ -293,6 +293,8 @@ module aly_bank_queue
     logic                                   head_load;
     logic                                   hold_full;
     logic                                   hold_conflict;
+    logic                                   hold_forward_ok;
+    logic                                   forward;
     logic                                   hold_merge_ok;
     logic      [$clog2(HOLD)-1:0]           hold_idx;
     logic                                   merge;
@@ -353,8 +355,11 @@ module aly_bank_queue
 
     assign queue_gnt  = !commit_first && (want_read || load_read) && i_tcm_ready[b];
     assign commit_gnt = commit_first && commit_go && i_tcm_ready[b];
-    assign alloc      = merge || alloc_full || (want_read && queue_gnt);
-    assign advance    = skip || merge || alloc_full || queue_gnt;
+    // a partial word held only by the word being written takes that write's value, with no read
+    assign forward    = head_store && !merge && !(&head.wstrb) && hold_forward_ok && commit_gnt &&
+        !store_stall;
+    assign alloc      = merge || alloc_full || forward || (want_read && queue_gnt);
+    assign advance    = skip || merge || alloc_full || forward || queue_gnt;
 
     aly_store_hold #(
         .DEPTH(HOLD),
@@ -368,10 +373,12 @@ module aly_bank_queue
         .i_head_joined   (head.meta.joined),
         .o_full          (hold_full),
         .o_conflict      (hold_conflict),
+        .o_forward_ok    (hold_forward_ok),
         .o_merge_ok      (hold_merge_ok),
         .o_tail_idx      (hold_idx),
         .i_alloc         (alloc),
         .i_alloc_merge   (merge),
+        .i_alloc_forward (forward),
         .i_alloc_ord     (ord_r[issue_idx]),
         .i_alloc_seq     (seq_r[issue_idx]),
         .i_alloc_req     (head),
@@ -438,7 +445,7 @@ module aly_bank_queue
         logic [IDX_W-1:0] age;
         logic             taken;
         age     = IDX_W'(e) - issue_idx;
-        taken   = age == '0 && (queue_gnt || merge || alloc_full);
+        taken   = age == '0 && (queue_gnt || merge || alloc_full || forward);
         mark[e] = !i_flush && PTR_W'(age) < waiting && !taken &&
             ((i_drop && req_r[e].meta.iq == i_drop_iq) ||
              (cut_valid_r && req_r[e].we && !earlier(seq_r[e], cut_seq_r)));
@@ -592,9 +599,10 @@ module aly_bank_queue
     held_word_waits_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       queue_gnt |-> !hold_conflict);
+    // a forwarded word takes the entry of the word written in the same cycle
     hold_room_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      alloc && !merge |-> !hold_full);
+      alloc && !merge && !forward |-> !hold_full);
 `else
     rsp_outstanding_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

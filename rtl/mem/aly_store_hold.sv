@@ -17,12 +17,14 @@ module aly_store_hold
     input  logic [     JOIN_W-1:0] i_head_joined,
     output logic                   o_full,
     output logic                   o_conflict,
+    output logic                   o_forward_ok,
     output logic                   o_merge_ok,
     output logic [      IDX_W-1:0] o_tail_idx,
 
     // the head taken: a new word, or merged into the last one
     input logic                 i_alloc,
     input logic                 i_alloc_merge,
+    input logic                 i_alloc_forward,
     input logic                 i_alloc_ord,
     input logic [SEQ_W-1:0]     i_alloc_seq,
     // a store word, its write enable is known
@@ -122,14 +124,22 @@ module aly_store_hold
   assign o_tail_idx = i_alloc_merge ? tail_idx : new_idx;
 
   // a later request to a held word waits for its write, except the next element of the same word
-  // and a full word, which takes an entry of its own behind it
+  // and a full word, which takes an entry of its own behind it; a partial word whose only held
+  // copy is the head takes the head's written value as its base in the cycle of that write, so
+  // segments that meet on one word do not read it back after every write
   always_comb begin
+    logic behind;
     o_conflict = 1'b0;
+    behind     = 1'b0;
     for (int unsigned h = 0; h < DEPTH; h++) begin
       logic [IDX_W-1:0] age;
       age = IDX_W'(h) - head_r;
-      if (COUNT_W'(age) < count_r && hold_r[h].word == i_head_word) o_conflict = 1'b1;
+      if (COUNT_W'(age) < count_r && hold_r[h].word == i_head_word) begin
+        o_conflict = 1'b1;
+        if (age != '0) behind = 1'b1;
+      end
     end
+    o_forward_ok = o_commit_valid && head.word == i_head_word && !behind;
     o_merge_ok = count_r != '0 && tail.word == i_head_word && state_r[tail_idx] != ST_DEAD &&
         tail.last + SEQ_W'(1) == i_head_seq && !i_cut_valid &&
         {1'b0, tail.meta.joined} + {1'b0, i_head_joined} < (JOIN_W + 1)'((1 << JOIN_W) - 1) &&
@@ -229,6 +239,7 @@ module aly_store_hold
     for (int unsigned h = 0; h < DEPTH; h++) begin
       if (i_alloc && !i_alloc_merge && IDX_W'(h) == new_idx) begin
         hold_r[h].ord   <= i_alloc_ord;
+        if (i_alloc_forward) hold_r[h].base <= o_commit_req.wdata;
         hold_r[h].word  <= i_alloc_req.word;
         hold_r[h].data  <= i_alloc_req.wdata;
         hold_r[h].strb  <= i_alloc_req.wstrb;
@@ -244,7 +255,8 @@ module aly_store_hold
       // the subordinate's writes reach the base in their own cycle order, after the fill
       if (fill && !i_rsp.err && IDX_W'(h) == fill_idx) begin
         hold_r[h].base <= i_rsp.rdata;
-      end else if (i_rsp.sub_we && state_r[h] == ST_READY && hold_r[h].word == i_rsp.sub_addr) begin
+      end else if (i_rsp.sub_we && state_r[h] == ST_READY && hold_r[h].word == i_rsp.sub_addr &&
+                   !(i_alloc_forward && IDX_W'(h) == new_idx)) begin
         hold_r[h].base <= i_rsp.sub_wdata;
       end
     end
@@ -260,7 +272,7 @@ module aly_store_hold
       count_r <= count_r + COUNT_W'(i_alloc && !i_alloc_merge) - COUNT_W'(pop);
       for (int unsigned h = 0; h < DEPTH; h++) begin
         if (i_alloc && !i_alloc_merge && IDX_W'(h) == new_idx) begin
-          state_r[h] <= &i_alloc_req.wstrb ? ST_READY : ST_READ;
+          state_r[h] <= (&i_alloc_req.wstrb || i_alloc_forward) ? ST_READY : ST_READ;
         end else if (fill && IDX_W'(h) == fill_idx) begin
           state_r[h] <= i_rsp.err ? ST_DEAD : ST_READY;
         end
@@ -276,7 +288,11 @@ module aly_store_hold
     !(i_alloc && i_alloc_merge) || (o_merge_ok));
   alloc_free_word_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    !(i_alloc && !i_alloc_merge && !(&i_alloc_req.wstrb)) || (!o_conflict));
+    !(i_alloc && !i_alloc_merge && !(&i_alloc_req.wstrb) && !i_alloc_forward) || (!o_conflict));
+  // a forwarded word is taken only while the head writes that word
+  forward_on_write_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    !i_alloc_forward || (i_alloc && !i_alloc_merge && o_forward_ok && pop));
   // no write while an earlier element of the store is unresolved
   commit_point_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
