@@ -123,7 +123,9 @@ package aly_window_pkg;
             (func == 8'(PERM_RGATHER_VX)) || (func == 8'(PERM_RGATHEREI16)));
   endfunction
 
-  // element width and count by which a memory access numbers its chunks and enables its elements
+  // element width and count by which a memory access numbers its chunks and enables its elements;
+  // both read the memory fields of the instruction record only
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic sew_e mem_span_sew(insn_t insn);
     if (insn.mem_mode == MM_MASK) return SEW8;
     if ((insn.mem_mode == MM_IDX_UNORD || insn.mem_mode == MM_IDX_ORD) &&
@@ -140,6 +142,7 @@ package aly_window_pkg;
     end
     return insn.vl;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // v0 is an operand of merges and carry ops, not a mask, so every body element is written
   function automatic logic v0_operand(unit_e unit, logic [7:0] func);
