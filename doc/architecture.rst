@@ -319,9 +319,10 @@ element of the store has its outcome, which is the store's commit point. An
 ordered scatter also writes its words in element order, up to four a cycle as a
 run across banks. A later request for a held word waits until it is written,
 unless it is the next element and merges, or a full store word, which takes an
-entry of its own behind it. A partial word whose only held copy is the word being
-written takes that write's value as its base in the same cycle instead of reading
-the SRAM again, so segments that meet on one word cost the bank one write each. A
+entry of its own behind it. A partial word whose only held copy is a partial word
+being written takes that write's value as its base in the same cycle instead of
+reading the SRAM again, so segments that meet on one word cost the bank one write
+each. A
 vector write that meets the subordinate's slot waits
 in the bank's write register and reaches the SRAM in the next cycle. A double-bit error on a read, an AXI error or timeout, or a watchdog
 abort ends the store at that element: later pending bytes are dropped, bases stay,

@@ -57,10 +57,12 @@ of a bank queue, load or store, that matches a held word waits until that word i
 written, unless it is the next word of the sequence and merges (rule M11). A full
 store word is the other exception: it needs no read, so it takes an entry of its own
 behind the held copy and is written after it. A partial store word whose only held
-copy is the word at the head of the hold enters in the cycle that word is written,
-with the written value as its base and no read. That value is what a read would
-return, because the bank refuses the write while a subordinate write to the word
-is in flight, and a later subordinate write replaces the base as for any held word. A store element is performed when
+copy is a partial word at the head of the hold enters in the cycle that word is
+written, with the written value as its base and no read. That value is what a read
+would return, because the bank refuses the partial write while a subordinate write
+to the word is still to be reported, and a later subordinate write replaces the
+base as for any held word. A full word is written without that wait, so a partial
+word behind a full one reads the SRAM after the write as before. A store element is performed when
 the bank takes its write, and a store is checked when all its elements are
 performed.
 
@@ -231,9 +233,9 @@ of the plan.
      - A later request that matches a word held for an earlier element of the
        store waits until that word is written, unless it is the next word of the
        sequence, which merges, or a full store word, which takes an entry of its
-       own behind it. A partial word held only at the head of the hold enters with
-       the head's written value as its base, in the cycle of that write. Words enter
-       each bank queue in element order.
+       own behind it. A partial word held only by a partial word at the head of the
+       hold enters with the head's written value as its base, in the cycle of that
+       write. Words enter each bank queue in element order.
      - vsuxei8 with vl = 3 and indices {0, 64, 1}: elements 0 and 2 land in word A,
        element 1 in word B of the same bank, which holds a double-bit error.
        Element 2 merged into A is written with A, B then faults at vstart = 1, and

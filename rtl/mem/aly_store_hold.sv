@@ -126,7 +126,9 @@ module aly_store_hold
   // a later request to a held word waits for its write, except the next element of the same word
   // and a full word, which takes an entry of its own behind it; a partial word whose only held
   // copy is the head takes the head's written value as its base in the cycle of that write, so
-  // segments that meet on one word do not read it back after every write
+  // segments that meet on one word do not read it back after every write. Only a partial head
+  // forwards: the bank refuses its write while a subordinate write to the word is still to be
+  // reported, whereas a full word is written at once and an older report would follow it
   always_comb begin
     logic behind;
     o_conflict = 1'b0;
@@ -139,7 +141,7 @@ module aly_store_hold
         if (age != '0) behind = 1'b1;
       end
     end
-    o_forward_ok = o_commit_valid && head.word == i_head_word && !behind;
+    o_forward_ok = o_commit_valid && !(&head.strb) && head.word == i_head_word && !behind;
     o_merge_ok = count_r != '0 && tail.word == i_head_word && state_r[tail_idx] != ST_DEAD &&
         tail.last + SEQ_W'(1) == i_head_seq && !i_cut_valid &&
         {1'b0, tail.meta.joined} + {1'b0, i_head_joined} < (JOIN_W + 1)'((1 << JOIN_W) - 1) &&
