@@ -258,16 +258,14 @@ carries the chunk number, and the fields of a segment chunk follow each other fr
 field 0. Every access form sends only the chunks that hold an active element, an
 element being active when it lies in the body from vstart and, for a masked access,
 its mask bit is set. The window finds the first such chunk of the access at the head
-of the memory queue a cycle before the access is loaded, so its first op can issue
-in the cycle after the load. Until that op issues, the access moves to the lowest
-chunk with an active element under the v0 of each cycle, and an op issues only when
-its chunk is that chunk under the v0 of the issue cycle. A chunk found while the
-mask was still being written therefore costs a cycle but never skips an element.
-After the first op the window moves from a chunk straight to the next chunk with an
-active element. The last field of the last such chunk carries the last flag, and a
-destination EG counts as written when no later op that is sent writes it. An access
-with no active element still sends one op without enabled elements, because the
-memory pipeline reports completion at the last op.
+of the memory queue a cycle before the access is loaded, and when the mask is final
+by then the first op can issue in the cycle after the load. Otherwise the access is
+loaded at chunk 0 and passes over it in a cycle that takes no issue slot once the
+mask is final. After the first op the window moves from a chunk straight to the next
+chunk with an active element. The last field of the last such chunk carries the last
+flag, and a destination EG counts as written when no later op that is sent writes
+it. An access with no active element still sends one op without enabled elements,
+because the memory pipeline reports completion at the last op.
 
 The address generator therefore takes every address from the op itself, never
 from the op before it. When an op is captured, the address of its first active

@@ -322,9 +322,8 @@ module aly_issue_seq
   assign finish = (i_issue && o_last) || i_drop;
   assign o_load_pop = i_load_valid && !i_flush && (!cand_r.valid || finish);
 
-  // a memory access loads at the chunk found for it a cycle before, and until its first op issues
-  // it moves to the lowest chunk with an active element under the current v0; the issue checks
-  // that chunk against the v0 of its own cycle, so a mask still being written costs only time
+  // a memory access loads at its first chunk with an active element when the window found it a
+  // cycle before under a final mask, else it moves there once the mask is final
   always_comb begin
     cand_nxt = cand_r;
     if (i_flush) begin
@@ -338,10 +337,9 @@ module aly_issue_seq
       cand_nxt.valid = 1'b0;
     end else if (i_issue) begin
       cand_nxt = next_op;
-    end else if (cand_r.valid && cand_r.mem && cand_r.fresh && !cand_r.lone && i_any &&
-                 (OPI_W'(i_first_chunk) != cand_r.kidx)) begin
+    end else if (i_skip && i_any) begin
       cand_nxt = chunk_jump(cand_r, i_first_chunk);
-    end else if (i_skip && !i_any) begin
+    end else if (i_skip) begin
       cand_nxt.lone = 1'b1;
     end
   end

@@ -26,8 +26,10 @@ module aly_scoreboard
     input logic                       i_retire,
     input logic    [       TAG_W-1:0] i_retire_tag,
 
-    output logic [UNITS-1:0] o_ready,
-    output logic [UNITS-1:0] o_mask_ready
+    output logic [ UNITS-1:0] o_ready,
+    output logic [ UNITS-1:0] o_mask_ready,
+    output logic [WINDOW-1:0] o_mask_final,
+    output logic              o_alloc_mask_final
 );
 
   typedef logic [WINDOW-1:0] vec_t;
@@ -294,6 +296,15 @@ module aly_scoreboard
       o_mask_ready[u] = cand.valid && !mask_blocked;
     end
   end
+
+  // v0 as a mask is final once every older writer of it has completed
+  always_comb begin
+    for (int unsigned t = 0; t < WINDOW; t++) begin
+      o_mask_final[t] = (raw_r[t][SLOT_V0] & ~i_complete) == '0;
+    end
+  end
+
+  assign o_alloc_mask_final = new_raw[SLOT_V0] == '0;
 
   // assertions
 

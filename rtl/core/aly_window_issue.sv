@@ -62,12 +62,13 @@ module aly_window_issue
   logic   [      UNITS-1:0][     CHUNK_W-1:0] next_chunk;
   logic   [      UNITS-1:0]                   any_chunk;
   logic   [      UNITS-1:0][     CHUNK_W-1:0] first_chunk;
-  logic   [      UNITS-1:0]                   early;
   logic   [      UNITS-1:0]                   load_jump;
   logic   [      UNITS-1:0][     CHUNK_W-1:0] load_chunk;
   logic   [      UNITS-1:0]                   hollow;
   logic   [      UNITS-1:0]                   skip;
   logic   [      UNITS-1:0]                   mask_ready;
+  logic   [     WINDOW-1:0]                   mask_final;
+  logic                                       alloc_mask_final;
   logic   [      UNITS-1:0][MAX_ELEMS_EG-1:0] elem_en;
   logic   [      UNITS-1:0][MAX_ELEMS_EG-1:0] mask_bits;
 
@@ -144,6 +145,7 @@ module aly_window_issue
     if (u == UQ_MEM) begin : g_skip
       logic                from_alloc;
       insn_t               head_insn;
+      logic                head_final;
       logic                head_any;
       logic  [CHUNK_W-1:0] head_first;
       logic                head_jump_r;
@@ -153,7 +155,6 @@ module aly_window_issue
       /* verilator lint_off UNUSEDSIGNAL */
       logic                head_more;
       logic  [CHUNK_W-1:0] head_next;
-      logic                head_early;
       /* verilator lint_on UNUSEDSIGNAL */
 
       aly_window_skip u_skip (
@@ -166,14 +167,15 @@ module aly_window_issue
           .o_more  (more[u]),
           .o_next  (next_chunk[u]),
           .o_any   (any_chunk[u]),
-          .o_first (first_chunk[u]),
-          .o_early (early[u])
+          .o_first (first_chunk[u])
       );
 
       // first active chunk of the instruction that the queue offers next, a cycle before its load:
-      // the head that stays, else the instruction allocated into this queue now
+      // the head that stays, else the instruction allocated into this queue now; it counts only
+      // under a final mask, which no younger instruction can change before this one has read it
       assign from_alloc = !uq_valid[u] || uq_pop[u];
       assign head_insn  = from_alloc ? i_alloc_insn : i_entry_insn[uq_tag[u]];
+      assign head_final = from_alloc ? alloc_mask_final : mask_final[uq_tag[u]];
 
       aly_window_skip u_head_skip (
           .i_chunk ('0),
@@ -185,15 +187,14 @@ module aly_window_issue
           .o_more  (head_more),
           .o_next  (head_next),
           .o_any   (head_any),
-          .o_first (head_first),
-          .o_early (head_early)
+          .o_first (head_first)
       );
 
       always_ff @(posedge i_clk) begin
         if (!i_rst_n || i_flush) begin
           head_jump_r <= 1'b0;
         end else begin
-          head_jump_r <= (!from_alloc || uq_push[u]) && head_any && head_first != '0;
+          head_jump_r <= (!from_alloc || uq_push[u]) && head_final && head_any && head_first != '0;
         end
         head_tag_r   <= from_alloc ? i_alloc_tag : uq_tag[u];
         head_chunk_r <= head_first;
@@ -206,32 +207,33 @@ module aly_window_issue
       assign next_chunk[u]  = '0;
       assign any_chunk[u]   = 1'b0;
       assign first_chunk[u] = '0;
-      assign early[u]       = 1'b0;
       assign load_jump[u]   = 1'b0;
       assign load_chunk[u]  = '0;
     end
   end
 
   aly_scoreboard u_scoreboard (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_flush       (i_flush),
-      .i_alloc       (i_alloc),
-      .i_alloc_tag   (i_alloc_tag),
-      .i_alloc_insn  (i_alloc_insn),
-      .i_alloc_issues(i_alloc_issues),
-      .i_valid       (i_valid),
-      .i_complete    (i_complete),
-      .i_all_issued  (i_all_issued),
-      .i_complete_set(i_complete_set),
-      .i_wr          (i_wr),
-      .i_issue       (issue),
-      .i_cand        (cand),
-      .i_last        (last),
-      .i_retire      (i_retire),
-      .i_retire_tag  (i_head),
-      .o_ready       (sb_ready),
-      .o_mask_ready  (mask_ready)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_flush           (i_flush),
+      .i_alloc           (i_alloc),
+      .i_alloc_tag       (i_alloc_tag),
+      .i_alloc_insn      (i_alloc_insn),
+      .i_alloc_issues    (i_alloc_issues),
+      .i_valid           (i_valid),
+      .i_complete        (i_complete),
+      .i_all_issued      (i_all_issued),
+      .i_complete_set    (i_complete_set),
+      .i_wr              (i_wr),
+      .i_issue           (issue),
+      .i_cand            (cand),
+      .i_last            (last),
+      .i_retire          (i_retire),
+      .i_retire_tag      (i_head),
+      .o_ready           (sb_ready),
+      .o_mask_ready      (mask_ready),
+      .o_mask_final      (mask_final),
+      .o_alloc_mask_final(alloc_mask_final)
   );
 
   // issue decision
@@ -244,10 +246,8 @@ module aly_window_issue
                    !i_complete[cand[u].tag];
 
       // an op without an active element is passed over once the mask is final, in place of an
-      // issue; it is kept out of the port request because the enables come late in the cycle; a
-      // first op also waits while a lower chunk holds an active element, which a late v0 write
-      // can leave behind
-      hollow[u] = cand[u].mem && !cand[u].lone && (!active[u] || (cand[u].fresh && early[u]));
+      // issue; it is kept out of the port request because the enables come late in the cycle
+      hollow[u] = cand[u].mem && !cand[u].lone && !active[u];
       skip[u] = cand[u].valid && hollow[u] && mask_ready[u] && !i_block && !i_complete[cand[u].tag];
       req[u] = pre_req[u] && sb_ready[u] && !hollow[u];
       drop[u] = cand[u].valid && i_complete[cand[u].tag];

@@ -11,8 +11,7 @@ module aly_window_skip
     output logic               o_more,
     output logic [CHUNK_W-1:0] o_next,
     output logic               o_any,
-    output logic [CHUNK_W-1:0] o_first,
-    output logic               o_early
+    output logic [CHUNK_W-1:0] o_first
 );
 
   localparam int unsigned GROUPS4 = VLEN / 4;
@@ -21,7 +20,6 @@ module aly_window_skip
   logic [GROUPS4-1:0] any4;
   logic [ CHUNKS-1:0] chunk_active;
   logic [ CHUNKS-1:0] after;
-  logic [ CHUNKS-1:0] below;
 
   // active elements of the body
   always_comb begin
@@ -43,7 +41,6 @@ module aly_window_skip
         default: chunk_active[k] = any4[k];
       endcase
       after[k] = chunk_active[k] && (OPI_W'(k) > i_chunk);
-      below[k] = chunk_active[k] && (OPI_W'(k) < i_chunk);
     end
   end
 
@@ -61,9 +58,8 @@ module aly_window_skip
     end
   end
 
-  assign o_more  = |after;
-  assign o_any   = |chunk_active;
-  assign o_early = |below;
+  assign o_more = |after;
+  assign o_any  = |chunk_active;
 
   // assertions
   always_comb begin
