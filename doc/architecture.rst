@@ -260,12 +260,13 @@ element being active when it lies in the body from vstart and, for a masked acce
 its mask bit is set. The window finds the first such chunk of the access at the head
 of the memory queue a cycle before the access is loaded, and when the mask is final
 by then the first op can issue in the cycle after the load. Otherwise the access is
-loaded at chunk 0 and passes over it in a cycle that takes no issue slot once the
-mask is final. After the first op the window moves from a chunk straight to the next
-chunk with an active element. The last field of the last such chunk carries the last
-flag, and a destination EG counts as written when no later op that is sent writes
-it. An access with no active element still sends one op without enabled elements,
-because the memory pipeline reports completion at the last op.
+loaded at chunk 0, and a chunk 0 without an active element is passed over, once the
+mask is final, in a cycle that takes no issue slot. After the first op the window
+moves from a chunk straight to the next chunk with an active element. The last field
+of the last such chunk carries the last flag, and a destination EG counts as written
+when no later op that is sent writes it. An access with no active element still
+sends one op without enabled elements, because the memory pipeline reports
+completion at the last op.
 
 The address generator therefore takes every address from the op itself, never
 from the op before it. When an op is captured, the address of its first active
