@@ -9,7 +9,9 @@ module aly_window_skip
     input  logic               i_vm,
     input  logic [   VLEN-1:0] i_v0,
     output logic               o_more,
-    output logic [CHUNK_W-1:0] o_next
+    output logic [CHUNK_W-1:0] o_next,
+    output logic               o_any,
+    output logic [CHUNK_W-1:0] o_first
 );
 
   localparam int unsigned GROUPS4 = VLEN / 4;
@@ -42,21 +44,27 @@ module aly_window_skip
     end
   end
 
-  // lowest active chunk above the current one
+  // lowest active chunk above the current one, and of all
   always_comb begin
-    o_next = '0;
+    o_next  = '0;
+    o_first = '0;
     for (int k = CHUNKS - 1; k >= 0; k--) begin
       if (after[k]) begin
         o_next = CHUNK_W'(unsigned'(k));
+      end
+      if (chunk_active[k]) begin
+        o_first = CHUNK_W'(unsigned'(k));
       end
     end
   end
 
   assign o_more = |after;
+  assign o_any  = |chunk_active;
 
   // assertions
   always_comb begin
     a_next_active : assert (!o_more || after[o_next]);
+    a_first_active : assert (!o_any || chunk_active[o_first]);
   end
 
 endmodule
