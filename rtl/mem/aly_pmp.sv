@@ -23,6 +23,17 @@ module aly_pmp
   localparam logic [1:0] A_NA4 = 2'd2;
   localparam logic [1:0] PRIV_M = 2'd3;
 
+  // x + 1 with the carries from a log-depth prefix of ANDs, so the bounds of 57 bits settle in
+  // a few gates instead of a ripple through every bit
+  function automatic logic [BOUND_W-1:0] increment(input logic [BOUND_W-1:0] value);
+    logic [BOUND_W-1:0] ones;
+    ones = value;
+    for (int unsigned span = 1; span < BOUND_W; span = span * 2) begin
+      for (int i = BOUND_W - 1; i >= int'(span); i--) ones[i] = ones[i] & ones[i-int'(span)];
+    end
+    return value ^ {ones[BOUND_W-2:0], 1'b1};
+  endfunction
+
   logic [PMP_REGIONS-1:0][   BOUND_W-1:0] base_nxt;
   logic [PMP_REGIONS-1:0][   BOUND_W-1:0] top_nxt;
   logic [PMP_REGIONS-1:0][   BOUND_W-1:0] base_r;
@@ -66,7 +77,7 @@ module aly_pmp
       for (int unsigned r = 0; r < PMP_REGIONS; r++) begin
         logic [BOUND_W-1:0] addr;
         addr = BOUND_W'(addr_r[r]);
-        mask_r[r] <= addr ^ (addr + BOUND_W'(1'b1));
+        mask_r[r] <= addr ^ increment(addr);
         if (addr_r[r] == '1) mask_r[r] <= BOUND_W'({PMP_ADDR_W{1'b1}});
       end
     end
@@ -86,11 +97,11 @@ module aly_pmp
         end
         A_NA4: begin
           base_nxt[r] = addr << 2;
-          top_nxt[r]  = (addr + BOUND_W'(1'b1)) << 2;
+          top_nxt[r]  = increment(addr) << 2;
         end
         default: begin
           base_nxt[r] = (addr & ~mask) << 2;
-          top_nxt[r]  = ((addr | mask) + BOUND_W'(1'b1)) << 2;
+          top_nxt[r]  = increment(addr | mask) << 2;
         end
       endcase
     end
