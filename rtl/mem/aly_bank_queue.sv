@@ -147,11 +147,18 @@ module aly_bank_queue
     resolved_nxt = resolved_r + near[0];
   end
 
+  // words written this cycle, summed as a tree
+  localparam int unsigned SPAN_N = 1 << $clog2(BANKS);
   logic [SEQ_W-1:0] span_sum;
 
   always_comb begin
-    span_sum = '0;
-    for (int unsigned b = 0; b < BANKS; b++) span_sum = span_sum + pop_span[b];
+    logic [SPAN_N-1:0][SEQ_W-1:0] span;
+    span = '0;
+    for (int unsigned b = 0; b < BANKS; b++) span[b] = pop_span[b];
+    for (int unsigned width = SPAN_N / 2; width >= 1; width = width / 2) begin
+      for (int unsigned i = 0; i < width; i++) span[i] = span[2*i] + span[2*i+1];
+    end
+    span_sum = span[0];
   end
 
   always_comb begin

@@ -69,6 +69,7 @@ module aly_store_hold
     logic [7:0]             strb;
     logic [SEQ_W-1:0]       first;
     logic [SEQ_W-1:0]       last;
+    logic [JOIN_W:0]        span;
     mem_meta_t              meta;
   } hold_t;
 
@@ -164,7 +165,7 @@ module aly_store_hold
   assign emit = head_dropped && !i_rsp.valid && !i_stall;
   assign pop  = (o_commit_valid && i_commit_gnt) || head_dead || emit;
   // only writes count towards the ordered sequence; a store that drops words is flushed
-  assign o_pop_span = o_commit_valid && i_commit_gnt ? head.last - head.first + SEQ_W'(1) : '0;
+  assign o_pop_span = o_commit_valid && i_commit_gnt ? SEQ_W'(head.span) : '0;
 
   // the oldest word still waiting for its read, or failed and not yet cut
   always_comb begin
@@ -234,11 +235,13 @@ module aly_store_hold
         hold_r[h].strb  <= i_alloc_req.wstrb;
         hold_r[h].first <= i_alloc_seq;
         hold_r[h].last  <= i_alloc_seq;
+        hold_r[h].span  <= (JOIN_W + 1)'(1);
         hold_r[h].meta  <= i_alloc_req.meta;
       end else if (i_alloc && i_alloc_merge && IDX_W'(h) == tail_idx) begin
         hold_r[h].data        <= merge(hold_r[h].data, i_alloc_req.wdata, i_alloc_req.wstrb);
         hold_r[h].strb        <= hold_r[h].strb | i_alloc_req.wstrb;
         hold_r[h].last        <= i_alloc_seq;
+        hold_r[h].span        <= hold_r[h].span + (JOIN_W + 1)'(1);
         hold_r[h].meta.joined <= hold_r[h].meta.joined + i_alloc_req.meta.joined + JOIN_W'(1);
       end
       // the subordinate's writes reach the base in their own cycle order, after the fill
@@ -291,6 +294,9 @@ module aly_store_hold
   commit_rsp_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !commit_valid_r[TCM_RSP_LAT-1] || (i_rsp.valid && i_rsp.id[7:6] == 2'b11));
+  span_matches_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    !(count_r != '0) || (SEQ_W'(head.span) == head.last - head.first + SEQ_W'(1)));
   count_bound_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
 
