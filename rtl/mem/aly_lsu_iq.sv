@@ -71,7 +71,6 @@ module aly_lsu_iq
   logic    [    IQ_IDX_W:0]            iq_tail_r;
   logic    [  IQ_IDX_W-1:0]            cur_iq_r;
   logic    [HOLD_IDX_W-1:0]            cur_hold_r;
-  logic    [  IQ_DEPTH-1:0][CNT_W-1:0] finished_r;
   logic    [  IQ_DEPTH-1:0][READS_W-1:0] reads_r;
 
   logic [IQ_IDX_W:0] iq_count;
@@ -106,16 +105,6 @@ module aly_lsu_iq
     if (i_beat.seg_more) begin
       beat_end       = i_beat.slot[0].elem;
       beat_end_field = i_beat.next_field;
-    end
-  end
-
-  // performed and dropped stores count a cycle late, after their faults are recorded, which keeps
-  // the store release logic off the queue update
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      finished_r <= '0;
-    end else begin
-      finished_r <= i_finished;
     end
   end
 
@@ -236,7 +225,7 @@ module aly_lsu_iq
       if (i_unsure && i_unsure_iq == IQ_IDX_W'(i)) begin
         next.unsure = next.unsure + (VL_W + 1)'(i_unsure_count);
       end
-      next.outstanding = next.outstanding - finished_r[i];
+      next.outstanding = next.outstanding - i_finished[i];
       iq_r[i] <= next;
     end
   end
@@ -290,7 +279,7 @@ module aly_lsu_iq
     i_fire && !o_alloc |-> iq_valid_r[cur_iq_r] && iq_r[cur_iq_r].tag == i_beat.tag);
   outstanding_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_head_valid |-> o_head.outstanding >= finished_r[o_head_idx]);
+    o_head_valid |-> o_head.outstanding >= i_finished[o_head_idx]);
   valid_count_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     $countones(iq_valid_r) == 32'(iq_count));

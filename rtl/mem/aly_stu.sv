@@ -268,6 +268,7 @@ module aly_stu
 
   // release from the head in order
   bank_push_t [AGU_SLOTS-1:0] release_push;
+  logic       [ IQ_DEPTH-1:0][2:0] dropped;
 
   assign o_st_push = release_push;
 
@@ -279,7 +280,7 @@ module aly_stu
     pop_count    = '0;
     release_push = '0;
     axi_release  = 1'b0;
-    o_finished   = '0;
+    dropped      = '0;
     tcm_released = '0;
     stop         = 1'b0;
     taken        = '0;
@@ -309,8 +310,8 @@ module aly_stu
         tcm_released = tcm_released + OPEN_W'(1);
         pushed       = 1'b1;
       end else if (drop) begin
-        pop_count                     = pop_count + SCNT_W'(1'b1);
-        o_finished[entry.req.meta.iq] = o_finished[entry.req.meta.iq] + CNT_W'(1'b1);
+        pop_count                  = pop_count + SCNT_W'(1'b1);
+        dropped[entry.req.meta.iq] = dropped[entry.req.meta.iq] + 3'd1;
       end else if (!i_mem_clear[entry.tag] || risky[entry.req.meta.iq]) begin
         stop = 1'b1;
       end else if (entry.axi) begin
@@ -334,19 +335,37 @@ module aly_stu
         pushed                = 1'b1;
       end
     end
+  end
 
-    // performed writes, and words dropped after the store's first fault
-    for (int unsigned b = 0; b < TCM_BANKS; b++) begin
-      if (i_store_rsp[b].valid) begin
-        o_finished[i_store_rsp[b].meta.iq] = o_finished[i_store_rsp[b].meta.iq] +
-            CNT_W'(i_store_rsp[b].meta.joined) + CNT_W'(1'b1);
+  // performed writes and words dropped after the store's first fault, summed as a tree from
+  // registers alone; drops count a cycle after they leave, the answers as they arrive
+  localparam int unsigned TERMS = 16;
+  logic [IQ_DEPTH-1:0][2:0] dropped_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      dropped_r <= '0;
+    end else begin
+      dropped_r <= dropped;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
+      logic [TERMS-1:0][CNT_W-1:0] term;
+      term = '0;
+      for (int unsigned b = 0; b < TCM_BANKS; b++) begin
+        if (i_store_rsp[b].valid && i_store_rsp[b].meta.iq == IQ_IDX_W'(i)) begin
+          term[b] = CNT_W'(i_store_rsp[b].meta.joined) + CNT_W'(1'b1);
+        end
       end
-    end
-    if (answered) begin
-      o_finished[answered_iq] = o_finished[answered_iq] + CNT_W'(answered_entries);
-    end
-    if (withdrawn) begin
-      o_finished[withdrawn_iq] = o_finished[withdrawn_iq] + CNT_W'(withdrawn_entries);
+      if (answered && answered_iq == IQ_IDX_W'(i)) term[TCM_BANKS] = CNT_W'(answered_entries);
+      if (withdrawn && withdrawn_iq == IQ_IDX_W'(i)) term[TCM_BANKS+1] = CNT_W'(withdrawn_entries);
+      term[TCM_BANKS+2] = CNT_W'(dropped_r[i]);
+      for (int unsigned width = TERMS / 2; width >= 1; width = width / 2) begin
+        for (int unsigned t = 0; t < width; t++) term[t] = term[2*t] + term[2*t+1];
+      end
+      o_finished[i] = term[0];
     end
   end
 
