@@ -130,11 +130,12 @@ module aly_ldu
     end
   end
 
-  // the fire of a load beat is late, so the queues take it only as the go of its pushes
+  // the fire of a load beat is late, so the queues take it only as the go of its pushes; the
+  // predicted store push picks the side, because no load fires in a cycle that may release
   always_comb begin
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
-      push[k]         = store_any ? i_st_push[k] : i_ld_push[k];
-      push_ordered[k] = store_any && i_iq_ordered[i_st_push[k].req.meta.iq];
+      push[k]         = i_st_maybe ? i_st_push[k] : i_ld_push[k];
+      push_ordered[k] = i_st_maybe && i_iq_ordered[i_st_push[k].req.meta.iq];
     end
   end
 
@@ -567,6 +568,8 @@ module aly_ldu
   hold_pending_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     hold_valid_r[hold_head_r[HOLD_IDX_W-1:0]] |-> head.pending >= returned[hold_head_r[HOLD_IDX_W-1:0]]);
+  store_push_predicted_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) store_any |-> i_st_maybe);
   load_push_granted_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_ld_fire && (i_ld_push[0].valid || i_ld_push[1].valid || i_ld_push[2].valid ||

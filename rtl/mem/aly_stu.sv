@@ -266,6 +266,26 @@ module aly_stu
     end
   end
 
+  // each head entry's write with the entries that join it merged in, from the queue alone; a
+  // release only picks which of them go, so the data never waits on the release decision
+  bank_req_t [AGU_SLOTS-1:0] run_req;
+
+  always_comb begin
+    for (int unsigned n = 0; n < AGU_SLOTS; n++) begin
+      int unsigned k;
+      k          = AGU_SLOTS - 1 - n;
+      run_req[k] = sdq_r[head_r+SPTR_W'(k)].req;
+      if (k + 1 < AGU_SLOTS && joins[(k+1)%AGU_SLOTS]) begin
+        run_req[k].wdata = merge_word(
+          run_req[k].wdata, run_req[(k+1)%AGU_SLOTS].wdata, run_req[(k+1)%AGU_SLOTS].wstrb
+        );
+        run_req[k].wstrb = run_req[k].wstrb | run_req[(k+1)%AGU_SLOTS].wstrb;
+        run_req[k].meta.joined = run_req[(k+1)%AGU_SLOTS].meta.joined + JOIN_W'(1);
+      end
+      run_req[k].meta.partial = run_req[k].wstrb != 8'hff;
+    end
+  end
+
   // release from the head in order
   bank_push_t [AGU_SLOTS-1:0] release_push;
   logic       [ IQ_DEPTH-1:0][2:0] dropped;
@@ -275,17 +295,19 @@ module aly_stu
   always_comb begin
     logic                             stop;
     logic [TCM_BANKS-1:0][BQ_IDX_W:0] taken;
-    logic [$clog2(AGU_SLOTS)-1:0]     group;
     logic                             pushed;
     pop_count    = '0;
-    release_push = '0;
     axi_release  = 1'b0;
     dropped      = '0;
     tcm_released = '0;
     stop         = 1'b0;
     taken        = '0;
-    group        = '0;
     pushed       = 1'b0;
+    for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+      release_push[k].valid = 1'b0;
+      release_push[k].bank  = sdq_r[head_r+SPTR_W'(k)].bank;
+      release_push[k].req   = run_req[k];
+    end
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
       sdq_t entry;
       logic drop;
@@ -299,13 +321,6 @@ module aly_stu
         stop = 1'b1;
       end else if (follows) begin
         // merged into the write of the element before it
-        release_push[group].req.wdata = merge_word(
-          release_push[group].req.wdata, entry.req.wdata, entry.req.wstrb
-        );
-        release_push[group].req.wstrb = release_push[group].req.wstrb | entry.req.wstrb;
-        release_push[group].req.meta.partial = (release_push[group].req.wstrb |
-            entry.req.wstrb) != 8'hff;
-        release_push[group].req.meta.joined = release_push[group].req.meta.joined + JOIN_W'(1);
         pop_count    = pop_count + SCNT_W'(1'b1);
         tcm_released = tcm_released + OPEN_W'(1);
         pushed       = 1'b1;
@@ -327,11 +342,8 @@ module aly_stu
       end else begin
         taken[entry.bank]     = taken[entry.bank] + (BQ_IDX_W + 1)'(1'b1);
         release_push[k].valid = 1'b1;
-        release_push[k].bank  = entry.bank;
-        release_push[k].req   = entry.req;
         pop_count             = pop_count + SCNT_W'(1'b1);
         tcm_released          = tcm_released + OPEN_W'(1);
-        group                 = ($clog2(AGU_SLOTS))'(k);
         pushed                = 1'b1;
       end
     end
