@@ -78,6 +78,7 @@ module aly_lsu
 
   // watchdog abort, declared here because every unit below takes part
   logic                   abort_go;
+  logic                   abort_early;
   logic                   aborting;
   logic       [TAG_W-1:0] abort_tag;
   logic                   abort_in_iq;
@@ -387,6 +388,7 @@ module aly_lsu
       .o_alloc_vstart (alloc_vstart),
       .o_ordered      (tag_ordered),
       .o_abort_go     (abort_go),
+      .o_abort_early  (abort_early),
       .o_aborting     (aborting),
       .o_abort_tag    (abort_tag),
       .o_abort_in_iq  (abort_in_iq),
@@ -459,7 +461,7 @@ module aly_lsu
       .i_full            (iq_full),
       .i_beat_iq         (beat_iq),
       .i_tail            (iq_tail),
-      .i_abort_go        (abort_go),
+      .i_abort_go        (abort_early),
       .i_abort_in_iq     (abort_in_iq),
       .i_abort_store     (abort_store),
       .i_abort_vstart    (abort_vstart),

@@ -37,6 +37,7 @@ module aly_lsu_wdog
 
     // abort
     output logic             o_abort_go,
+    output logic             o_abort_early,
     output logic             o_aborting,
     output logic [TAG_W-1:0] o_abort_tag,
     output logic             o_abort_in_iq,
@@ -108,11 +109,15 @@ module aly_lsu_wdog
 
   // abort, the aborted instruction is the oldest, so it is the queue head once allocated
   assign o_abort_in_iq = i_head_valid && i_head_tag == abort_tag_r;
-  assign o_abort_go    = abort_r && mine_r[abort_tag_r] && !i_flush &&
-      !(i_head_complete && i_head_tag == abort_tag_r) &&
+  assign o_abort_early = abort_r && mine_r[abort_tag_r] && !i_flush;
+  assign o_abort_go    = o_abort_early && !(i_head_complete && i_head_tag == abort_tag_r) &&
       !(i_check_valid && i_check_tag == abort_tag_r);
-  assign o_aborting    = aborting_r || o_abort_go;
-  assign o_agu_kill    = o_abort_go && !(o_abort_in_iq && i_head_agu_done);
+
+  // The queues and the fault record take the abort from registers alone. It differs from
+  // o_abort_go only when the instruction completes or is checked in that cycle, and then nothing
+  // of it is left to drop or to record, so the completion and the check stay off these paths.
+  assign o_aborting    = aborting_r || o_abort_early;
+  assign o_agu_kill    = o_abort_early && !(o_abort_in_iq && i_head_agu_done);
   assign o_abort_close = o_abort_go && o_abort_in_iq && !i_head_store && !i_head_agu_done;
   assign o_abort_tag    = abort_tag_r;
   assign o_abort_store  = mine_store_r[abort_tag_r];
@@ -128,6 +133,8 @@ module aly_lsu_wdog
     end
   end
 
+  early_covers_go_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_abort_go |-> o_abort_early);
   abort_once_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_abort_go |-> !aborting_r);
   abort_fired_a :
@@ -138,7 +145,7 @@ module aly_lsu_wdog
     o_abort_go |-> mine_r[abort_tag_r]);
   checked_not_aborted_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_check_valid |-> !(o_aborting && i_check_tag == abort_tag_r));
+    i_check_valid |-> !((aborting_r || o_abort_go) && i_check_tag == abort_tag_r));
   abort_ends_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_head_complete && i_head_aborted |-> o_aborting);
