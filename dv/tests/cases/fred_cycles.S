@@ -93,6 +93,9 @@ fail:
   .section .data
 resume_table: .dword 0
 missed: .dword 0
+  # the core takes every transfer at once, so the spans hold the design's own cycles only
+  .section .tbcfg
+  .ascii "eager\n"
 
   .section .tcm, "aw"
   .align 6
