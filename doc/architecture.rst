@@ -82,7 +82,7 @@ Units
      - Bounded by vl
    * - ``aly_agu``
      - Addresses for every mode, PMP, alignment and range checks, TCM or AXI routing
-     - Two stages; one unit-stride EG or four element addresses per cycle
+     - Three stages; one unit-stride EG or four element addresses per cycle
    * - ``aly_ldu``
      - Bank queues and arbiter, hold buffer, EG assembly, registered realignment, load writeback
      - Fixed latency from grant to writeback
@@ -251,7 +251,9 @@ whole-register and mask accesses produce one EG (up to four bank words) per cycl
 Strided, indexed and segment accesses produce up to four element addresses per
 cycle in element order. The second stage checks every active element against the
 PMP, its alignment to EEW and the 40-bit address range, and routes it to the TCM
-or to AXI.
+or to AXI. The third stage holds the checked beat with its routing in registers, and
+the load-store unit accepts it there when the queues behind it have room, so the
+accept and the queue pushes never wait on the checks.
 
 A memory op covers one chunk, 32 bytes of the wider of the data and index EEW, and
 carries the chunk number, and the fields of a segment chunk follow each other from

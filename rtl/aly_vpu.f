@@ -55,6 +55,7 @@ rtl/core/aly_wp1_arb.sv
 rtl/core/aly_wresv.sv
 rtl/mem/aly_agu_seg.sv
 rtl/mem/aly_agu_check.sv
+rtl/mem/aly_agu_route.sv
 rtl/mem/aly_agu_unit.sv
 rtl/mem/aly_agu_elem.sv
 rtl/mem/aly_agu.sv

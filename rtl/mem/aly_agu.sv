@@ -72,20 +72,17 @@ module aly_agu
   logic      [          2:0]           seg_next_field;
   logic                                seg_last;
 
-  // stage 2 state
-  agu_beat_t                           s2_r;
-
   logic                                primed_r;
 
-  logic                                s2_done;
   logic                                s2_ready;
+  logic                                route_busy;
   logic                                redirect_replay;
   logic                                redirect_fault;
   logic                                free_op;
 
   assign used       = wr_ptr_r - head_r;
   assign o_op_ready = i_rst_n && (QPTR_W'(op_valid_r) + used) < QPTR_W'(OPQ_DEPTH);
-  assign o_idle     = !op_valid_r && used == '0 && !s2_r.valid;
+  assign o_idle     = !op_valid_r && used == '0 && !route_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -120,7 +117,6 @@ module aly_agu
   logic [TAG_W-1:0] kill_tag_r;
   logic             killing;
   logic [TAG_W-1:0] killing_tag;
-  logic             s2_killed;
 
   assign killing     = i_kill || kill_r;
   assign killing_tag = i_kill ? i_kill_tag : kill_tag_r;
@@ -351,8 +347,8 @@ module aly_agu
       phase_r      <= PH_SETUP;
       elem_mode_r  <= 1'b1;
       replay_r     <= 1'b1;
-      restart_r    <= s2_r.restart;
-      first_beat_r <= s2_r.beat_first;
+      restart_r    <= o_beat.restart;
+      first_beat_r <= o_beat.beat_first;
       unit_beat1_r <= 1'b0;
       field_r      <= '0;
       primed_r     <= 1'b0;
@@ -363,8 +359,8 @@ module aly_agu
       replay_r     <= 1'b0;
       first_beat_r <= 1'b1;
       unit_beat1_r <= 1'b0;
-      dead_r       <= !s2_r.op_last;
-      dead_tag_r   <= s2_r.tag;
+      dead_r       <= !o_beat.op_last;
+      dead_tag_r   <= o_beat.tag;
       primed_r     <= 1'b0;
     end else begin
       if (s1_init) begin
@@ -432,7 +428,7 @@ module aly_agu
     index_end_next  = base_r + ((64'(field_r) << size_log) + size_bytes - 64'd1);
   end
 
-  // operand capture at setup, enabled without the stage 2 redirects: an op they undo sets up
+  // operand capture at setup, enabled without the stage 3 redirects: an op they undo sets up
   // again before any beat reads these registers
   logic capture;
 
@@ -481,9 +477,9 @@ module aly_agu
   // address registers
   always_ff @(posedge i_clk) begin
     if (redirect_replay) begin
-      unit_addr_r <= s2_r.op_addr;
-      stride_r    <= 64'd1 << s2_r.eew;
-      stride3_r   <= 64'd3 << s2_r.eew;
+      unit_addr_r <= o_beat.op_addr;
+      stride_r    <= 64'd1 << o_beat.eew;
+      stride3_r   <= 64'd3 << o_beat.eew;
     end else begin
       if (s1_init) begin
         base_r       <= op.scalar;
@@ -522,39 +518,30 @@ module aly_agu
     end
   end
 
-  // stage 2 checks
-  agu_check_t check;
-
-  aly_agu_check #(
+  // stage 2 check and stage 3 hand-off
+  aly_agu_route #(
       .TCM_BASE(TCM_BASE)
-  ) u_check (
+  ) u_route (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_beat    (s2_r),
+      .i_flush   (i_flush),
+      .i_emit    (s1_emit),
+      .i_beat    (beat),
+      .o_ready   (s2_ready),
       .i_pmp_cfg (i_pmp_cfg),
       .i_pmp_addr(i_pmp_addr),
       .i_priv    (i_priv),
-      .o_check   (check)
+      .i_kill    (killing),
+      .i_kill_tag(killing_tag),
+      .o_beat    (o_beat),
+      .o_check   (o_check),
+      .o_take    (o_take),
+      .i_accept  (i_accept),
+      .o_replay  (redirect_replay),
+      .o_fault   (redirect_fault),
+      .o_free_op (free_op),
+      .o_busy    (route_busy)
   );
-
-  always_comb begin
-    o_beat = s2_r;
-    if (check.trim) begin
-      o_beat.slot[check.fault_slot].wstrb    = s2_r.slot[check.fault_slot].wstrb & 8'h0f;
-      o_beat.slot[check.fault_slot].addr_end = {s2_r.slot[check.fault_slot].addr_end[63:3], 3'd3};
-    end
-  end
-
-  assign o_check = check;
-  assign s2_killed = killing && s2_r.tag == killing_tag;
-  assign o_take = s2_r.valid && !s2_r.discard && !s2_killed && !check.replay;
-
-  assign redirect_replay = s2_r.valid && !s2_r.discard && !s2_killed && check.replay;
-  assign redirect_fault = o_take && i_accept && check.fault;
-  assign s2_done = s2_r.valid && (s2_r.discard || s2_killed || check.replay || i_accept);
-  assign s2_ready = !s2_r.valid || s2_done;
-  assign free_op         = s2_done && !redirect_replay &&
-      (s2_r.discard || s2_r.beat_last || redirect_fault);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -570,18 +557,11 @@ module aly_agu
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      s2_r     <= '0;
       head_r   <= '0;
       wr_ptr_r <= '0;
     end else begin
       if (op_valid_r) wr_ptr_r <= wr_ptr_r + QPTR_W'(1'b1);
       if (free_op) head_r <= head_r + QPTR_W'(1'b1);
-      if (s1_emit) begin
-        s2_r       <= beat;
-        s2_r.valid <= 1'b1;
-      end else if (s2_done) begin
-        s2_r.valid <= 1'b0;
-      end
     end
   end
 
@@ -590,15 +570,9 @@ module aly_agu
     op_valid_r |-> used < QPTR_W'(OPQ_DEPTH));
   stage1_behind_head_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) (s1_ptr_r - head_r) <= used);
-  stage2_is_head_a :
+  stage3_is_head_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    s2_r.valid |-> s2_r.ptr == head_r[OPQ_PTR_W-1:0]);
-  unit_beat_no_fault_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    s2_r.valid && s2_r.unit |-> !check.fault);
-  killed_never_taken_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    s2_r.valid && killing && s2_r.tag == killing_tag |-> !o_take);
+    o_beat.valid |-> o_beat.ptr == head_r[OPQ_PTR_W-1:0]);
   primed_first_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     primed_r && phase_r == PH_NEXT |-> op_avail && op.first);

@@ -142,7 +142,7 @@ module aly_lsu
   logic                        hold_done;
   logic       [  IQ_IDX_W-1:0] hold_done_iq;
 
-  // slots leaving stage 2
+  // slots leaving stage 3
   bank_push_t [ AGU_SLOTS-1:0] slot_push;
   mem_meta_t  [ AGU_SLOTS-1:0] slot_meta;
   logic       [ AGU_SLOTS-1:0] go;
@@ -210,7 +210,7 @@ module aly_lsu
     end
   end
 
-  // resources for the beat in stage 2
+  // resources for the beat in stage 3
   logic                           ld_ok;
   logic [          AGU_SLOTS-1:0] overlap_slot;
   logic                           overlap;

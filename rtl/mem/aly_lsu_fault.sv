@@ -13,7 +13,7 @@ module aly_lsu_fault
     input mem_fault_t [RSP_PORTS-1:0]               i_store_fault_info,
     input logic       [RSP_PORTS-1:0][IQ_IDX_W-1:0] i_store_fault_iq,
 
-    // beat in address stage 2
+    // beat in address stage 3
     // only the slot elements and fields are compared
     /* verilator lint_off UNUSEDSIGNAL */
     input agu_beat_t  i_beat,

@@ -6,7 +6,7 @@ module aly_lsu_iq
     input logic i_rst_n,
     input logic i_flush,
 
-    // beat in address stage 2
+    // beat in address stage 3
     // the queue reads the beat's bookkeeping, not its data
     /* verilator lint_off UNUSEDSIGNAL */
     input agu_beat_t i_beat,

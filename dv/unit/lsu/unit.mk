@@ -9,6 +9,7 @@ LSU_RTL := \
 	rtl/mem/aly_pmp.sv \
 	rtl/mem/aly_agu_seg.sv \
 	rtl/mem/aly_agu_check.sv \
+	rtl/mem/aly_agu_route.sv \
 	rtl/mem/aly_agu_unit.sv \
 	rtl/mem/aly_agu_elem.sv \
 	rtl/mem/aly_agu.sv \
