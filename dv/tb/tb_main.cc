@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdlib>
 #include <functional>
+#include <map>
 #include <memory>
 #include <sstream>
 
@@ -36,6 +37,7 @@ struct ProgramConfig {
   std::vector<L2Region> regions;
   std::vector<std::pair<uint64_t, uint64_t>> checks;
   std::vector<std::pair<uint64_t, uint64_t>> fault_checks;
+  std::vector<std::pair<uint64_t, uint64_t>> read_once;
   uint64_t max_cycles = 0;
   int traffic = -1;
   int latency_min = -1, latency_max = -1;
@@ -46,6 +48,10 @@ struct ProgramConfig {
   bool watchdog_tcm = false;              // TCM accesses are aborted at an element only the design knows
   unsigned mirror_edge = 0;               // vector memory issues expected in the first cycle the PMP rule allows
   uint32_t wdog_budget = 0;               // WDOG_BUDGET written before the program starts
+  bool reset_on_trap = false;             // the reset of --reset-at waits for a trap message that the core holds off
+  bool reset_noise = false;               // every port is offered transfers while the design is in reset
+  std::vector<std::pair<std::string, double>> core;        // core model settings of the program
+  std::vector<std::pair<std::string, uint64_t>> witness;   // port events the program must show at least so often
 };
 
 ProgramConfig parse_config(const ElfImage& image) {
@@ -68,6 +74,10 @@ ProgramConfig parse_config(const ElfImage& image) {
       std::string base, size;
       words >> base >> size;
       config.checks.push_back({std::stoull(base, nullptr, 0), std::stoull(size, nullptr, 0)});
+    } else if (key == "read_once") {
+      std::string base, size;
+      words >> base >> size;
+      config.read_once.push_back({std::stoull(base, nullptr, 0), std::stoull(size, nullptr, 0)});
     } else if (key == "fault_check") {
       std::string base, size;
       words >> base >> size;
@@ -85,12 +95,26 @@ ProgramConfig parse_config(const ElfImage& image) {
       words >> config.min_reads >> config.min_writes;
     } else if (key == "stalls") {
       words >> config.ready_probability >> config.valid_probability;
+    } else if (key == "reset_noise") {
+      config.reset_noise = true;
+    } else if (key == "reset_on_trap") {
+      config.reset_on_trap = true;
     } else if (key == "eager") {
       config.eager = true;
     } else if (key == "watchdog_tcm") {
       config.watchdog_tcm = true;
     } else if (key == "mirror_edge") {
       words >> config.mirror_edge;
+    } else if (key == "core") {
+      std::string name;
+      double value = 0;
+      words >> name >> value;
+      config.core.push_back({name, value});
+    } else if (key == "witness") {
+      std::string name;
+      uint64_t count = 1;
+      words >> name >> count;
+      config.witness.push_back({name, count});
     } else if (key == "wdog_budget") {
       std::string value;
       words >> value;
@@ -341,6 +365,7 @@ int main(int argc, char** argv) {
                            : region.kind == L2Kind::kOkay ? aly::RegionKind::kAxiOkay : aly::RegionKind::kAxiHang;
     reference.config.regions.push_back({region.base, region.size, kind});
   }
+  l2.read_once = config.read_once;
   if (config.latency_min >= 0) {
     l2.settings.latency_min = config.latency_min;
     l2.settings.latency_max = config.latency_max;
@@ -363,6 +388,15 @@ int main(int argc, char** argv) {
     core.settings.result_ready_probability = 1;
     core.settings.junk_probability = 0;
     core.settings.rekill_probability = 0;
+  }
+  for (auto& [name, value] : config.core) {
+    if (name == "issue_valid") core.settings.issue_valid_probability = value;
+    else if (name == "commit_delay") core.settings.commit_delay_max = unsigned(value);
+    else if (name == "result_ready") core.settings.result_ready_probability = value;
+    else if (name == "junk") core.settings.junk_probability = value;
+    else if (name == "rekill") core.settings.rekill_probability = value;
+    else if (name == "bad_commit") core.settings.bad_commit_probability = value;
+    else fail("unknown core setting %s", name.c_str());
   }
   core.check_ranges = config.checks;
   if (core.check_ranges.empty()) core.check_ranges = {{TCM_BASE, 0x18000}, {TCM_BASE + 0x1C000, 0x3800}};
@@ -390,8 +424,14 @@ int main(int argc, char** argv) {
   bool second_started = false;
   uint64_t reset_left = rng.range(5, 12);
   uint64_t reset_edges = 0;
+  bool reset_taken = false;
   bool irq_last = false;
   uint64_t irq_edges = 0;
+
+  // coprocessor port events where requests meet, counted as the program's witnesses
+  std::map<std::string, uint64_t> events = {{"kill_full", 0}, {"commit_full", 0}, {"issue_kill", 0},
+                                            {"trap_held", 0}, {"bad_commit", 0}, {"offer_full", 0},
+                                            {"reset_trap_held", 0}, {"reset_buffer_full", 0}};
   uint64_t committed_at[32] = {};
   uint64_t last_result = 0, access_faults = 0;
   int64_t worst_over = 0, best_over = 0;
@@ -435,6 +475,43 @@ int main(int argc, char** argv) {
     l2.drive(top.get(), in_reset);
     sub.drive(top.get(), in_reset);
     apb.drive(top.get(), in_reset);
+
+    // transfers offered in reset, from the first clock edge in reset on; any that is taken shows up later as a
+    // stray response, a changed TCM word or a register away from its reset value
+    if (in_reset && reset_edges > 0 && config.reset_noise) {
+      top->i_cp_issue_valid = 1;
+      top->i_cp_commit_valid = 1;
+      top->i_cp_result_ready = 1;
+      top->i_saxi_awvalid = 1;
+      top->i_saxi_awaddr = TCM_BASE + (rng.next() & 0x17ff8);
+      top->i_saxi_awlen = rng.next() & 3;
+      top->i_saxi_awsize = 3;
+      top->i_saxi_awburst = 1;
+      top->i_saxi_wvalid = 1;
+      top->i_saxi_wdata = rng.next();
+      top->i_saxi_wstrb = 0xff;
+      top->i_saxi_wlast = rng.next() & 1;
+      top->i_saxi_arvalid = 1;
+      top->i_saxi_araddr = TCM_BASE + (rng.next() & 0x17ff8);
+      top->i_saxi_bready = 1;
+      top->i_saxi_rready = 1;
+      top->i_maxi_arready = 1;
+      top->i_maxi_awready = 1;
+      top->i_maxi_wready = 1;
+      top->i_maxi_rvalid = 1;
+      top->i_maxi_rid = 0;
+      top->i_maxi_rresp = rng.next() & 3;
+      top->i_maxi_rlast = 1;
+      top->i_maxi_bvalid = 1;
+      top->i_maxi_bid = 0;
+      top->i_maxi_bresp = rng.next() & 3;
+      top->i_apb_psel = 1;
+      top->i_apb_penable = rng.next() & 1;
+      top->i_apb_pwrite = 1;
+      top->i_apb_paddr = 0x004 + 4 * (rng.next() % 6);
+      top->i_apb_pwdata = uint32_t(rng.next());
+      top->i_apb_pstrb = 0xf;
+    }
     top->i_clk = 0;
     top->eval();
     core.settle(top.get());
@@ -452,6 +529,14 @@ int main(int argc, char** argv) {
     sub.sample(top.get(), in_reset);
     apb.sample(top.get(), in_reset);
     if (top->o_irq_error && !irq_last) irq_edges++;
+    if (!in_reset) {
+      bool commit = top->i_cp_commit_valid, kill = commit && top->i_cp_commit_kill;
+      if (kill && !top->o_cp_issue_ready) events["kill_full"]++;
+      if (commit && !kill && !top->o_cp_issue_ready) events["commit_full"]++;
+      if (kill && top->i_cp_issue_valid && top->o_cp_issue_ready) events["issue_kill"]++;
+      if (top->i_cp_issue_valid && !top->o_cp_issue_ready) events["offer_full"]++;
+      if (top->o_cp_result_valid && top->o_cp_result_exc && !top->i_cp_result_ready) events["trap_held"]++;
+    }
 
     // watchdog timing from the ports: an instruction is oldest once committed and every older result is taken
     if (!in_reset) {
@@ -520,7 +605,12 @@ int main(int argc, char** argv) {
     }
 
     // reset under traffic, with the bus models reset together with the design
-    if (options.reset_at && started && cycle == start_cycle + options.reset_at) {
+    bool reset_due = options.reset_at && started && !reset_taken && cycle >= start_cycle + options.reset_at;
+    if (reset_due && config.reset_on_trap) reset_due = top->o_cp_result_valid && top->o_cp_result_exc;
+    if (reset_due) {
+      reset_taken = true;
+      if (top->o_cp_result_valid && top->o_cp_result_exc) events["reset_trap_held"]++;
+      if (!top->o_cp_issue_ready) events["reset_buffer_full"]++;
       reset_left = rng.range(3, 10);
       l2.reset();
       sub.reset();
@@ -590,6 +680,20 @@ int main(int argc, char** argv) {
     std::printf("axi in flight: at most %u reads and %u writes\n", l2.max_reads, l2.max_writes);
     if (l2.max_reads < config.min_reads) fail("at most %u AXI reads in flight, expected %u", l2.max_reads, config.min_reads);
     if (l2.max_writes < config.min_writes) fail("at most %u AXI writes in flight, expected %u", l2.max_writes, config.min_writes);
+  }
+  events["bad_commit"] = core.bad_commits;
+  if (!config.witness.empty()) {
+    std::printf("port events:");
+    for (auto& [name, count] : events) std::printf(" %s %llu", name.c_str(), (unsigned long long)count);
+    std::printf("\n");
+  }
+  for (auto& [name, count] : config.witness) {
+    auto it = events.find(name);
+    if (it == events.end())
+      fail("unknown witness %s", name.c_str());
+    else if (it->second < count)
+      fail("port event %s seen %llu times, expected at least %llu", name.c_str(), (unsigned long long)it->second,
+           (unsigned long long)count);
   }
   if (sub.armed_left()) fail("%zu subordinate transfers armed by the program never started", sub.armed_left());
   if (config.mirror_edge) {
