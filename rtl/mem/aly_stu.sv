@@ -266,25 +266,48 @@ module aly_stu
     end
   end
 
+  // each head entry's write with the entries that join it merged in, from the queue alone; a
+  // release only picks which of them go, so the data never waits on the release decision
+  bank_req_t [AGU_SLOTS-1:0] run_req;
+
+  always_comb begin
+    for (int unsigned n = 0; n < AGU_SLOTS; n++) begin
+      int unsigned k;
+      k          = AGU_SLOTS - 1 - n;
+      run_req[k] = sdq_r[head_r+SPTR_W'(k)].req;
+      if (k + 1 < AGU_SLOTS && joins[(k+1)%AGU_SLOTS]) begin
+        run_req[k].wdata = merge_word(
+          run_req[k].wdata, run_req[(k+1)%AGU_SLOTS].wdata, run_req[(k+1)%AGU_SLOTS].wstrb
+        );
+        run_req[k].wstrb = run_req[k].wstrb | run_req[(k+1)%AGU_SLOTS].wstrb;
+        run_req[k].meta.joined = run_req[(k+1)%AGU_SLOTS].meta.joined + JOIN_W'(1);
+      end
+      run_req[k].meta.partial = run_req[k].wstrb != 8'hff;
+    end
+  end
+
   // release from the head in order
   bank_push_t [AGU_SLOTS-1:0] release_push;
+  logic       [ IQ_DEPTH-1:0][2:0] dropped;
 
   assign o_st_push = release_push;
 
   always_comb begin
     logic                             stop;
     logic [TCM_BANKS-1:0][BQ_IDX_W:0] taken;
-    logic [$clog2(AGU_SLOTS)-1:0]     group;
     logic                             pushed;
     pop_count    = '0;
-    release_push = '0;
     axi_release  = 1'b0;
-    o_finished   = '0;
+    dropped      = '0;
     tcm_released = '0;
     stop         = 1'b0;
     taken        = '0;
-    group        = '0;
     pushed       = 1'b0;
+    for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+      release_push[k].valid = 1'b0;
+      release_push[k].bank  = sdq_r[head_r+SPTR_W'(k)].bank;
+      release_push[k].req   = run_req[k];
+    end
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
       sdq_t entry;
       logic drop;
@@ -298,19 +321,12 @@ module aly_stu
         stop = 1'b1;
       end else if (follows) begin
         // merged into the write of the element before it
-        release_push[group].req.wdata = merge_word(
-          release_push[group].req.wdata, entry.req.wdata, entry.req.wstrb
-        );
-        release_push[group].req.wstrb = release_push[group].req.wstrb | entry.req.wstrb;
-        release_push[group].req.meta.partial = (release_push[group].req.wstrb |
-            entry.req.wstrb) != 8'hff;
-        release_push[group].req.meta.joined = release_push[group].req.meta.joined + JOIN_W'(1);
         pop_count    = pop_count + SCNT_W'(1'b1);
         tcm_released = tcm_released + OPEN_W'(1);
         pushed       = 1'b1;
       end else if (drop) begin
-        pop_count                     = pop_count + SCNT_W'(1'b1);
-        o_finished[entry.req.meta.iq] = o_finished[entry.req.meta.iq] + CNT_W'(1'b1);
+        pop_count                  = pop_count + SCNT_W'(1'b1);
+        dropped[entry.req.meta.iq] = dropped[entry.req.meta.iq] + 3'd1;
       end else if (!i_mem_clear[entry.tag] || risky[entry.req.meta.iq]) begin
         stop = 1'b1;
       end else if (entry.axi) begin
@@ -326,27 +342,42 @@ module aly_stu
       end else begin
         taken[entry.bank]     = taken[entry.bank] + (BQ_IDX_W + 1)'(1'b1);
         release_push[k].valid = 1'b1;
-        release_push[k].bank  = entry.bank;
-        release_push[k].req   = entry.req;
         pop_count             = pop_count + SCNT_W'(1'b1);
         tcm_released          = tcm_released + OPEN_W'(1);
-        group                 = ($clog2(AGU_SLOTS))'(k);
         pushed                = 1'b1;
       end
     end
+  end
 
-    // performed writes, and words dropped after the store's first fault
-    for (int unsigned b = 0; b < TCM_BANKS; b++) begin
-      if (i_store_rsp[b].valid) begin
-        o_finished[i_store_rsp[b].meta.iq] = o_finished[i_store_rsp[b].meta.iq] +
-            CNT_W'(i_store_rsp[b].meta.joined) + CNT_W'(1'b1);
+  // performed writes and words dropped after the store's first fault, summed as a tree from
+  // registers alone; drops count a cycle after they leave, the answers as they arrive
+  localparam int unsigned TERMS = 16;
+  logic [IQ_DEPTH-1:0][2:0] dropped_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      dropped_r <= '0;
+    end else begin
+      dropped_r <= dropped;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
+      logic [TERMS-1:0][CNT_W-1:0] term;
+      term = '0;
+      for (int unsigned b = 0; b < TCM_BANKS; b++) begin
+        if (i_store_rsp[b].valid && i_store_rsp[b].meta.iq == IQ_IDX_W'(i)) begin
+          term[b] = CNT_W'(i_store_rsp[b].meta.joined) + CNT_W'(1'b1);
+        end
       end
-    end
-    if (answered) begin
-      o_finished[answered_iq] = o_finished[answered_iq] + CNT_W'(answered_entries);
-    end
-    if (withdrawn) begin
-      o_finished[withdrawn_iq] = o_finished[withdrawn_iq] + CNT_W'(withdrawn_entries);
+      if (answered && answered_iq == IQ_IDX_W'(i)) term[TCM_BANKS] = CNT_W'(answered_entries);
+      if (withdrawn && withdrawn_iq == IQ_IDX_W'(i)) term[TCM_BANKS+1] = CNT_W'(withdrawn_entries);
+      term[TCM_BANKS+2] = CNT_W'(dropped_r[i]);
+      for (int unsigned width = TERMS / 2; width >= 1; width = width / 2) begin
+        for (int unsigned t = 0; t < width; t++) term[t] = term[2*t] + term[2*t+1];
+      end
+      o_finished[i] = term[0];
     end
   end
 
