@@ -57,6 +57,7 @@ make mutants      # the planted faults of dv/mutants/mutants.tsv against their t
 make synth        # whole-design synthesis and timing at the slow corner
 make pnr          # synthesis, place and route and equivalence of each unit (outside CI)
 make gate-reset   # the synthesized whole-design netlist leaving reset from unknown register values
+make gate-top     # one top-level program on the synthesized whole-design netlist (GATE_PROGRAM)
 make test-bound   # indexed-access latency, every class at its largest n (make test-bound-full: every n)
 make test-matvec  # FMA utilization of the 64x64 FP64 matrix-vector product
 make test-fred    # cycles of the FP reductions
@@ -101,9 +102,10 @@ scatters.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Clock, whole design at the ASAP7 slow corner (synthesis estimate with wires, clock tree and port buffers, before placement) | 2.60 ns | 3.880 ns estimated (missed by 1,280 ps), 990,454 cells (118,858 registers), 164,040 um2, on the build with the first-fault record change and before the segment-load, window-skip and store-path changes; the worst path runs from the address generator's stage 2 into the load unit's hold buffer (-2,469 ps) | `make synth` |
-| Units placed and routed alone at 2.60 ns, slow and fast corners | no negative slack, no DRC, every net routed, routed netlist equal to RTL | 7 units clean, 4 miss at the slow corner, 2 not routed (table below) | `make pnr` |
-| Synthesized whole-design netlist from unknown register values | every control output known after reset | all 16 control outputs known after reset and for 16 idle cycles (974,257 cells) | `make gate-reset` |
+| Clock, whole design at the ASAP7 slow corner (synthesis estimate with wires, clock tree and port buffers, before placement) | 2.60 ns | 4.126 ns estimated (missed by 1,526 ps), 1,029,518 cells (120,151 registers), 167,197 um2, with aly_tcm kept as a module; the worst path runs inside the address generator from its unit-stride beat register through the slot logic into stage 2 (-2,496 ps by ideal clocks) | `make synth` |
+| Units placed and routed alone at 2.60 ns, slow and fast corners | no negative slack, no DRC, every net routed, routed netlist equal to RTL | 7 units clean, 5 miss at the slow corner, aly_perm not routed (table below) | `make pnr` |
+| Synthesized whole-design netlist from unknown register values | every control output known after reset | all 16 control outputs known after reset and for 16 idle cycles (1,029,518 cells) | `make gate-reset` |
+| Synthesized whole-design netlist on the top-level harness | one program passes | `chain_alu.S` passes (7,233 cycles, 58 s) with the checks of an RTL run, the store check among them. Twelve more programs passed on the same harness build, run by `dv/tb/run_top.py` with its time limit raised: `mask_ops`, `widen_narrow`, `dbe_mid_load`, `axi_errors`, `stride_seg`, `scatter_narrow_patterns`, `fred_order`, `flush_restore`, `perm_gather`, `smoke_unit_stride`, `ecc_resume` and `fp_edge_fma` (30,213 cycles, 1,085 s) | `make gate-top` |
 | Fault report, worst cycles after the later of becoming oldest and detection | 16 | 3 cycles (WCL_FAULT, worst over the run) | `make test-top` |
 | Watchdog abort, worst cycles over the budget, hung AXI target | 32 | 28 cycles (worst over the run) | `make test-top` |
 | AXI transactions in flight | 8 reads, 8 writes | 8 reads, 8 writes (`axi_backpressure.S`) | `make test-top` |
@@ -134,9 +136,10 @@ Units placed and routed alone (`make pnr`, worst slack in ps with wires from the
 | aly_vrf_lane | 37,577 | 4,117 | -18.1 | 29.1 | 212.2 | 26.8 | 0 | 0 | proved |
 | aly_agu | 83,287 | 9,054 | -35.1 | 21.1 | 275.4 | 11.8 | 0 | 0 | proved |
 | aly_stu | 39,741 | 4,445 | -381.7 | 20.4 | 48.5 | 19.7 | 0 | 0 | proved |
+| aly_window | 111,247 | 12,062 | -195.4 | 41.6 | 133.8 | 14.1 | 0 | 0 | proved |
 | aly_lsu | 355,761 | 39,890 | -189.7 | 30.4 | 197.5 | 10.2 | 0 | 0 | stopped, undecided after 1,250 s |
 
-The whole design is about 990,000 cells, so it is placed and routed unit by unit
+The whole design is about 1,030,000 cells, so it is placed and routed unit by unit
 from one flow configuration (`syn/pnr/config.mk`) and one constraint file
 (`syn/pnr/aly_unit.sdc`). The constraints leave 40% of the cycle outside a unit on
 each side of it and time the reset, whose buffer tree the layout builds. The ALU
@@ -147,8 +150,14 @@ beat and check outputs) or run from port to port (aly_stu, from the issue queue'
 fault records and the bank queues' free counts to the store release), so they are
 also taken together as aly_lsu. A unit's output paths carry its clock insertion
 delay (230 to 385 ps), because the register outside is taken on the ideal clock.
-The TCM bank's die is sized by hand around its two macros. aly_csr, aly_axi, aly_mul
-and aly_dispatch were routed before the pin-spacing change and not rerun.
+The TCM bank's die is sized by hand around its two macros, and the permutation
+unit is placed at 25% utilization, because its crossbar is more wire than cells and
+overflowed the global routes by about 17,000 at 50%. The window misses only on the
+port-to-port path from i_v0 to o_rd, which keeps 20% of the cycle under these
+constraints. aly_csr, aly_axi, aly_mul and aly_dispatch were routed before the
+pin-spacing change and not rerun. The rows of aly_agu, aly_stu and aly_lsu were
+routed before the store unit's AXI write tracking moved into its own module, and
+each row's equivalence is against the RTL it was synthesized from.
 
 ## Known issues
 
@@ -164,21 +173,23 @@ Features not built yet:
 
 Targets missed:
 
-- Clock: `make synth` estimates 3.880 ns against 2.60 ns. The path that sets the
-  figure runs from the address generator's stage 2 through the PMP and TCM range
-  check, the load accept (bank space and store overlap) and its accept signal into
-  the pushes of the hold buffer, the issue queue, the store queue and the bank
-  queues (-2,469 ps by ideal clocks). Because one path misses so far, synthesis
-  relaxes the whole clock. With the memory pipeline's paths set aside the rest of
-  the design met 2.60 ns with 10 ps to spare in that run, and the worst paths by ideal
+- Clock: `make synth` estimates 4.126 ns against 2.60 ns. The path that sets the
+  figure runs inside the address generator, from its unit-stride beat register
+  through the unit-stride slot logic into stage 2 (-2,496 ps by ideal clocks),
+  followed by the load unit's bank queue pointers (-2,335 ps) and the issue queue's
+  finished counts from the store unit (-2,320 ps). Because one path misses so far,
+  synthesis relaxes the whole clock. This run was made before the latest merges of
+  the permutation unit and the instruction buffer. In the run before (worst path
+  -2,469 ps, from the address generator's stage 2 through the load accept into the
+  queue pushes), the rest of the design met 2.60 ns with 10 ps to spare once the
+  memory pipeline's paths were set aside, and the worst paths by ideal
   clocks were the FPU divider (-763 ps), the permutation unit's fold (-611 ps), the
   ALU width fan-out (-566 ps), the window's head pointer into the queue count
   (-411 ps) and into the register file read (-401 ps), and dispatch (-389 ps). Run on
   their own (`make synth-unit PORT_DELAY=0`), the permutation unit reaches -412 ps,
   the FPU -298 ps (FP32 FMA stage 4 normalization), the ALU -184 ps and the register
-  file +234 ps. This run was made before the segment-load, window-skip and store-path
-  changes, which were not synthesized. Two rounds of path fixes have been made on
-  this figure, so it is listed as missed.
+  file +234 ps. Two rounds of path fixes have been made on this figure, so it is
+  listed as missed.
 - Gather and scatter bound, ceil(8n/7) + 20 cycles: 1264 of 1296 classes meet the bound at their largest n (`make test-bound`). Eight SEW-32 segment scatter classes miss (worst 151 cycles at n 96 against 130, three fields at one address, 64-bit indices). Narrow scatters to
   distinct words of one bank need a read and a write slot per element with one-port
   macros, so they are listed against the design figure ceil(16n/7) + 20, which every
@@ -190,20 +201,22 @@ Targets missed:
   against 62), and some segment gathers with a few active segments among many empty
   groups still miss.
 - `make pnr` misses at the slow corner on aly_vrf_lane (-18.1 ps, the register read
-  from i_rd_eg to o_rd_word), aly_agu (-35.1 ps), aly_stu (-381.7 ps) and aly_lsu
+  from i_rd_eg to o_rd_word), aly_agu (-35.1 ps), aly_stu (-381.7 ps), aly_lsu
   (-189.7 ps: o_ar_valid from the load unit's responses, and the issue queue's
-  finished counts and the first-fault record from register to register). Each had
-  one attempt, aly_lsu counting as the second for the address generator and store
-  unit. The aly_lsu equivalence check was stopped undecided after 1,250 s, aly_perm
-  was stopped at global routing (-113.3 ps there) and aly_window was not run.
+  finished counts and the first-fault record from register to register) and
+  aly_window (-195.4 ps, from i_v0 to o_rd). Each had one attempt, aly_lsu counting
+  as the second for the address generator and store unit. The aly_lsu equivalence
+  check was stopped undecided after 1,250 s. aly_perm has no routed result: at 50%
+  utilization its detailed routing started from 88,000 violations and was ended by
+  the machine running out of memory, and the run at 25% was stopped after its
+  synthesis to free the machine.
 - CI time: the half-hour aim is not met. The unit testbenches' coverage builds (about 25 minutes, the permutation unit's two builds last) set the test step; `make ci` was not timed end to end after the file-by-file unit builds.
 
 Verification gaps:
 
-- The synthesized netlist passes `make gate-reset`, but has not passed a top-level
-  program: the harness's TCM write monitor binds into aly_tcm, which the flat netlist
-  no longer has, so the one run (`chain_alu.S`, 7,233 cycles) stopped on its store
-  check and says nothing either way about the netlist.
+- The synthesized netlist was run on 13 of the top-level programs (`make gate-top`),
+  not on the whole suite, because a program takes 30 s to 18 minutes on it. It was
+  synthesized before the last instruction-buffer change of dispatch.
 - `make formal` proves every property bounded: the AXI manager at depth 20 with
   bursts of up to four beats, the bank queues and the store release at depth 9, which
   does not reach the 48-cycle grant bound of the queue harness. Unbounded proofs were
