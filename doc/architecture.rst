@@ -170,12 +170,21 @@ and the last three also read the old vd, whose masked-off bits they keep.
 Reductions take element 0 of vs1 with the first op and write element 0 of vd after
 the last. Every permutation finishes in a time bounded by vl.
 
-The integer reductions, vfredmin and vfredmax reduce as a tree. Each lane slot
-keeps the result of its own elements across the EGs of the group, then four folding
-stages combine the lanes and the start value joins last. A masked-off FP element
-enters as the canonical NaN, which minimum and maximum drop, so an empty lane passes
-the other input and never an infinity. The result and flags of vfredmin and
-vfredmax do not depend on the order, and the engine takes one EG per cycle.
+The integer reductions, vfredmin and vfredmax reduce as a tree in three stages. The
+operand stage reduces the active elements of each 64-bit lane of an EG to one
+element of the result width. The accumulate stage combines it with the lane's
+result of the earlier EGs, and the first op starts lane 0 from the start value and
+the other lanes from the neutral element. In the cycle after the last op the fold
+stage combines the four lanes, so the result enters the output queue three cycles
+after the last op issues, as the results of the other permutations do. Each stage
+is one level of operations. A sum of more than two elements passes carry-save steps
+before its one carry-propagate add, and a minimum or maximum compares every pair of
+its inputs at once and selects the element that wins against all the others, the
+lower index on a tie. A masked-off element enters as the neutral element, which is
+the canonical NaN for FP minimum and maximum, so an empty lane never passes an
+infinity. The result and flags of vfredmin and vfredmax do not depend on the order,
+and the engine takes one EG per cycle. Issue skips the cycle after the last op of a
+reduction, because the fold stage reads the accumulator and its control in place.
 
 The FP sums (vfredosum, vfredusum, vfwredosum, vfwredusum) add in element order on
 the reduction adder of the FPU, a pipeline of 5 stages beside the FMA lanes. The
@@ -255,15 +264,26 @@ or to AXI.
 
 A memory op covers one chunk, 32 bytes of the wider of the data and index EEW, and
 carries the chunk number, and the fields of a segment chunk follow each other from
-field 0. An indexed access sends only the chunks that hold an active element. Once
-v0 is final the window moves from a chunk straight to the next chunk with an active
-element, and a first chunk without one is passed over in a cycle that takes no
-issue slot. The last field of the last such chunk carries the last flag, and a
-destination EG counts as written when no later op that is sent writes it. An
-indexed access with no active element still sends one op without enabled elements,
-because the memory pipeline reports completion at the last op. Unit-stride,
-strided, whole-register and mask accesses send every chunk, and the address
-generator passes a strided op without an active element in one cycle.
+field 0. Every access form sends only the chunks that hold an active element, an
+element being active when it lies in the body from vstart and, for a masked access,
+its mask bit is set. The window finds the first such chunk of the access at the head
+of the memory queue a cycle before the access is loaded, and when the mask is final
+by then the first op can issue in the cycle after the load. Otherwise the access is
+loaded at chunk 0, and a chunk 0 without an active element is passed over, once the
+mask is final, in a cycle that takes no issue slot. After the first op the window
+moves from a chunk straight to the next chunk with an active element. The last field
+of the last such chunk carries the last flag, and a destination EG counts as written
+when no later op that is sent writes it. An access with no active element still
+sends one op without enabled elements, because the memory pipeline reports
+completion at the last op.
+
+The address generator therefore takes every address from the op itself, never
+from the op before it. When an op is captured, the address of its first active
+element e is computed as the base plus e times the stride (a unit-stride segment
+access strides by its segment size) and kept with the op. Unit-stride word ops
+start at the base plus 32 bytes per chunk. A strided op starts its element groups
+at the first active element and a segment walk at the first active segment, so a
+chunk with one active element takes one beat.
 
 TCM requests enter per-bank queues, up to four per cycle. A load request enters a
 queue only with a reserved slot in the hold buffer, so a queued request never waits
@@ -307,7 +327,11 @@ element of the store has its outcome, which is the store's commit point. An
 ordered scatter also writes its words in element order, up to four a cycle as a
 run across banks. A later request for a held word waits until it is written,
 unless it is the next element and merges, or a full store word, which takes an
-entry of its own behind it. A vector write that meets the subordinate's slot waits
+entry of its own behind it. A partial word whose only held copy is a partial word
+being written takes that write's value as its base in the same cycle instead of
+reading the SRAM again, so segments that meet on one word cost the bank one write
+each. A
+vector write that meets the subordinate's slot waits
 in the bank's write register and reaches the SRAM in the next cycle. A double-bit error on a read, an AXI error or timeout, or a watchdog
 abort ends the store at that element: later pending bytes are dropped, bases stay,
 and the fault reports that element as vstart. An AXI element waits until every
