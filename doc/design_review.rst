@@ -197,15 +197,17 @@ specification. A test marked planned does not exist yet.
        about 128 cycles against a bound of 22.
      - High
      - The address generator selects up to four next active elements from the
-       mask and passes over inactive index groups. The window sends an indexed
-       access only in the chunks that hold an active element and moves from one
-       such chunk straight to the next, so an access with one active element
-       sends one op (Memory system).
-     - ``dv/tests/cases/review_sparse_gather.S`` checks the result.
+       mask and passes over inactive index groups. The window sends a memory
+       access of any form only in the chunks that hold an active element and
+       moves from one such chunk straight to the next, so an access with one
+       active element sends one op, and a strided or segment op starts at its
+       first active element (Memory system).
+     - ``dv/tests/cases/review_sparse_gather.S`` checks the result and
+       ``dv/tests/cases/masked_sparse_cycles.S`` the other forms.
        ``make test-lsu`` measures gathers with 1 to 16 active elements at the end
        of the group (11 cycles from the first op for one active element), and
        ``make test-bound-full`` measures gathers with only the last element
-       active at 20 or 21 cycles and scatters at 20 to 25 cycles against 22. The
+       active at 19 or 20 cycles and scatters at 21 to 24 cycles against 22. The
        scatter classes over 22 stay listed in ``dv/tests/bound_known.txt``.
    * - 19
      - vluxseg8ei8 at SEW 64: each segment is eight words, two cycles at four requests a
