@@ -83,8 +83,7 @@ module aly_perm_mask
       SEW8: result[{k, 3'd0}+:8] = element[7:0];
       SEW16: result[{k[EG_ELEM_W-2:0], 4'd0}+:16] = element[15:0];
       SEW32: result[{k[EG_ELEM_W-3:0], 5'd0}+:32] = element[31:0];
-      SEW64: result[{k[EG_ELEM_W-4:0], 6'd0}+:64] = element;
-      default: ;
+      default: result[{k[EG_ELEM_W-4:0], 6'd0}+:64] = element;
     endcase
     return result;
   endfunction
@@ -151,8 +150,7 @@ module aly_perm_mask
         SEW8: value = {{56{i_opa[7]}}, i_opa[7:0]};
         SEW16: value = {{48{i_opa[15]}}, i_opa[15:0]};
         SEW32: value = {{32{i_opa[31]}}, i_opa[31:0]};
-        SEW64: value = i_opa[63:0];
-        default: ;
+        default: value = i_opa[63:0];
       endcase
     end else if (is_func(i_op.func, PERM_FMV_F_S)) begin
       value = (i_op.sew == SEW32) ? {32'hFFFF_FFFF, i_opa[31:0]} : i_opa[63:0];

@@ -81,26 +81,27 @@ package aly_perm_pkg;
   } perm_out_t;
 
   function automatic perm_class_e perm_class(logic [7:0] func);
+    perm_class_e result;
     case (func)
       8'(PERM_SLIDEUP), 8'(PERM_SLIDEDOWN), 8'(PERM_SLIDE1UP), 8'(PERM_SLIDE1DOWN),
       8'(PERM_FSLIDE1UP), 8'(PERM_FSLIDE1DOWN), 8'(PERM_RGATHER_VV), 8'(PERM_RGATHER_VX),
       8'(PERM_RGATHEREI16):
-      return CLASS_XBAR;
-      8'(PERM_COMPRESS): return CLASS_COMPRESS;
+      result = CLASS_XBAR;
+      8'(PERM_COMPRESS): result = CLASS_COMPRESS;
       8'(PERM_REDSUM), 8'(PERM_REDAND), 8'(PERM_REDOR), 8'(PERM_REDXOR), 8'(PERM_REDMINU),
       8'(PERM_REDMIN), 8'(PERM_REDMAXU), 8'(PERM_REDMAX), 8'(PERM_WREDSUMU), 8'(PERM_WREDSUM):
-      return CLASS_RED;
+      result = CLASS_RED;
       8'(PERM_FREDUSUM), 8'(PERM_FREDOSUM), 8'(PERM_FREDMIN), 8'(PERM_FREDMAX),
       8'(PERM_FWREDUSUM), 8'(PERM_FWREDOSUM):
-      return CLASS_FRED;
-      default: return CLASS_MASK;
+      result = CLASS_FRED;
+      default: result = CLASS_MASK;
     endcase
+    return result;
   endfunction
 
   // EGs of an LMUL group, one for fractional groups
   function automatic logic [SRC_EG_W:0] lmul_egs(logic [2:0] lmul);
-    if (lmul[2]) return (SRC_EG_W + 1)'(1'b1);
-    return (SRC_EG_W + 1)'(2'd2) << lmul[1:0];
+    return lmul[2] ? (SRC_EG_W + 1)'(1'b1) : (SRC_EG_W + 1)'(2'd2) << lmul[1:0];
   endfunction
 
   // log2 of VLMAX
@@ -111,13 +112,14 @@ package aly_perm_pkg;
   // one element of an EG at a given SEW, zero-extended
   function automatic logic [63:0] eg_elem(logic [EG_W-1:0] data, sew_e sew,
                                           logic [EG_ELEM_W-1:0] k);
+    logic [63:0] result;
     case (sew)
-      SEW8: return 64'(data[{k, 3'd0}+:8]);
-      SEW16: return 64'(data[{k[EG_ELEM_W-2:0], 4'd0}+:16]);
-      SEW32: return 64'(data[{k[EG_ELEM_W-3:0], 5'd0}+:32]);
-      SEW64: return data[{k[EG_ELEM_W-4:0], 6'd0}+:64];
-      default: return '0;
+      SEW8: result = 64'(data[{k, 3'd0}+:8]);
+      SEW16: result = 64'(data[{k[EG_ELEM_W-2:0], 4'd0}+:16]);
+      SEW32: result = 64'(data[{k[EG_ELEM_W-3:0], 5'd0}+:32]);
+      default: result = data[{k[EG_ELEM_W-4:0], 6'd0}+:64];
     endcase
+    return result;
   endfunction
 
   // the scans below are log-depth trees, because a loop carrying a running value would
@@ -210,19 +212,22 @@ package aly_perm_pkg;
     logic [LANE_W-1:0]         reversed;
     logic [LANE_POS_BITS-1:0] zeros;
     logic [22:0]               fraction;
+    logic [63:0]               result;
     for (int unsigned k = 0; k < LANE_W; k++) begin
       reversed[k] = (k < 23) ? x[22-k] : 1'b0;
     end
     zeros = lane_first(reversed);
     fraction = x[22:0] << (zeros + LANE_POS_BITS'(1));
     if (x[30:23] == '1) begin
-      return {x[31], 11'h7FF, x[22:0], 29'd0};
+      result = {x[31], 11'h7FF, x[22:0], 29'd0};
     end else if (x[30:0] == '0) begin
-      return {x[31], 63'd0};
+      result = {x[31], 63'd0};
     end else if (x[30:23] == '0) begin
-      return {x[31], 11'd896 - 11'(zeros), fraction, 29'd0};
+      result = {x[31], 11'd896 - 11'(zeros), fraction, 29'd0};
+    end else begin
+      result = {x[31], 11'(x[30:23]) + 11'd896, x[22:0], 29'd0};
     end
-    return {x[31], 11'(x[30:23]) + 11'd896, x[22:0], 29'd0};
+    return result;
   endfunction
 
 endpackage

@@ -96,8 +96,7 @@ module aly_perm_xbar
             SEW8: index = (k < 16) ? 64'(i_opb[k*16+:16]) : 64'(i_opc[(k%16)*16+:16]);
             SEW16: index = 64'(i_opb[(k%16)*16+:16]);
             SEW32: index = 64'(i_opb[(k/2%4)*64+(k%2)*16+:16]);
-            SEW64: index = 64'(i_opb[(k%4)*64+:16]);
-            default: index = '0;
+            default: index = 64'(i_opb[(k%4)*64+:16]);
           endcase
         end
         default: index = i_op.scalar;
