@@ -173,8 +173,8 @@ the last. Every permutation finishes in a time bounded by vl.
 The integer reductions, vfredmin and vfredmax reduce as a tree in three stages. The
 operand stage reduces the active elements of each 64-bit lane of an EG to one
 element of the result width. The accumulate stage combines it with the lane's
-result of the earlier EGs, and the first op starts lane 0 from the start value and
-the other lanes from the neutral element. In the cycle after the last op the fold
+result of the earlier EGs, and the first op combines lane 0 with the start value and
+takes the other lanes as they are. In the cycle after the last op the fold
 stage combines the four lanes, so the result enters the output queue three cycles
 after the last op issues, as the results of the other permutations do. Each stage
 is one level of operations. A sum of more than two elements passes carry-save steps

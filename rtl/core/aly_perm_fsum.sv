@@ -65,6 +65,8 @@ module aly_perm_fsum
   logic         [MAX_ELEMS_EG-1:0] remaining;
   logic                           found;
   logic         [EG_ELEM_W-1:0]   next;
+  logic         [EG_ELEM_W-1:0]   next_r;
+  logic                           stale_r;
   logic         [LAT_FRED_W-1:0]  wait_r;
   logic                           chain_r;
   // the next add may issue one cycle before the previous result is back
@@ -114,11 +116,31 @@ module aly_perm_fsum
     next = EG_ELEM_W'(lane_first(LANE_W'(remaining)));
   end
 
+  // The position of the next element is registered, to keep the search apart from the element
+  // select and the conversion. It is a cycle old, so an add waits one cycle after an add or a
+  // pop. Adds are LAT_FRED cycles apart anyway, so only an EG without active elements costs
+  // a cycle. An EG that arrives in an empty buffer takes its position from the op itself.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      stale_r <= 1'b1;
+    end else begin
+      stale_r <= issue || pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (head_valid) begin
+      next_r <= next;
+    end else begin
+      next_r <= EG_ELEM_W'(lane_first(LANE_W'(i_op.elem_en)));
+    end
+  end
+
   // the widening sums convert each element here, off the adder's loop
-  assign element = eg_elem(head.data, sew_r, next);
+  assign element = eg_elem(head.data, sew_r, next_r);
 
   // one add every LAT_FRED cycles, each taking the previous result inside the adder
-  assign issue = found && (wait_r == '0);
+  assign issue = found && (wait_r == '0) && !stale_r;
   assign pop = head_valid && !found;
   assign final_ready = drained_r && (inflight_r == '0);
 
@@ -143,7 +165,7 @@ module aly_perm_fsum
       if (pop) begin
         done_r <= '0;
       end else if (issue) begin
-        done_r <= done_r | (MAX_ELEMS_EG'(1'b1) << next);
+        done_r <= done_r | (MAX_ELEMS_EG'(1'b1) << next_r);
       end
       if (issue) begin
         wait_r <= LAT_FRED_W'(LAT_FRED - 1);
@@ -261,6 +283,8 @@ module aly_perm_fsum
   a_result_within_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     final_ready |-> ##[0:OUT_DEPTH] o_push);
+  a_position_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) issue |-> next_r == next);
   a_pop_all_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     pop |-> (head.en & ~done_r) == '0);

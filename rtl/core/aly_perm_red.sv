@@ -59,7 +59,6 @@ module aly_perm_red
   logic      [LANES-1:0][63:0]       s1_partial_r;
   logic                              s1_any_r;
   logic                              s1_invalid_r;
-  logic      [     63:0]             acc_neutral;
   logic      [LANES-1:0][63:0]       acc_in;
   logic      [LANES-1:0][ 7:0]       acc_bytes;
   logic      [LANES-1:0][15:0]       acc_halves;
@@ -269,14 +268,13 @@ module aly_perm_red
     end
   end
 
-  // accumulate stage: lane by lane across the EGs of the group, the first op starting from the
-  // start value in lane 0 and the neutral element in the others
-  assign acc_neutral = identity(s1_ctrl_r.kind, s1_ctrl_r.width);
-
+  // Accumulate stage: lane by lane across the EGs of the group. The first op combines lane 0
+  // with the start value and takes the other lanes as they are, so that no neutral element
+  // has to be formed ahead of the compare.
   always_comb begin
     acc_in = acc_r;
     if (s1_first_r) begin
-      acc_in = {{(LANES - 1) {acc_neutral}}, s1_ctrl_r.start};
+      acc_in[0] = s1_ctrl_r.start;
     end
   end
 
@@ -326,6 +324,9 @@ module aly_perm_red
         SEW32: acc_nxt[l] = 64'(acc_words[l]);
         default: acc_nxt[l] = acc_doubles[l];
       endcase
+      if (s1_first_r && (l != 0)) begin
+        acc_nxt[l] = s1_partial_r[l];
+      end
     end
     any_nxt = s1_any_r || (!s1_first_r && any_r);
     invalid_nxt = s1_invalid_r || (!s1_first_r && invalid_r);
