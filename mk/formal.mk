@@ -1,6 +1,7 @@
-# proofs of the bank arbiter, the AXI manager, the window and the store release
+# proofs of the bank arbiter, the AXI manager, the window and the store release, and the
+# window environment reaching its cover points
 
-FORMAL_PROOFS ?= axi/bmc bank/bmc store/bmc window/bmc
+FORMAL_PROOFS ?= axi/bmc bank/bmc store/bmc window/bmc window/cover
 FORMAL_SECONDS ?= 1800
 FORMAL_JOBS ?= 4
 
