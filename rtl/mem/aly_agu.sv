@@ -193,7 +193,10 @@ module aly_agu
   assign size_bytes = 64'd1 << size_log;
   assign seg_bytes = ({4'd0, fields} + 7'd1) << size_log;
   assign elem_base = VL_W'(chunk) << chunk_log;
-  assign op_dead = (dead_r && op.tag == dead_tag_r) || (killing && op.tag == killing_tag);
+  // the window drops the ops that a trimmed fault-only-first load has left, so the run of dead
+  // ops also ends at the next first op, which can carry the same tag once the load has retired
+  assign op_dead = (dead_r && op.tag == dead_tag_r && !op.first) ||
+      (killing && op.tag == killing_tag);
   assign elem_op = !unit_class || elem_mode_r;
   assign seg_op = fields != '0;
   assign seg_gather = seg_op && field_r != fields;
@@ -398,6 +401,7 @@ module aly_agu
       dead_tag_r   <= o_beat.tag;
       primed_r     <= 1'b0;
     end else begin
+      if (op_avail && op.first) dead_r <= 1'b0;
       if (s1_init) begin
         field_r <= '0;
         phase_r <= unit_class ? PH_BEAT : PH_SETUP;

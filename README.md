@@ -107,13 +107,13 @@ scatters.
 | Synthesized whole-design netlist from unknown register values | every control output known after reset | all 16 control outputs known after reset and for 16 idle cycles (1,029,518 cells) | `make gate-reset` |
 | Synthesized whole-design netlist on the top-level harness | one program passes | `chain_alu.S` passes (7,233 cycles, 58 s) with the checks of an RTL run, the store check among them. Twelve more programs passed on the same harness build, run by `dv/tb/run_top.py` with its time limit raised: `mask_ops`, `widen_narrow`, `dbe_mid_load`, `axi_errors`, `stride_seg`, `scatter_narrow_patterns`, `fred_order`, `flush_restore`, `perm_gather`, `smoke_unit_stride`, `ecc_resume` and `fp_edge_fma` (30,213 cycles, 1,085 s) | `make gate-top` |
 | Fault report, worst cycles after the later of becoming oldest and detection | 16 | 3 cycles (WCL_FAULT, worst over the run) | `make test-top` |
-| Watchdog abort, worst cycles over the budget, hung AXI target | 32 | 28 cycles (worst over the run) | `make test-top` |
+| Watchdog abort, worst cycles over the budget, hung AXI target | 32 | 29 cycles (worst over the run) | `make test-top` |
 | AXI transactions in flight | 8 reads, 8 writes | 8 reads, 8 writes (`axi_backpressure.S`) | `make test-top` |
 | Matrix-vector product, FMA lanes busy from first load to last commit | 85% | 94.2% (FMA_BUSY 1024 of 1087 cycles) | `make test-matvec` |
 | Indexed access wholly in TCM, cycles from issue, every class at its largest n | ceil(8n/7) + 20 | 1264 of 1296 classes met at their largest n, the other 32 listed: 24 narrow scatters to one bank (below) and 8 SEW-32 segment scatters (worst 151 cycles at n 96 against 130) | `make test-bound` |
 | Narrow scatters in distinct words of one bank (512 SEW-8 elements) | design figure ceil(16n/7) + 20 = 1191 | every such class meets it | `make test-bound` |
 | FP sums, issue to retire, SEW 64 LMUL 8 vl 64 and SEW 32 LMUL 8 vl 128 | | vfredusum 329 and 649, vfredosum 331 and 645, vfredmin 28 and 28, vfredmax 30 and 24, vfwredusum 650 and vfwredosum 654 (SEW 32) cycles | `make test-fred` |
-| Top-level programs | | 123 passed, 0 failed, no known failure, on the simulator's build and again on the coverage build | `make test-top` |
+| Top-level programs | | 137 passed, 0 failed, no known failure, on the simulator's build; the coverage build last ran an earlier set of 123, all passing | `make test-top` |
 | Generated programs against the reference model and Spike | | 1,020 of 1,020 run once (980 against the model and Spike, 40 of the ecc and axihang classes against the model only), on the build before the last harness fixes: 1,010 passed and 10 failed in the testbench, not the design (7 in the Spike comparison of a register whose elements were all masked off, 3 in the harness's check-bit probes); those 10 pass with the fixes. A later sample of 204 programs passed. About 6 s a program with Spike, 2,055 s on 3 jobs | `make regress` |
 | Directed programs against Spike | | 80 of 123 compared, all agree; the other 43 are not run on Spike (ecc, axihang and axierr classes, reset pairs, programs that read harness counters) | `make spike-check` |
 | Line and branch coverage, per unit | 90% | every unit at 90% or more of lines and branches except the permutation unit's branches (88.8%, 5 short) and the top level's (85.7%, 1 short); all units 97.9% of lines and 97.3% of branches. Merged from the top-level programs of one run on the coverage build and the unit testbenches of a second run of the same RTL | `make coverage` |
@@ -254,5 +254,5 @@ Weaknesses found while building:
 - The ordered run of the bank queues now passes through the other banks' TCM ready,
   and a bank's ready compares the subordinate slot's address; neither path has been
   synthesized.
-- aly_agu is past 600 lines (613, about 130 of them ports, declarations and
+- aly_agu is past 600 lines (612, about 130 of them ports, declarations and
   assertions).
