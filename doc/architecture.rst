@@ -82,7 +82,7 @@ Units
      - Bounded by vl
    * - ``aly_agu``
      - Addresses for every mode, PMP, alignment and range checks, TCM or AXI routing
-     - Two stages; one unit-stride EG or four element addresses per cycle
+     - Three stages; one unit-stride EG or four element addresses per cycle
    * - ``aly_ldu``
      - Bank queues and arbiter, hold buffer, EG assembly, registered realignment, load writeback
      - Fixed latency from grant to writeback
@@ -260,19 +260,32 @@ whole-register and mask accesses produce one EG (up to four bank words) per cycl
 Strided, indexed and segment accesses produce up to four element addresses per
 cycle in element order. The second stage checks every active element against the
 PMP, its alignment to EEW and the 40-bit address range, and routes it to the TCM
-or to AXI.
+or to AXI. The third stage holds the checked beat with its routing in registers, and
+the load-store unit accepts it there when the queues behind it have room, so the
+accept and the queue pushes never wait on the checks.
 
 A memory op covers one chunk, 32 bytes of the wider of the data and index EEW, and
 carries the chunk number, and the fields of a segment chunk follow each other from
-field 0. An indexed access sends only the chunks that hold an active element. Once
-v0 is final the window moves from a chunk straight to the next chunk with an active
-element, and a first chunk without one is passed over in a cycle that takes no
-issue slot. The last field of the last such chunk carries the last flag, and a
-destination EG counts as written when no later op that is sent writes it. An
-indexed access with no active element still sends one op without enabled elements,
-because the memory pipeline reports completion at the last op. Unit-stride,
-strided, whole-register and mask accesses send every chunk, and the address
-generator passes a strided op without an active element in one cycle.
+field 0. Every access form sends only the chunks that hold an active element, an
+element being active when it lies in the body from vstart and, for a masked access,
+its mask bit is set. The window finds the first such chunk of the access at the head
+of the memory queue a cycle before the access is loaded, and when the mask is final
+by then the first op can issue in the cycle after the load. Otherwise the access is
+loaded at chunk 0, and a chunk 0 without an active element is passed over, once the
+mask is final, in a cycle that takes no issue slot. After the first op the window
+moves from a chunk straight to the next chunk with an active element. The last field
+of the last such chunk carries the last flag, and a destination EG counts as written
+when no later op that is sent writes it. An access with no active element still
+sends one op without enabled elements, because the memory pipeline reports
+completion at the last op.
+
+The address generator therefore takes every address from the op itself, never
+from the op before it. When an op is captured, the address of its first active
+element e is computed as the base plus e times the stride (a unit-stride segment
+access strides by its segment size) and kept with the op. Unit-stride word ops
+start at the base plus 32 bytes per chunk. A strided op starts its element groups
+at the first active element and a segment walk at the first active segment, so a
+chunk with one active element takes one beat.
 
 TCM requests enter per-bank queues, up to four per cycle. A load request enters a
 queue only with a reserved slot in the hold buffer, so a queued request never waits
@@ -316,7 +329,11 @@ element of the store has its outcome, which is the store's commit point. An
 ordered scatter also writes its words in element order, up to four a cycle as a
 run across banks. A later request for a held word waits until it is written,
 unless it is the next element and merges, or a full store word, which takes an
-entry of its own behind it. A vector write that meets the subordinate's slot waits
+entry of its own behind it. A partial word whose only held copy is a partial word
+being written takes that write's value as its base in the same cycle instead of
+reading the SRAM again, so segments that meet on one word cost the bank one write
+each. A
+vector write that meets the subordinate's slot waits
 in the bank's write register and reaches the SRAM in the next cycle. A double-bit error on a read, an AXI error or timeout, or a watchdog
 abort ends the store at that element: later pending bytes are dropped, bases stay,
 and the fault reports that element as vstart. An AXI element waits until every

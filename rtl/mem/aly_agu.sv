@@ -37,6 +37,8 @@ module aly_agu
   eg_op_t    [OPQ_DEPTH-1:0]           opq_op_r;
   logic      [OPQ_DEPTH-1:0][EG_W-1:0] opq_index_r;
   logic      [OPQ_DEPTH-1:0][EG_W-1:0] opq_data_r;
+  logic      [OPQ_DEPTH-1:0][    63:0] opq_addr_r;
+  logic      [OPQ_DEPTH-1:0][     4:0] opq_first_r;
   logic      [   QPTR_W-1:0]           wr_ptr_r;
   logic      [   QPTR_W-1:0]           head_r;
   logic      [   QPTR_W-1:0]           used;
@@ -54,7 +56,6 @@ module aly_agu
   logic      [         63:0]           stride_r;
   logic      [         63:0]           stride3_r;
   logic      [         63:0]           unit_addr_r;
-  logic      [         63:0]           chunk_addr_r;
   logic      [         63:0]           group_addr_r;
   logic      [         63:0]           group_end_r;
   logic      [         63:0]           index_base_r;
@@ -72,20 +73,17 @@ module aly_agu
   logic      [          2:0]           seg_next_field;
   logic                                seg_last;
 
-  // stage 2 state
-  agu_beat_t                           s2_r;
-
   logic                                primed_r;
 
-  logic                                s2_done;
   logic                                s2_ready;
+  logic                                route_busy;
   logic                                redirect_replay;
   logic                                redirect_fault;
   logic                                free_op;
 
   assign used       = wr_ptr_r - head_r;
   assign o_op_ready = i_rst_n && (QPTR_W'(op_valid_r) + used) < QPTR_W'(OPQ_DEPTH);
-  assign o_idle     = !op_valid_r && used == '0 && !s2_r.valid;
+  assign o_idle     = !op_valid_r && used == '0 && !route_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -104,6 +102,31 @@ module aly_agu
     endcase
   endfunction
 
+  // address of the first active element of a strided or segment op, and of the chunk of a
+  // unit-stride word op, so that the window can leave out chunks and stage 1 start at any of them
+  logic [63:0] capture_addr;
+  logic [ 4:0] capture_first;
+
+  always_comb begin
+    logic            unit_form;
+    logic [     2:0] log_elems;
+    logic [VL_W-1:0] elem;
+    logic [    63:0] stride;
+    unit_form = op_r.mem_mode == MM_WHOLE || op_r.mem_mode == MM_MASK ||
+        ((op_r.mem_mode == MM_UNIT || op_r.mem_mode == MM_FOF) && op_r.nf == '0);
+    log_elems = 3'd5 - {1'b0, op_r.mem_eew};
+    capture_first = '0;
+    for (int x = EG_BYTES - 1; x >= 0; x--) begin
+      if (op_r.elem_en[x]) capture_first = 5'(unsigned'(x));
+    end
+    elem = VL_W'(op_r.idx) << log_elems;
+    if (!unit_form) elem = elem | VL_W'(capture_first);
+    if (op_r.mem_mode == MM_STRIDE) stride = op_r.scalar2;
+    else if (unit_form) stride = 64'd1 << op_r.mem_eew;
+    else stride = 64'({1'b0, op_r.nf} + 4'd1) << op_r.mem_eew;
+    capture_addr = op_r.scalar + stride * 64'(elem);
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_op_valid && o_op_ready) begin
       op_r <= i_op;
@@ -112,6 +135,8 @@ module aly_agu
       opq_op_r[wr_ptr_r[OPQ_PTR_W-1:0]]    <= op_r;
       opq_index_r[wr_ptr_r[OPQ_PTR_W-1:0]] <= port_data(op_r.opa.port);
       opq_data_r[wr_ptr_r[OPQ_PTR_W-1:0]]  <= port_data(op_r.opc.port);
+      opq_addr_r[wr_ptr_r[OPQ_PTR_W-1:0]]  <= capture_addr;
+      opq_first_r[wr_ptr_r[OPQ_PTR_W-1:0]] <= capture_first;
     end
   end
 
@@ -120,7 +145,6 @@ module aly_agu
   logic [TAG_W-1:0] kill_tag_r;
   logic             killing;
   logic [TAG_W-1:0] killing_tag;
-  logic             s2_killed;
 
   assign killing     = i_kill || kill_r;
   assign killing_tag = i_kill ? i_kill_tag : kill_tag_r;
@@ -131,6 +155,8 @@ module aly_agu
   eg_op_t            op;
   /* verilator lint_on UNUSEDSIGNAL */
   logic   [EG_W-1:0] op_data;
+  logic   [    63:0] op_addr;
+  logic   [     4:0] op_first_elem;
   logic              op_avail;
   logic   [     1:0] size_log;
   logic   [     1:0] wide_log;
@@ -150,9 +176,11 @@ module aly_agu
   logic              empty_op;
 
   assign op = opq_op_r[s1_ptr_r[OPQ_PTR_W-1:0]];
-  // the window numbers memory ops by chunk and leaves out indexed chunks without an active element
+  // the window numbers memory ops by chunk and leaves out chunks without an active element
   assign chunk = 6'(op.idx);
   assign op_data = opq_data_r[s1_ptr_r[OPQ_PTR_W-1:0]];
+  assign op_addr = opq_addr_r[s1_ptr_r[OPQ_PTR_W-1:0]];
+  assign op_first_elem = opq_first_r[s1_ptr_r[OPQ_PTR_W-1:0]];
   assign op_avail = s1_ptr_r != wr_ptr_r;
   assign indexed = op.mem_mode == MM_IDX_UNORD || op.mem_mode == MM_IDX_ORD;
   assign strided = op.mem_mode == MM_STRIDE;
@@ -180,11 +208,13 @@ module aly_agu
   logic                next_queued;
   logic                next_avail;
   logic   [      63:0] next_stride;
+  logic   [      63:0] next_unit_addr;
 
   assign next_ptr = s1_ptr_r + QPTR_W'(1'b1);
   assign next_queued = op_avail && next_ptr != wr_ptr_r;
   assign next_op = next_queued ? opq_op_r[next_ptr[OPQ_PTR_W-1:0]] : op_r;
   assign next_avail = next_queued || op_valid_r;
+  assign next_unit_addr = next_op.scalar + (64'(next_op.idx) << 5);
 
   always_comb begin
     logic [1:0] width_log;
@@ -304,6 +334,7 @@ module aly_agu
   logic s1_init;
   logic s1_setup;
   logic op_end;
+  logic load_next;
   logic prime;
 
   always_comb begin
@@ -328,8 +359,8 @@ module aly_agu
       endcase
     end
     op_end = s1_emit && (op_dead || beat.beat_last);
-    prime  = (op_end || (!op_avail && !redirect_replay && !redirect_fault)) && next_avail &&
-        next_op.first;
+    load_next = (op_end || (!op_avail && !redirect_replay && !redirect_fault)) && next_avail;
+    prime = load_next && next_op.first;
   end
 
   always_ff @(posedge i_clk) begin
@@ -351,8 +382,8 @@ module aly_agu
       phase_r      <= PH_SETUP;
       elem_mode_r  <= 1'b1;
       replay_r     <= 1'b1;
-      restart_r    <= s2_r.restart;
-      first_beat_r <= s2_r.beat_first;
+      restart_r    <= o_beat.restart;
+      first_beat_r <= o_beat.beat_first;
       unit_beat1_r <= 1'b0;
       field_r      <= '0;
       primed_r     <= 1'b0;
@@ -363,8 +394,8 @@ module aly_agu
       replay_r     <= 1'b0;
       first_beat_r <= 1'b1;
       unit_beat1_r <= 1'b0;
-      dead_r       <= !s2_r.op_last;
-      dead_tag_r   <= s2_r.tag;
+      dead_r       <= !o_beat.op_last;
+      dead_tag_r   <= o_beat.tag;
       primed_r     <= 1'b0;
     end else begin
       if (s1_init) begin
@@ -373,8 +404,9 @@ module aly_agu
       end
       if (s1_setup) begin
         phase_r   <= PH_BEAT;
-        group_j_r <= restart_r;
+        group_j_r <= {1'b0, op_first_elem};
         if (indexed) group_j_r <= {first_group, 2'b00};
+        if (replay_r) group_j_r <= restart_r;
         replay_r <= 1'b0;
       end
       if (s1_emit) begin
@@ -412,27 +444,23 @@ module aly_agu
   logic [63:0] setup_end;
   logic [63:0] step_addr;
   logic [63:0] step_end;
-  logic [63:0] unit_next;
-  logic [63:0] chunk_next;
   logic [63:0] index_base_next;
   logic [63:0] index_end_next;
 
   always_comb begin
     logic [63:0] from;
     logic [63:0] offset;
-    from            = replay_r ? unit_addr_r : chunk_addr_r;
+    from            = replay_r ? unit_addr_r : op_addr;
     offset          = (replay_r ? 64'(restart_r) : 64'(field_r)) << size_log;
     setup_addr      = from + offset;
     setup_end       = from + (offset + size_bytes - 64'd1);
     step_addr       = group_addr_r + (stride_r << 2);
     step_end        = group_end_r + (stride_r << 2);
-    unit_next       = unit_addr_r + 64'd32;
-    chunk_next      = chunk_addr_r + (stride_r << chunk_log);
     index_base_next = base_r + (64'(field_r) << size_log);
     index_end_next  = base_r + ((64'(field_r) << size_log) + size_bytes - 64'd1);
   end
 
-  // operand capture at setup, enabled without the stage 2 redirects: an op they undo sets up
+  // operand capture at setup, enabled without the stage 3 redirects: an op they undo sets up
   // again before any beat reads these registers
   logic capture;
 
@@ -464,7 +492,8 @@ module aly_agu
       .i_index        (index_hold_r),
       .i_base         (base_r),
       .i_stride       (stride_r),
-      .i_chunk_addr   (chunk_addr_r),
+      .i_chunk_addr   (op_addr),
+      .i_first_seg    ({1'b0, op_first_elem}),
       .i_capture      (capture && seg_op && op.unit == U_ST),
       .i_capture_field(field_r),
       .i_capture_data (op_data),
@@ -481,14 +510,13 @@ module aly_agu
   // address registers
   always_ff @(posedge i_clk) begin
     if (redirect_replay) begin
-      unit_addr_r <= s2_r.op_addr;
-      stride_r    <= 64'd1 << s2_r.eew;
-      stride3_r   <= 64'd3 << s2_r.eew;
+      unit_addr_r <= o_beat.op_addr;
+      stride_r    <= 64'd1 << o_beat.eew;
+      stride3_r   <= 64'd3 << o_beat.eew;
     end else begin
       if (s1_init) begin
-        base_r       <= op.scalar;
-        unit_addr_r  <= op.scalar;
-        chunk_addr_r <= op.scalar;
+        base_r      <= op.scalar;
+        unit_addr_r <= op.scalar + (64'(op.idx) << 5);
         if (strided) begin
           stride_r <= op.scalar2;
         end else begin
@@ -504,57 +532,42 @@ module aly_agu
         index_base_r <= index_base_next;
         index_end_r  <= index_end_next;
       end
-      if (s1_emit && !op_dead) begin
-        if (op_end) begin
-          if (unit_class) unit_addr_r <= unit_next;
-          else if (field_r == fields) chunk_addr_r <= chunk_next;
-        end else if (elem_op && !seg_walk) begin
-          group_addr_r <= step_addr;
-          group_end_r  <= step_end;
-        end
+      if (s1_emit && !op_dead && !op_end && elem_op && !seg_walk) begin
+        group_addr_r <= step_addr;
+        group_end_r  <= step_end;
       end
+      if (load_next) unit_addr_r <= next_unit_addr;
       if (prime) begin
-        base_r       <= next_op.scalar;
-        unit_addr_r  <= next_op.scalar;
-        chunk_addr_r <= next_op.scalar;
-        stride_r     <= next_stride;
+        base_r   <= next_op.scalar;
+        stride_r <= next_stride;
       end
     end
   end
 
-  // stage 2 checks
-  agu_check_t check;
-
-  aly_agu_check #(
+  // stage 2 check and stage 3 hand-off
+  aly_agu_route #(
       .TCM_BASE(TCM_BASE)
-  ) u_check (
+  ) u_route (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_beat    (s2_r),
+      .i_flush   (i_flush),
+      .i_emit    (s1_emit),
+      .i_beat    (beat),
+      .o_ready   (s2_ready),
       .i_pmp_cfg (i_pmp_cfg),
       .i_pmp_addr(i_pmp_addr),
       .i_priv    (i_priv),
-      .o_check   (check)
+      .i_kill    (killing),
+      .i_kill_tag(killing_tag),
+      .o_beat    (o_beat),
+      .o_check   (o_check),
+      .o_take    (o_take),
+      .i_accept  (i_accept),
+      .o_replay  (redirect_replay),
+      .o_fault   (redirect_fault),
+      .o_free_op (free_op),
+      .o_busy    (route_busy)
   );
-
-  always_comb begin
-    o_beat = s2_r;
-    if (check.trim) begin
-      o_beat.slot[check.fault_slot].wstrb    = s2_r.slot[check.fault_slot].wstrb & 8'h0f;
-      o_beat.slot[check.fault_slot].addr_end = {s2_r.slot[check.fault_slot].addr_end[63:3], 3'd3};
-    end
-  end
-
-  assign o_check = check;
-  assign s2_killed = killing && s2_r.tag == killing_tag;
-  assign o_take = s2_r.valid && !s2_r.discard && !s2_killed && !check.replay;
-
-  assign redirect_replay = s2_r.valid && !s2_r.discard && !s2_killed && check.replay;
-  assign redirect_fault = o_take && i_accept && check.fault;
-  assign s2_done = s2_r.valid && (s2_r.discard || s2_killed || check.replay || i_accept);
-  assign s2_ready = !s2_r.valid || s2_done;
-  assign free_op         = s2_done && !redirect_replay &&
-      (s2_r.discard || s2_r.beat_last || redirect_fault);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -570,18 +583,11 @@ module aly_agu
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      s2_r     <= '0;
       head_r   <= '0;
       wr_ptr_r <= '0;
     end else begin
       if (op_valid_r) wr_ptr_r <= wr_ptr_r + QPTR_W'(1'b1);
       if (free_op) head_r <= head_r + QPTR_W'(1'b1);
-      if (s1_emit) begin
-        s2_r       <= beat;
-        s2_r.valid <= 1'b1;
-      end else if (s2_done) begin
-        s2_r.valid <= 1'b0;
-      end
     end
   end
 
@@ -590,15 +596,9 @@ module aly_agu
     op_valid_r |-> used < QPTR_W'(OPQ_DEPTH));
   stage1_behind_head_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) (s1_ptr_r - head_r) <= used);
-  stage2_is_head_a :
+  stage3_is_head_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    s2_r.valid |-> s2_r.ptr == head_r[OPQ_PTR_W-1:0]);
-  unit_beat_no_fault_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    s2_r.valid && s2_r.unit |-> !check.fault);
-  killed_never_taken_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    s2_r.valid && killing && s2_r.tag == killing_tag |-> !o_take);
+    o_beat.valid |-> o_beat.ptr == head_r[OPQ_PTR_W-1:0]);
   primed_first_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     primed_r && phase_r == PH_NEXT |-> op_avail && op.first);
