@@ -34,7 +34,10 @@ module aly_perm_red
   logic                              wide;
   logic                              signed_wide;
   sew_e                              width;
-  logic      [     63:0]             neutral;
+  logic      [      7:0]             neutral_byte;
+  logic      [     15:0]             neutral_half;
+  logic      [     31:0]             neutral_word;
+  logic      [     63:0]             neutral_double;
   logic      [LANES-1:0][ 7:0][ 7:0] bytes;
   logic      [LANES-1:0][ 7:0][15:0] bytes_wide;
   logic      [LANES-1:0][ 3:0][15:0] halves;
@@ -94,8 +97,8 @@ module aly_perm_red
     return decoded;
   endfunction
 
-  // neutral element, for masked-off elements and the lanes that do not hold the start value.
-  // FP minimum and maximum take the canonical NaN, which they drop.
+  // neutral element for masked-off elements; FP minimum and maximum take the canonical NaN,
+  // which they drop
   function automatic logic [63:0] identity(red_kind_t op, sew_e sew);
     logic [63:0] ones;
     logic [63:0] top;
@@ -130,22 +133,27 @@ module aly_perm_red
   assign wide = (i_op.func == 8'(PERM_WREDSUMU)) || (i_op.func == 8'(PERM_WREDSUM));
   assign signed_wide = i_op.func == 8'(PERM_WREDSUM);
   assign width = wide ? sew_e'(2'(i_op.sew) + 2'd1) : i_op.sew;
-  assign neutral = identity(kind, i_op.sew);
+
+  // one neutral element per width, so that none waits for the SEW decode
+  assign neutral_byte = 8'(identity(kind, SEW8));
+  assign neutral_half = 16'(identity(kind, SEW16));
+  assign neutral_word = 32'(identity(kind, SEW32));
+  assign neutral_double = identity(kind, SEW64);
 
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
       for (int unsigned k = 0; k < 8; k++) begin
-        bytes[l][k] = i_op.elem_en[l*8+k] ? i_opa[l*LANE_W+k*8+:8] : neutral[7:0];
+        bytes[l][k] = i_op.elem_en[l*8+k] ? i_opa[l*LANE_W+k*8+:8] : neutral_byte;
         bytes_wide[l][k] = i_op.elem_en[l*8+k] ?
             {{8{signed_wide && i_opa[l*LANE_W+k*8+7]}}, i_opa[l*LANE_W+k*8+:8]} : '0;
       end
       for (int unsigned k = 0; k < 4; k++) begin
-        halves[l][k] = i_op.elem_en[l*4+k] ? i_opa[l*LANE_W+k*16+:16] : neutral[15:0];
+        halves[l][k] = i_op.elem_en[l*4+k] ? i_opa[l*LANE_W+k*16+:16] : neutral_half;
         halves_wide[l][k] = i_op.elem_en[l*4+k] ?
             {{16{signed_wide && i_opa[l*LANE_W+k*16+15]}}, i_opa[l*LANE_W+k*16+:16]} : '0;
       end
       for (int unsigned k = 0; k < 2; k++) begin
-        words[l][k] = i_op.elem_en[l*2+k] ? i_opa[l*LANE_W+k*32+:32] : neutral[31:0];
+        words[l][k] = i_op.elem_en[l*2+k] ? i_opa[l*LANE_W+k*32+:32] : neutral_word;
         words_wide[l][k] = i_op.elem_en[l*2+k] ?
             {{32{signed_wide && i_opa[l*LANE_W+k*32+31]}}, i_opa[l*LANE_W+k*32+:32]} : '0;
       end
@@ -214,7 +222,7 @@ module aly_perm_red
         SEW8: partial[l] = wide ? 64'(bytes_wide_result[l]) : 64'(bytes_result[l]);
         SEW16: partial[l] = wide ? 64'(halves_wide_result[l]) : 64'(halves_result[l]);
         SEW32: partial[l] = wide ? words_wide_result[l] : 64'(words_result[l]);
-        default: partial[l] = i_op.elem_en[l] ? i_opa[l*LANE_W+:LANE_W] : neutral;
+        default: partial[l] = i_op.elem_en[l] ? i_opa[l*LANE_W+:LANE_W] : neutral_double;
       endcase
     end
   end
