@@ -251,7 +251,7 @@ class Bench {
     top_->i_commit_valid = 0;
   }
 
-  // a commit the core should never send: the buffer ignores it and an assertion reports it
+  // a commit the core should never send: the buffer drops it, and its assertions must hold
   bool stray_commit(unsigned id) {
     const int limit = ctx_->errorLimit();
     const int count = ctx_->errorCount();
@@ -1150,11 +1150,10 @@ int run_stray_commit(Bench& b) {
   b.ready_pct = 100;
   b.auto_commit = false;
   unsigned ids[2];
-  std::printf("stray commit: two assertion messages follow and are expected\n");
   b.issue_now(vsetvli(1, 2, vt(32, 0)), ids[0]);
   b.issue_now(opv(0x00, 0, 2, 4, 6, 1), ids[1]);
-  if (!b.stray_commit(ids[1])) b.error("commit of a younger id was not flagged");
-  if (!b.stray_commit((ids[0] + 7) & 31)) b.error("commit of an unknown id was not flagged");
+  if (b.stray_commit(ids[1])) b.error("commit of a younger id raised an assertion");
+  if (b.stray_commit((ids[0] + 7) & 31)) b.error("commit of an unknown id raised an assertion");
   b.idle(4);
   if (b.top()->o_insn_valid) b.error("stray commit released an instruction");
   b.commit_now(ids[0], false);
