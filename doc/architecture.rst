@@ -282,7 +282,10 @@ completion at the last op.
 The address generator therefore takes every address from the op itself, never
 from the op before it. When an op is captured, the address of its first active
 element e is computed as the base plus e times the stride (a unit-stride segment
-access strides by its segment size) and kept with the op. Unit-stride word ops
+access strides by its segment size) and kept with the op. The first stage works on
+registered copies of the queued op it is on and of the op after it, loaded as it
+moves from op to op, so every first-stage sum starts from registers and
+consecutive ops follow without a lost cycle. Unit-stride word ops
 start at the base plus 32 bytes per chunk. A strided op starts its element groups
 at the first active element and a segment walk at the first active segment, so a
 chunk with one active element takes one beat.

@@ -59,6 +59,7 @@ rtl/mem/aly_agu_check.sv
 rtl/mem/aly_agu_route.sv
 rtl/mem/aly_agu_unit.sv
 rtl/mem/aly_agu_elem.sv
+rtl/mem/aly_agu_opq.sv
 rtl/mem/aly_agu.sv
 rtl/mem/aly_axi.sv
 rtl/mem/aly_store_hold.sv

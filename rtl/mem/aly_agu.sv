@@ -32,56 +32,50 @@ module aly_agu
   } phase_e;
 
   // op capture, one cycle after issue when the operands arrive
-  eg_op_t                              op_r;
-  logic                                op_valid_r;
-  eg_op_t    [OPQ_DEPTH-1:0]           opq_op_r;
-  logic      [OPQ_DEPTH-1:0][EG_W-1:0] opq_index_r;
-  logic      [OPQ_DEPTH-1:0][EG_W-1:0] opq_data_r;
-  logic      [OPQ_DEPTH-1:0][    63:0] opq_addr_r;
-  logic      [OPQ_DEPTH-1:0][     4:0] opq_first_r;
-  logic      [   QPTR_W-1:0]           wr_ptr_r;
-  logic      [   QPTR_W-1:0]           head_r;
-  logic      [   QPTR_W-1:0]           used;
+  eg_op_t                         op_r;
+  logic                           op_valid_r;
+  agu_opq_entry_t                 capture_entry;
+  logic           [OPQ_PTR_W-1:0] head;
+  logic           [   QPTR_W-1:0] used;
 
   // stage 1 state
-  logic      [   QPTR_W-1:0]           s1_ptr_r;
-  phase_e                              phase_r;
-  logic                                unit_beat1_r;
-  logic      [          5:0]           group_j_r;
-  logic                                elem_mode_r;
-  logic                                replay_r;
-  logic                                first_beat_r;
-  logic      [          5:0]           restart_r;
-  logic      [         63:0]           base_r;
-  logic      [         63:0]           stride_r;
-  logic      [         63:0]           stride3_r;
-  logic      [         63:0]           unit_addr_r;
-  logic      [         63:0]           group_addr_r;
-  logic      [         63:0]           group_end_r;
-  logic      [         63:0]           index_base_r;
-  logic      [         63:0]           index_end_r;
-  logic      [     EG_W-1:0]           index_hold_r;
-  logic      [          2:0]           field_r;
-  logic      [          5:0]           chunk;
-  logic                                dead_r;
-  logic      [    TAG_W-1:0]           dead_tag_r;
+  logic           [OPQ_PTR_W-1:0] s1_ptr;
+  phase_e                         phase_r;
+  logic                           unit_beat1_r;
+  logic           [          5:0] group_j_r;
+  logic                           elem_mode_r;
+  logic                           replay_r;
+  logic                           first_beat_r;
+  logic           [          5:0] restart_r;
+  logic           [         63:0] base_r;
+  logic           [         63:0] stride_r;
+  logic           [         63:0] stride3_r;
+  logic           [         63:0] unit_addr_r;
+  logic           [         63:0] group_addr_r;
+  logic           [         63:0] group_end_r;
+  logic           [         63:0] index_base_r;
+  logic           [         63:0] index_end_r;
+  logic           [     EG_W-1:0] index_hold_r;
+  logic           [          2:0] field_r;
+  logic           [          5:0] chunk;
+  logic                           dead_r;
+  logic           [    TAG_W-1:0] dead_tag_r;
 
   // segment walk: the field ops of a chunk are gathered, then its segments go out word by word
-  logic                                seg_walk;
-  agu_slot_t [AGU_SLOTS-1:0]           seg_slot;
-  logic                                seg_more;
-  logic      [          2:0]           seg_next_field;
-  logic                                seg_last;
+  logic                           seg_walk;
+  agu_slot_t      [AGU_SLOTS-1:0] seg_slot;
+  logic                           seg_more;
+  logic           [          2:0] seg_next_field;
+  logic                           seg_last;
 
-  logic                                primed_r;
+  logic                           primed_r;
 
-  logic                                s2_ready;
-  logic                                route_busy;
-  logic                                redirect_replay;
-  logic                                redirect_fault;
-  logic                                free_op;
+  logic                           s2_ready;
+  logic                           route_busy;
+  logic                           redirect_replay;
+  logic                           redirect_fault;
+  logic                           free_op;
 
-  assign used       = wr_ptr_r - head_r;
   assign o_op_ready = i_rst_n && (QPTR_W'(op_valid_r) + used) < QPTR_W'(OPQ_DEPTH);
   assign o_idle     = !op_valid_r && used == '0 && !route_busy;
 
@@ -94,11 +88,12 @@ module aly_agu
   end
 
   // port 3 does not exist, the window never selects it
-  function automatic logic [EG_W-1:0] port_data(logic [1:0] port);
+  function automatic logic [EG_W-1:0] port_data(logic [VRF_RD_PORTS-1:0][EG_W-1:0] data,
+                                                logic [1:0] port);
     case (port)
-      2'd1:    return i_rd_data[1];
-      2'd2:    return i_rd_data[2];
-      default: return i_rd_data[0];
+      2'd1:    return data[1];
+      2'd2:    return data[2];
+      default: return data[0];
     endcase
   endfunction
 
@@ -128,17 +123,14 @@ module aly_agu
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_op_valid && o_op_ready) begin
-      op_r <= i_op;
-    end
-    if (op_valid_r) begin
-      opq_op_r[wr_ptr_r[OPQ_PTR_W-1:0]]    <= op_r;
-      opq_index_r[wr_ptr_r[OPQ_PTR_W-1:0]] <= port_data(op_r.opa.port);
-      opq_data_r[wr_ptr_r[OPQ_PTR_W-1:0]]  <= port_data(op_r.opc.port);
-      opq_addr_r[wr_ptr_r[OPQ_PTR_W-1:0]]  <= capture_addr;
-      opq_first_r[wr_ptr_r[OPQ_PTR_W-1:0]] <= capture_first;
-    end
+    if (i_op_valid && o_op_ready) op_r <= i_op;
   end
+
+  assign capture_entry.op    = op_r;
+  assign capture_entry.index = port_data(i_rd_data, op_r.opa.port);
+  assign capture_entry.data  = port_data(i_rd_data, op_r.opc.port);
+  assign capture_entry.addr  = capture_addr;
+  assign capture_entry.first = capture_first;
 
   // an aborted instruction loses every op still here or still to come
   logic             kill_r;
@@ -152,36 +144,36 @@ module aly_agu
   // current op and its shape
   // the op record is shared with the other units, the AGU reads its memory fields
   /* verilator lint_off UNUSEDSIGNAL */
-  eg_op_t            op;
+  agu_opq_entry_t            cur;
+  eg_op_t                    op;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic   [EG_W-1:0] op_data;
-  logic   [    63:0] op_addr;
-  logic   [     4:0] op_first_elem;
-  logic              op_avail;
-  logic   [     1:0] size_log;
-  logic   [     1:0] wide_log;
-  logic   [     2:0] chunk_log;
-  logic              indexed;
-  logic              strided;
-  logic              unit_class;
-  logic   [     2:0] fields;
-  logic   [     4:0] part_elems;
-  logic   [VL_W-1:0] elem_base;
-  logic   [    63:0] size_bytes;
-  logic   [     6:0] seg_bytes;
-  logic              op_dead;
-  logic              elem_op;
-  logic              seg_op;
-  logic              seg_gather;
-  logic              empty_op;
+  logic           [EG_W-1:0] op_data;
+  logic           [    63:0] op_addr;
+  logic           [     4:0] op_first_elem;
+  logic                      op_avail;
+  logic           [     1:0] size_log;
+  logic           [     1:0] wide_log;
+  logic           [     2:0] chunk_log;
+  logic                      indexed;
+  logic                      strided;
+  logic                      unit_class;
+  logic           [     2:0] fields;
+  logic           [     4:0] part_elems;
+  logic           [VL_W-1:0] elem_base;
+  logic           [    63:0] size_bytes;
+  logic           [     6:0] seg_bytes;
+  logic                      op_dead;
+  logic                      elem_op;
+  logic                      seg_op;
+  logic                      seg_gather;
+  logic                      empty_op;
 
-  assign op = opq_op_r[s1_ptr_r[OPQ_PTR_W-1:0]];
+  assign op = cur.op;
   // the window numbers memory ops by chunk and leaves out chunks without an active element
   assign chunk = 6'(op.idx);
-  assign op_data = opq_data_r[s1_ptr_r[OPQ_PTR_W-1:0]];
-  assign op_addr = opq_addr_r[s1_ptr_r[OPQ_PTR_W-1:0]];
-  assign op_first_elem = opq_first_r[s1_ptr_r[OPQ_PTR_W-1:0]];
-  assign op_avail = s1_ptr_r != wr_ptr_r;
+  assign op_data = cur.data;
+  assign op_addr = cur.addr;
+  assign op_first_elem = cur.first;
   assign indexed = op.mem_mode == MM_IDX_UNORD || op.mem_mode == MM_IDX_ORD;
   assign strided = op.mem_mode == MM_STRIDE;
   assign size_log = op.mem_eew;
@@ -202,17 +194,15 @@ module aly_agu
   // op after the current one, set up during the last beat of the op before it; it is still in
   // the capture register when the window issues just in time
   /* verilator lint_off UNUSEDSIGNAL */
-  eg_op_t              next_op;
+  eg_op_t        next_op;
+  eg_op_t        next_queued_op;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic   [QPTR_W-1:0] next_ptr;
-  logic                next_queued;
-  logic                next_avail;
-  logic   [      63:0] next_stride;
-  logic   [      63:0] next_unit_addr;
+  logic          next_queued;
+  logic          next_avail;
+  logic   [63:0] next_stride;
+  logic   [63:0] next_unit_addr;
 
-  assign next_ptr = s1_ptr_r + QPTR_W'(1'b1);
-  assign next_queued = op_avail && next_ptr != wr_ptr_r;
-  assign next_op = next_queued ? opq_op_r[next_ptr[OPQ_PTR_W-1:0]] : op_r;
+  assign next_op = next_queued ? next_queued_op : op_r;
   assign next_avail = next_queued || op_valid_r;
   assign next_unit_addr = next_op.scalar + (64'(next_op.idx) << 5);
 
@@ -287,7 +277,7 @@ module aly_agu
 
   always_comb begin
     beat            = '0;
-    beat.ptr        = s1_ptr_r[OPQ_PTR_W-1:0];
+    beat.ptr        = s1_ptr;
     beat.tag        = op.tag;
     beat.store      = op.unit == U_ST;
     beat.fof        = op.mem_mode == MM_FOF;
@@ -363,9 +353,28 @@ module aly_agu
     prime = load_next && next_op.first;
   end
 
+  // op queue, read through registered copies of the current and next op
+  aly_agu_opq u_opq (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_push       (op_valid_r),
+      .i_entry      (capture_entry),
+      .i_advance    (op_end),
+      .i_rewind     (redirect_replay),
+      .i_skip       (redirect_fault),
+      .i_free       (free_op),
+      .o_used       (used),
+      .o_head       (head),
+      .o_ptr        (s1_ptr),
+      .o_avail      (op_avail),
+      .o_cur        (cur),
+      .o_next_queued(next_queued),
+      .o_next_op    (next_queued_op)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      s1_ptr_r     <= '0;
       phase_r      <= PH_NEXT;
       unit_beat1_r <= 1'b0;
       group_j_r    <= '0;
@@ -378,7 +387,6 @@ module aly_agu
       dead_tag_r   <= '0;
       primed_r     <= 1'b0;
     end else if (redirect_replay) begin
-      s1_ptr_r     <= head_r;
       phase_r      <= PH_SETUP;
       elem_mode_r  <= 1'b1;
       replay_r     <= 1'b1;
@@ -388,7 +396,6 @@ module aly_agu
       field_r      <= '0;
       primed_r     <= 1'b0;
     end else if (redirect_fault) begin
-      s1_ptr_r     <= head_r + QPTR_W'(1'b1);
       phase_r      <= PH_NEXT;
       elem_mode_r  <= 1'b0;
       replay_r     <= 1'b0;
@@ -412,7 +419,6 @@ module aly_agu
       if (s1_emit) begin
         first_beat_r <= 1'b0;
         if (op_end) begin
-          s1_ptr_r     <= s1_ptr_r + QPTR_W'(1'b1);
           phase_r      <= PH_NEXT;
           unit_beat1_r <= 1'b0;
           elem_mode_r  <= 1'b0;
@@ -471,7 +477,7 @@ module aly_agu
   always_ff @(posedge i_clk) begin
     if (capture) begin
       // indices come with the first field only
-      if (field_r == '0) index_hold_r <= opq_index_r[s1_ptr_r[OPQ_PTR_W-1:0]];
+      if (field_r == '0) index_hold_r <= cur.index;
     end
   end
 
@@ -581,24 +587,9 @@ module aly_agu
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      head_r   <= '0;
-      wr_ptr_r <= '0;
-    end else begin
-      if (op_valid_r) wr_ptr_r <= wr_ptr_r + QPTR_W'(1'b1);
-      if (free_op) head_r <= head_r + QPTR_W'(1'b1);
-    end
-  end
-
-  opq_overflow_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    op_valid_r |-> used < QPTR_W'(OPQ_DEPTH));
-  stage1_behind_head_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) (s1_ptr_r - head_r) <= used);
   stage3_is_head_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_beat.valid |-> o_beat.ptr == head_r[OPQ_PTR_W-1:0]);
+    o_beat.valid |-> o_beat.ptr == head);
   primed_first_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     primed_r && phase_r == PH_NEXT |-> op_avail && op.first);

@@ -69,6 +69,15 @@ package aly_agu_pkg;
     mem_meta_t meta;
   } store_rsp_t;
 
+  // memory op held in the AGU op queue, with its operands and start address
+  typedef struct packed {
+    eg_op_t          op;
+    logic [EG_W-1:0] index;
+    logic [EG_W-1:0] data;
+    logic [63:0]     addr;
+    logic [4:0]      first;
+  } agu_opq_entry_t;
+
   // one element, or one word of a unit-stride group, between the AGU stages
   typedef struct packed {
     logic            valid;

@@ -2063,10 +2063,10 @@ module tb_lsu;
     if (debug && rst_n) begin
       $display(
           "%0d: s1 ptr %0d ph %0d | s2 v %0d ptr %0d tag %0d unit %0d disc %0d bf %0d bl %0d ol %0d | head %0d wr %0d | take %0d acc %0d replay %0d fault %0d",
-          cycle, u_dut.u_agu.s1_ptr_r, u_dut.u_agu.phase_r, u_dut.u_agu.u_route.s3_r.valid,
+          cycle, u_dut.u_agu.u_opq.ptr_r, u_dut.u_agu.phase_r, u_dut.u_agu.u_route.s3_r.valid,
           u_dut.u_agu.u_route.s3_r.ptr, u_dut.u_agu.u_route.s3_r.tag, u_dut.u_agu.u_route.s3_r.unit,
           u_dut.u_agu.u_route.s3_r.discard, u_dut.u_agu.u_route.s3_r.beat_first, u_dut.u_agu.u_route.s3_r.beat_last,
-          u_dut.u_agu.u_route.s3_r.op_last, u_dut.u_agu.head_r, u_dut.u_agu.wr_ptr_r, u_dut.take,
+          u_dut.u_agu.u_route.s3_r.op_last, u_dut.u_agu.u_opq.head_r, u_dut.u_agu.u_opq.wr_ptr_r, u_dut.take,
           u_dut.accept, u_dut.check.replay, u_dut.check.fault);
       $display(
           "      s1 emit %0d init %0d setup %0d dead %0d/%0d optag %0d first %0d last %0d avail %0d free %0d red %0d/%0d",

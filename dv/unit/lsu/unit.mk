@@ -12,6 +12,7 @@ LSU_RTL := \
 	rtl/mem/aly_agu_route.sv \
 	rtl/mem/aly_agu_unit.sv \
 	rtl/mem/aly_agu_elem.sv \
+	rtl/mem/aly_agu_opq.sv \
 	rtl/mem/aly_agu.sv \
 	rtl/mem/aly_store_hold.sv \
 	rtl/mem/aly_bank_queue.sv \

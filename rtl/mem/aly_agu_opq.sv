@@ -1,0 +1,106 @@
+module aly_agu_opq
+  import aly_pkg::*;
+  import aly_agu_pkg::*;
+(
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_flush,
+    input  logic                           i_push,
+    input  agu_opq_entry_t                 i_entry,
+    input  logic                           i_advance,
+    input  logic                           i_rewind,
+    input  logic                           i_skip,
+    input  logic                           i_free,
+    output logic           [  OPQ_PTR_W:0] o_used,
+    output logic           [OPQ_PTR_W-1:0] o_head,
+    output logic           [OPQ_PTR_W-1:0] o_ptr,
+    output logic                           o_avail,
+    output agu_opq_entry_t                 o_cur,
+    output logic                           o_next_queued,
+    output eg_op_t                         o_next_op
+);
+
+  localparam int unsigned QPTR_W = OPQ_PTR_W + 1;
+
+  agu_opq_entry_t [OPQ_DEPTH-1:0] queue_r;
+  logic           [   QPTR_W-1:0] wr_ptr_r;
+  logic           [   QPTR_W-1:0] head_r;
+  logic           [   QPTR_W-1:0] ptr_r;
+  logic           [   QPTR_W-1:0] ptr_nxt;
+
+  // copies of the entries at the stage 1 pointer and after it
+  agu_opq_entry_t                 cur_r;
+  eg_op_t                         next_r;
+
+  assign o_used        = wr_ptr_r - head_r;
+  assign o_head        = head_r[OPQ_PTR_W-1:0];
+  assign o_ptr         = ptr_r[OPQ_PTR_W-1:0];
+  assign o_avail       = ptr_r != wr_ptr_r;
+  assign o_cur         = cur_r;
+  assign o_next_queued = o_avail && ptr_r + QPTR_W'(1'b1) != wr_ptr_r;
+  assign o_next_op     = next_r;
+
+  // entry as it stands after this cycle's push
+  function automatic agu_opq_entry_t entry_at(logic [QPTR_W-1:0] ptr);
+    if (i_push && wr_ptr_r == ptr) return i_entry;
+    return queue_r[ptr[OPQ_PTR_W-1:0]];
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (i_push) queue_r[wr_ptr_r[OPQ_PTR_W-1:0]] <= i_entry;
+  end
+
+  // pointers
+  always_comb begin
+    ptr_nxt = ptr_r;
+    if (i_rewind) ptr_nxt = head_r;
+    else if (i_skip) ptr_nxt = head_r + QPTR_W'(1'b1);
+    else if (i_advance) ptr_nxt = ptr_r + QPTR_W'(1'b1);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      wr_ptr_r <= '0;
+      head_r   <= '0;
+      ptr_r    <= '0;
+    end else begin
+      if (i_push) wr_ptr_r <= wr_ptr_r + QPTR_W'(1'b1);
+      if (i_free) head_r <= head_r + QPTR_W'(1'b1);
+      ptr_r <= ptr_nxt;
+    end
+  end
+
+  // the copies are read from the queue by registered pointers alone, so the late stage 1 and
+  // stage 3 decisions only select among them
+  logic [QPTR_W-1:0] redirect_ptr;
+
+  assign redirect_ptr = i_rewind ? head_r : head_r + QPTR_W'(1'b1);
+
+  always_ff @(posedge i_clk) begin
+    if (i_rewind || i_skip) begin
+      cur_r  <= entry_at(redirect_ptr);
+      next_r <= entry_at(redirect_ptr + QPTR_W'(1'b1)).op;
+    end else if (i_advance) begin
+      cur_r  <= entry_at(ptr_r + QPTR_W'(1'b1));
+      next_r <= entry_at(ptr_r + QPTR_W'(2'd2)).op;
+    end else begin
+      if (i_push && wr_ptr_r == ptr_r) cur_r <= i_entry;
+      if (i_push && wr_ptr_r == ptr_r + QPTR_W'(1'b1)) next_r <= i_entry.op;
+    end
+  end
+
+  opq_overflow_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_push |-> o_used < QPTR_W'(OPQ_DEPTH));
+  stage1_behind_head_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) (ptr_r - head_r) <= o_used);
+  free_queued_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_free |-> o_used != '0);
+  cur_copy_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_avail |-> cur_r == queue_r[ptr_r[OPQ_PTR_W-1:0]]);
+  next_copy_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_next_queued |-> next_r == queue_r[OPQ_PTR_W'(ptr_r + QPTR_W'(1'b1))].op);
+
+endmodule

@@ -254,5 +254,9 @@ Weaknesses found while building:
 - The ordered run of the bank queues now passes through the other banks' TCM ready,
   and a bank's ready compares the subordinate slot's address; neither path has been
   synthesized.
-- aly_agu is past 600 lines (613, about 130 of them ports, declarations and
-  assertions).
+- Synthesized alone with all of rtl/aly_vpu.f and no port delay (`make synth-unit
+  UNIT=aly_agu PORT_DELAY=0`), aly_agu misses by 205.5 ps. The worst paths run from
+  unit_addr_r through the word address increment of the unit-stride beat into the
+  stage 2 register (-205.5 ps), around the segment walk address register in
+  aly_agu_seg (-173.0 ps) and from unit_beat1_r into the stage 2 register
+  (-151.2 ps).
