@@ -126,7 +126,7 @@ Units placed and routed alone (`make pnr`, worst slack in ps with wires from the
 
 | Unit | Cells | Area um2 | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|
-| aly_csr | 5,615 | 674 | 1134.5 | 18.3 | 1192.9 | 16.6 | 0 | 0 | proved |
+| aly_csr | 5,455 | 667 | 1158.9 | 16.5 | 1204.3 | 14.8 | 0 | 0 | proved |
 | aly_axi | 5,164 | 635 | 124.0 | 10.4 | 300.7 | 23.0 | 0 | 0 | proved |
 | aly_mul | 20,444 | 2,312 | 210.9 | 26.5 | 862.0 | 20.7 | 0 | 0 | proved |
 | aly_dispatch | 7,179 | 864 | 335.1 | 24.7 | 404.0 | 20.5 | 0 | 0 | proved |
@@ -137,7 +137,7 @@ Units placed and routed alone (`make pnr`, worst slack in ps with wires from the
 | aly_agu | 83,287 | 9,054 | -35.1 | 21.1 | 275.4 | 11.8 | 0 | 0 | proved |
 | aly_stu | 39,741 | 4,445 | -381.7 | 20.4 | 48.5 | 19.7 | 0 | 0 | proved |
 | aly_window | 111,247 | 12,062 | -195.4 | 41.6 | 133.8 | 14.1 | 0 | 0 | proved |
-| aly_lsu | 355,761 | 39,890 | -189.7 | 30.4 | 197.5 | 10.2 | 0 | 0 | stopped, undecided after 1,250 s |
+| aly_lsu | 355,761 | 39,890 | -189.7 | 30.4 | 197.5 | 10.2 | 0 | 0 | undecided in the synthesis step |
 
 The whole design is about 1,030,000 cells, so it is placed and routed unit by unit
 from one flow configuration (`syn/pnr/config.mk`) and one constraint file
@@ -154,8 +154,10 @@ The TCM bank's die is sized by hand around its two macros, and the permutation
 unit is placed at 25% utilization, because its crossbar is more wire than cells and
 overflowed the global routes by about 17,000 at 50%. The window misses only on the
 port-to-port path from i_v0 to o_rd, which keeps 20% of the cycle under these
-constraints. aly_csr, aly_axi, aly_mul and aly_dispatch were routed before the
-pin-spacing change and not rerun. The rows of aly_agu, aly_stu and aly_lsu were
+constraints. aly_axi, aly_mul and aly_dispatch were routed before the pin-spacing
+change and not rerun. aly_lsu is too large for one equivalence search, so it is
+checked in two steps: the synthesized netlist against the RTL, and the routed
+netlist against the synthesized one, register by register. The rows of aly_agu, aly_stu and aly_lsu were
 routed before the store unit's AXI write tracking moved into its own module, and
 each row's equivalence is against the RTL it was synthesized from.
 
@@ -206,7 +208,10 @@ Targets missed:
   finished counts and the first-fault record from register to register) and
   aly_window (-195.4 ps, from i_v0 to o_rd). Each had one attempt, aly_lsu counting
   as the second for the address generator and store unit. The aly_lsu equivalence
-  check was stopped undecided after 1,250 s. aly_perm has no routed result: at 50%
+  is undecided. In one search it was stopped after 1,250 s. In two steps the routed
+  netlist equals the synthesized one (proved in about 6 minutes), but the synthesized
+  netlist against the RTL ran out of its 1,800 s budget on 3 threads.
+  aly_perm has no routed result: at 50%
   utilization its detailed routing started from 88,000 violations and was ended by
   the machine running out of memory, and the run at 25% was stopped after its
   synthesis to free the machine.
