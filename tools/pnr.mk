@@ -36,7 +36,7 @@ $(PNR_UNITS:%=pnr-%): pnr-%:
 	$(MAKE) -s pnr-eq-$*
 
 # equivalence of a routed unit with its RTL. A unit of PNR_EQ_STEPS is too large for one search
-# and is proved in two: the synthesized netlist against the RTL, then the routed netlist against
+# and is checked in two: the synthesized netlist against the RTL, then the routed netlist against
 # the synthesized one, register by register
 PNR_EQ_STEPS ?= aly_lsu
 EQ_BUDGET ?= 1800
