@@ -158,8 +158,9 @@ constraints. aly_axi, aly_mul and aly_dispatch were routed before the pin-spacin
 change and not rerun. aly_lsu is too large for one equivalence search, so it is
 checked in two steps: the synthesized netlist against the RTL, and the routed
 netlist against the synthesized one, register by register. The rows of aly_agu, aly_stu and aly_lsu were
-routed before the store unit's AXI write tracking moved into its own module, and
-each row's equivalence is against the RTL it was synthesized from.
+routed before the store unit's AXI write tracking moved into its own module, and the
+window's row before its one-hot head and order matrix. Each row's equivalence is
+against the RTL it was synthesized from.
 
 ## Known issues
 
@@ -206,8 +207,10 @@ Targets missed:
   from i_rd_eg to o_rd_word), aly_agu (-35.1 ps), aly_stu (-381.7 ps), aly_lsu
   (-189.7 ps: o_ar_valid from the load unit's responses, and the issue queue's
   finished counts and the first-fault record from register to register) and
-  aly_window (-195.4 ps, from i_v0 to o_rd). Each had one attempt, aly_lsu counting
-  as the second for the address generator and store unit. The aly_lsu equivalence
+  aly_window (-195.4 ps, from i_v0 to o_rd). aly_vrf_lane was routed a second time
+  after the register-file timing changes, which lie outside the lane, and gave the
+  same netlist and figure. The others had one attempt, aly_lsu counting as the second
+  for the address generator and store unit. The aly_lsu equivalence
   is undecided. In one search it was stopped after 1,250 s. In two steps the routed
   netlist equals the synthesized one (proved in about 6 minutes), but the synthesized
   netlist against the RTL ran out of its 1,800 s budget on 3 threads.
