@@ -103,7 +103,7 @@ scatters.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Clock, whole design at the ASAP7 slow corner (synthesis estimate with wires, clock tree and port buffers, before placement) | 2.60 ns | 4.126 ns estimated (missed by 1,526 ps), 1,029,518 cells (120,151 registers), 167,197 um2, with aly_tcm kept as a module; the worst path runs inside the address generator from its unit-stride beat register through the slot logic into stage 2 (-2,496 ps by ideal clocks) | `make synth` |
-| Units placed and routed alone at 2.60 ns, slow and fast corners | no negative slack, no DRC, every net routed, routed netlist equal to RTL | 7 units clean, 5 miss at the slow corner, aly_perm not routed (table below) | `make pnr` |
+| Units placed and routed alone at 2.60 ns, slow and fast corners | no negative slack, no DRC, every net routed, routed netlist equal to RTL | 8 units clean, 4 miss at the slow corner, aly_perm not routed (table below) | `make pnr` |
 | Synthesized whole-design netlist from unknown register values | every control output known after reset | all 16 control outputs known after reset and for 16 idle cycles (1,029,518 cells) | `make gate-reset` |
 | Synthesized whole-design netlist on the top-level harness | one program passes | `chain_alu.S` passes (7,233 cycles, 58 s) with the checks of an RTL run, the store check among them. Twelve more programs passed on the same harness build, run by `dv/tb/run_top.py` with its time limit raised: `mask_ops`, `widen_narrow`, `dbe_mid_load`, `axi_errors`, `stride_seg`, `scatter_narrow_patterns`, `fred_order`, `flush_restore`, `perm_gather`, `smoke_unit_stride`, `ecc_resume` and `fp_edge_fma` (30,213 cycles, 1,085 s) | `make gate-top` |
 | Fault report, worst cycles after the later of becoming oldest and detection | 16 | 3 cycles (WCL_FAULT, worst over the run) | `make test-top` |
@@ -134,7 +134,7 @@ Units placed and routed alone (`make pnr`, worst slack in ps with wires from the
 | aly_alu_cluster | 29,344 | 2,570 | 724.6 | 16.2 | 1285.5 | 14.6 | 0 | 0 | proved |
 | aly_fpu | 47,101 | 4,949 | 215.7 | 50.5 | 371.6 | 15.6 | 0 | 0 | proved |
 | aly_vrf_lane | 37,577 | 4,117 | -18.1 | 29.1 | 212.2 | 26.8 | 0 | 0 | proved |
-| aly_agu | 83,287 | 9,054 | -35.1 | 21.1 | 275.4 | 11.8 | 0 | 0 | proved |
+| aly_agu | 99,718 | 11,178 | 170.2 | 28.2 | 326.0 | 10.8 | 0 | 0 | proved |
 | aly_stu | 39,741 | 4,445 | -381.7 | 20.4 | 48.5 | 19.7 | 0 | 0 | proved |
 | aly_window | 111,247 | 12,062 | -195.4 | 41.6 | 133.8 | 14.1 | 0 | 0 | proved |
 | aly_lsu | 355,761 | 39,890 | -189.7 | 30.4 | 197.5 | 10.2 | 0 | 0 | undecided in the synthesis step |
@@ -144,11 +144,10 @@ from one flow configuration (`syn/pnr/config.mk`) and one constraint file
 (`syn/pnr/aly_unit.sdc`). The constraints leave 40% of the cycle outside a unit on
 each side of it and time the reset, whose buffer tree the layout builds. The ALU
 stage holds no registers, so it is taken as aly_alu_cluster, the four lanes with
-their operand and result registers. The address generator and the store unit miss
-alone because their slowest paths leave through a port (aly_agu, from stage 2 to the
-beat and check outputs) or run from port to port (aly_stu, from the issue queue's
-fault records and the bank queues' free counts to the store release), so they are
-also taken together as aly_lsu. A unit's output paths carry its clock insertion
+their operand and result registers. The store unit misses alone because its slowest
+paths run from port to port (from the issue queue's fault records and the bank
+queues' free counts to the store release), so the memory pipeline is also taken
+together as aly_lsu. The address generator meets alone since its third stage. A unit's output paths carry its clock insertion
 delay (230 to 385 ps), because the register outside is taken on the ideal clock.
 The TCM bank's die is sized by hand around its two macros, and the permutation
 unit is placed at 25% utilization, because its crossbar is more wire than cells and
@@ -157,7 +156,7 @@ port-to-port path from i_v0 to o_rd, which keeps 20% of the cycle under these
 constraints. aly_axi, aly_mul and aly_dispatch were routed before the pin-spacing
 change and not rerun. aly_lsu is too large for one equivalence search, so it is
 checked in two steps: the synthesized netlist against the RTL, and the routed
-netlist against the synthesized one, register by register. The rows of aly_agu, aly_stu and aly_lsu were
+netlist against the synthesized one, register by register. The rows of aly_stu and aly_lsu were
 routed before the store unit's AXI write tracking moved into its own module, and the
 window's row before its one-hot head and order matrix. Each row's equivalence is
 against the RTL it was synthesized from.
@@ -204,13 +203,13 @@ Targets missed:
   against 62), and some segment gathers with a few active segments among many empty
   groups still miss.
 - `make pnr` misses at the slow corner on aly_vrf_lane (-18.1 ps, the register read
-  from i_rd_eg to o_rd_word), aly_agu (-35.1 ps), aly_stu (-381.7 ps), aly_lsu
+  from i_rd_eg to o_rd_word), aly_stu (-381.7 ps), aly_lsu
   (-189.7 ps: o_ar_valid from the load unit's responses, and the issue queue's
   finished counts and the first-fault record from register to register) and
   aly_window (-195.4 ps, from i_v0 to o_rd). aly_vrf_lane was routed a second time
   after the register-file timing changes, which lie outside the lane, and gave the
-  same netlist and figure. The others had one attempt, aly_lsu counting as the second
-  for the address generator and store unit. The aly_lsu equivalence
+  same netlist and figure. aly_agu met on its second run, after its third stage. The
+  others had one attempt, aly_lsu counting as the second for the store unit. The aly_lsu equivalence
   is undecided. In one search it was stopped after 1,250 s. In two steps the routed
   netlist equals the synthesized one (proved in about 6 minutes), but the synthesized
   netlist against the RTL ran out of its 1,800 s budget on 3 threads.
