@@ -147,8 +147,9 @@ stage holds no registers, so it is taken as aly_alu_cluster, the four lanes with
 their operand and result registers. The store unit misses alone because its slowest
 paths run from port to port (from the issue queue's fault records and the bank
 queues' free counts to the store release), so the memory pipeline is also taken
-together as aly_lsu. The address generator meets alone since its third stage. A unit's output paths carry its clock insertion
-delay (230 to 385 ps), because the register outside is taken on the ideal clock.
+together as aly_lsu. The address generator meets alone since its third stage. A
+unit's output paths carry its clock insertion delay (230 to 385 ps), because the
+register outside is taken on the ideal clock.
 The TCM bank's die is sized by hand around its two macros, and the permutation
 unit is placed at 25% utilization, because its crossbar is more wire than cells and
 overflowed the global routes by about 17,000 at 50%. The window misses only on the
@@ -156,9 +157,9 @@ port-to-port path from i_v0 to o_rd, which keeps 20% of the cycle under these
 constraints. aly_axi, aly_mul and aly_dispatch were routed before the pin-spacing
 change and not rerun. aly_lsu is too large for one equivalence search, so it is
 checked in two steps: the synthesized netlist against the RTL, and the routed
-netlist against the synthesized one, register by register. The rows of aly_stu and aly_lsu were
-routed before the store unit's AXI write tracking moved into its own module, and the
-window's row before its one-hot head and order matrix. Each row's equivalence is
+netlist against the synthesized one, register by register. The rows of aly_stu and
+aly_lsu were routed before the store unit's AXI write tracking moved into its own
+module, and the window's row before its one-hot head and order matrix. Each row's equivalence is
 against the RTL it was synthesized from.
 
 ## Known issues
