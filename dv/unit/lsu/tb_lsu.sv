@@ -396,7 +396,7 @@ module tb_lsu;
     if (x.store && in_tcm(a) && store_full_word(x, e, a)) ecc_bad[(a-TCM_BASE)/8] = 1'b0;
   endfunction
 
-  // EG ops in the window's order: ops carry their chunk, and an indexed access leaves out chunks
+  // EG ops in the window's order: ops carry their chunk, and every access leaves out chunks
   // without an active element, or sends only field 0 of chunk 0 when none is active
   function automatic void make_ops(insn_c x);
     int unsigned eb;
@@ -428,9 +428,9 @@ module tb_lsu;
         e = c * chunk_elems + j;
         if (e >= x.vstart && e < evl && (x.vm || v0_bit(e))) any = 1'b1;
       end
-      sent.push_back(!indexed(x) || any);
+      sent.push_back(any);
     end
-    none = indexed(x);
+    none = 1'b1;
     foreach (sent[c]) if (sent[c]) none = 1'b0;
     if (none) sent[0] = 1'b1;
     for (int unsigned c = 0; c < chunks; c++) next_sent.push_back(-1);
@@ -2063,10 +2063,10 @@ module tb_lsu;
     if (debug && rst_n) begin
       $display(
           "%0d: s1 ptr %0d ph %0d | s2 v %0d ptr %0d tag %0d unit %0d disc %0d bf %0d bl %0d ol %0d | head %0d wr %0d | take %0d acc %0d replay %0d fault %0d",
-          cycle, u_dut.u_agu.s1_ptr_r, u_dut.u_agu.phase_r, u_dut.u_agu.s2_r.valid,
-          u_dut.u_agu.s2_r.ptr, u_dut.u_agu.s2_r.tag, u_dut.u_agu.s2_r.unit,
-          u_dut.u_agu.s2_r.discard, u_dut.u_agu.s2_r.beat_first, u_dut.u_agu.s2_r.beat_last,
-          u_dut.u_agu.s2_r.op_last, u_dut.u_agu.head_r, u_dut.u_agu.wr_ptr_r, u_dut.take,
+          cycle, u_dut.u_agu.s1_ptr_r, u_dut.u_agu.phase_r, u_dut.u_agu.u_route.s3_r.valid,
+          u_dut.u_agu.u_route.s3_r.ptr, u_dut.u_agu.u_route.s3_r.tag, u_dut.u_agu.u_route.s3_r.unit,
+          u_dut.u_agu.u_route.s3_r.discard, u_dut.u_agu.u_route.s3_r.beat_first, u_dut.u_agu.u_route.s3_r.beat_last,
+          u_dut.u_agu.u_route.s3_r.op_last, u_dut.u_agu.head_r, u_dut.u_agu.wr_ptr_r, u_dut.take,
           u_dut.accept, u_dut.check.replay, u_dut.check.fault);
       $display(
           "      s1 emit %0d init %0d setup %0d dead %0d/%0d optag %0d first %0d last %0d avail %0d free %0d red %0d/%0d",
@@ -2129,7 +2129,10 @@ module tb_lsu;
         "watchdog": test_watchdog();
         "seg": test_segment_cases();
         "seg_load_words": test_seg_words(1'b1);
-        "sparse": test_sparse();
+        "sparse": begin
+          test_sparse();
+          test_sparse_forms();
+        end
         "fof_segment": test_fof_then_segment();
         default: ;
       endcase
