@@ -4,8 +4,9 @@ cover
 
 [options]
 bmc: mode bmc
+bmc: depth 8
 cover: mode cover
-depth 9
+cover: depth 9
 
 [engines]
 smtbmc yices
