@@ -90,11 +90,13 @@ module aly_agu
   // port 3 does not exist, the window never selects it
   function automatic logic [EG_W-1:0] port_data(logic [VRF_RD_PORTS-1:0][EG_W-1:0] data,
                                                 logic [1:0] port);
+    logic [EG_W-1:0] value;
     case (port)
-      2'd1:    return data[1];
-      2'd2:    return data[2];
-      default: return data[0];
+      2'd1:    value = data[1];
+      2'd2:    value = data[2];
+      default: value = data[0];
     endcase
+    return value;
   endfunction
 
   // address of the first active element of a strided or segment op, and of the chunk of a

@@ -42,8 +42,10 @@ module aly_agu_opq
 
   // entry as it stands after this cycle's push
   function automatic agu_opq_entry_t entry_at(logic [QPTR_W-1:0] ptr);
-    if (i_push && wr_ptr_r == ptr) return i_entry;
-    return queue_r[ptr[OPQ_PTR_W-1:0]];
+    agu_opq_entry_t entry;
+    entry = queue_r[ptr[OPQ_PTR_W-1:0]];
+    if (i_push && wr_ptr_r == ptr) entry = i_entry;
+    return entry;
   endfunction
 
   always_ff @(posedge i_clk) begin
