@@ -362,6 +362,13 @@ void Core::check_program_result(Entry& entry, const aly::Result& dut) {
       std::fprintf(log, "M %llx %u %llx\n", (unsigned long long)write.addr, write.size, (unsigned long long)write.data);
   }
 
+  // an access to a target that never answers ends by the watchdog (tval 0) when its budget runs out before the
+  // response timeout
+  if (expected.exc && (expected.cause == 5 || expected.cause == 7) && wdog_budget < axi_timeout) {
+    L2Kind kind = l2_.kind_at(expected.tval);
+    if (kind == L2Kind::kHang || kind == L2Kind::kHangData) expected.tval = 0;
+  }
+
   const char* what = nullptr;
   if (dut.exc != expected.exc) what = "exception";
   else if (dut.exc && (dut.cause != expected.cause || dut.vstart != expected.vstart || dut.tval != expected.tval)) what = "cause, vstart or tval";

@@ -66,6 +66,7 @@ class Core {
   uint64_t mirror_issues_at_edge = 0;             // vector memory issues in the first cycle the PMP mirror rule allows
   uint64_t bad_commits = 0;                       // commit messages with a wrong id, sent on purpose
   bool watchdog_tcm = false;                      // access faults with tval 0 are watchdog aborts at the reported element
+  uint32_t wdog_budget = 4096, axi_timeout = 1024;  // as last written over APB
 
  private:
   enum class Kind { kProgram, kJunk, kHarness };

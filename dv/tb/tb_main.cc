@@ -130,6 +130,8 @@ constexpr uint32_t CTRL_POSTED_WRITES = 0x1;
 constexpr uint32_t APB_IRQ_STATUS = 0x00C;
 constexpr uint32_t APB_IRQ_ENABLE = 0x010;
 constexpr uint32_t APB_WDOG_BUDGET = 0x014;
+constexpr uint32_t APB_AXI_TIMEOUT = 0x018;
+constexpr uint32_t AXI_TIMEOUT_RESET = 1024;
 constexpr uint32_t IRQ_BITS = 0x3f;
 constexpr uint32_t IRQ_ENABLE_RESET = 0x7;
 constexpr uint32_t WDOG_BUDGET_RESET = 4096;
@@ -156,6 +158,7 @@ class Apb {
     active_ = false;
     queue_.clear();
     wdog_budget = WDOG_BUDGET_RESET;
+    axi_timeout = AXI_TIMEOUT_RESET;
     irq_enable = IRQ_ENABLE_RESET;
     ctrl = CTRL_RESET;
   }
@@ -228,6 +231,7 @@ class Apb {
   uint64_t done = 0;
   bool idle() const { return !active_ && queue_.empty(); }
   uint32_t wdog_budget = WDOG_BUDGET_RESET;
+  uint32_t axi_timeout = AXI_TIMEOUT_RESET;
   uint32_t irq_enable = IRQ_ENABLE_RESET;
   uint32_t ctrl = CTRL_RESET;
   uint64_t irq_checks = 0;
@@ -251,6 +255,9 @@ class Apb {
     if ((addr & ~3u) == APB_WDOG_BUDGET)
       for (unsigned i = 0; i < 4; i++)
         if (strb >> i & 1) wdog_budget = (wdog_budget & ~(0xffu << (8 * i))) | (data & (0xffu << (8 * i)));
+    if ((addr & ~3u) == APB_AXI_TIMEOUT)
+      for (unsigned i = 0; i < 4; i++)
+        if (strb >> i & 1) axi_timeout = (axi_timeout & ~(0xffu << (8 * i))) | (data & (0xffu << (8 * i)));
     if (on_write) on_write(addr & ~3u);
   }
   Rng& rng_;
@@ -464,6 +471,8 @@ int main(int argc, char** argv) {
     if (addr == APB_ERRCNT + 4 * ERRCNT_ECC_CORRECTED) corrected_base = ecc_corrected_reads();
     if (addr == APB_ERRCNT + 4 * ERRCNT_ECC_UNCORRECTED) uncorrected_base = ecc_uncorrected_reads();
     if (addr == APB_ERRCNT + 4 * ERRCNT_SUBORDINATE) sub.slverr_responses = 0;
+    if (addr == APB_WDOG_BUDGET) core.wdog_budget = apb.wdog_budget;
+    if (addr == APB_AXI_TIMEOUT) core.axi_timeout = apb.axi_timeout;
   };
 
   while (true) {
@@ -616,6 +625,8 @@ int main(int argc, char** argv) {
       sub.reset();
       apb.reset();
       core.vpu_reset();
+      core.wdog_budget = WDOG_BUDGET_RESET;
+      core.axi_timeout = AXI_TIMEOUT_RESET;
       store_watch.reset();
       reference.reset();
       ecc_clear();
