@@ -59,12 +59,14 @@ struct Result {
   uint64_t tval = 0;
 };
 
-// on_mem_write fires per element as it is performed, fields in order inside a segment;
+// on_mem_write fires per element as it is performed, fields in order inside a segment, and
+// on_mem_element just before it with that write's element and field;
 // on_vreg_write fires after the instruction or its fault, once per register holding at
 // least one written element, in ascending order, with the whole register
 struct Observer {
   std::function<void(int vreg, const uint8_t* bytes)> on_vreg_write;
   std::function<void(uint64_t addr, unsigned size, uint64_t data)> on_mem_write;
+  std::function<void(uint64_t element, unsigned field)> on_mem_element;
 };
 
 class Model {

@@ -220,6 +220,7 @@ void Model::Impl::exec_load_store(bool store) {
         uint64_t value = src(reg, i, data_eew);
         for (unsigned b = 0; b < bytes; ++b) mem_write8(addr + b, static_cast<uint8_t>(value >> (8 * b)));
         if (track_ecc) ecc_words.erase(addr & ~7ull);
+        if (observer.on_mem_element) observer.on_mem_element(i, f);
         if (observer.on_mem_write) observer.on_mem_write(addr, bytes, value);
       } else {
         uint64_t value = 0;

@@ -3,11 +3,15 @@
 #include "Valy_vpu__Dpi.h"
 #include "tb_decode.h"
 
+#include <algorithm>
 #include <cstdarg>
+#include <set>
 #include <string>
 #include <vector>
 
 namespace tb {
+
+bool store_answers_bound = false;
 
 namespace {
 
@@ -71,7 +75,10 @@ StoreWatch::~StoreWatch() {
 void StoreWatch::reset() {
   order_.clear();
   for (auto& queue : pending_) queue.clear();
+  for (auto& queue : responded_) queue.clear();
+  for (auto& queue : answers_) queue.clear();
   performed_.clear();
+  performed_answers_.clear();
   expected_.clear();
 }
 
@@ -99,17 +106,75 @@ void StoreWatch::response(unsigned bank, bool write, bool err) {
   pending_[bank].pop_front();
   if (cycle - entry.cycle != RESPONSE_LATENCY)
     fail("TCM bank %u: write response %llu cycles after its grant", bank, (unsigned long long)(cycle - entry.cycle));
-  if (err) {
-    writes_failed++;
+  entry.err = err;
+  if (err) writes_failed++;
+  responded_[bank].push_back(entry);
+}
+
+void StoreWatch::answer(unsigned bank, const StoreAnswer& answer) {
+  if (answer.dropped) return;
+  answers_[bank].push_back(answer);
+  answers_[bank].back().cycle = cycle;
+}
+
+// each TCM write response meets the store unit's answer for it, in order per bank, which names its elements
+void StoreWatch::pair_answers() {
+  if (!store_answers_bound) {
+    for (unsigned bank = 0; bank < 8; bank++) {
+      for (auto& write : responded_[bank])
+        if (!write.err) {
+          performed_.push_back(write);
+          performed_answers_.push_back(StoreAnswer{});
+        }
+      responded_[bank].clear();
+    }
     return;
   }
-  performed_.push_back(entry);
+  for (unsigned bank = 0; bank < 8; bank++) {
+    auto& writes = responded_[bank];
+    auto& answers = answers_[bank];
+    while (!writes.empty() && !answers.empty()) {
+      BankWrite write = writes.front();
+      StoreAnswer answer = answers.front();
+
+      // a partial write whose word read fails is answered with an error and never reaches the bank
+      if (answer.err && (!write.err || (answer.addr & ~7ull) != write.addr)) {
+        answers.pop_front();
+        continue;
+      }
+      writes.pop_front();
+      answers.pop_front();
+      if ((answer.addr & ~7ull) != write.addr || answer.err != write.err) {
+        fail("TCM bank %u: write to %#llx (cycle %llu, err %d) answered by the store unit for %#llx (element %u, err %d)", bank,
+             (unsigned long long)write.addr, (unsigned long long)write.cycle, write.err, (unsigned long long)answer.addr,
+             answer.elem, answer.err);
+        broken_ = true;
+      }
+      if (write.err) continue;
+      performed_.push_back(write);
+      performed_answers_.push_back(answer);
+      writes_identified++;
+    }
+    if (!writes.empty() && cycle > writes.front().cycle + RESPONSE_LATENCY + SETTLE_CYCLES && !broken_) {
+      fail("TCM bank %u: write to %#llx at cycle %llu has no answer from the store unit", bank, (unsigned long long)writes.front().addr,
+           (unsigned long long)writes.front().cycle);
+      broken_ = true;
+    }
+    while (!answers.empty() && answers.front().err && writes.empty()) answers.pop_front();
+    if (!answers.empty() && cycle > answers.front().cycle + SETTLE_CYCLES && !broken_) {
+      fail("TCM bank %u: store answer for %#llx (element %u) at cycle %llu without a TCM write", bank,
+           (unsigned long long)answers.front().addr, answers.front().elem, (unsigned long long)answers.front().cycle);
+      broken_ = true;
+    }
+  }
 }
 
 void StoreWatch::waiting(unsigned bank) { bank_waits[bank][cycle % 8]++; }
 
 void StoreWatch::sample(Valy_vpu* top, bool in_reset) {
-  if (in_reset || !enabled) return;
+  if (in_reset) return;
+  pair_answers();
+  if (!enabled) return;
   const PortOrder::Entry* taken = order_.sample(top);
   if (taken) {
     if ((taken->insn & 0x7f) == 0x27 && is_vector_memory(taken->insn)) {
@@ -148,9 +213,200 @@ void StoreWatch::mismatch(const Expected& expected, const char* format, ...) {
   std::printf("store check stopped after its first mismatch\n");
   broken_ = true;
   performed_.clear();
+  performed_answers_.clear();
+}
+
+bool StoreWatch::check_exact(const Expected& expected, const std::vector<size_t>& group,
+                             std::map<uint64_t, std::pair<uint64_t, uint64_t>>& span, std::string& problem) {
+  struct Byte {
+    unsigned lane;
+    uint8_t value;
+    uint64_t key;   // element * 8 + field
+  };
+  std::map<uint64_t, std::vector<Byte>> words;
+  for (const MemWrite& write : expected.writes)
+    for (unsigned i = 0; i < write.size; i++) {
+      uint64_t addr = write.addr + i;
+      words[addr & ~7ull].push_back({unsigned(addr & 7), uint8_t(write.data >> (8 * i)), write.element * 8 + write.field});
+    }
+  std::vector<uint64_t> active;
+  for (const MemWrite& write : expected.writes)
+    if (active.empty() || active.back() != write.element) active.push_back(write.element);
+  std::sort(active.begin(), active.end());
+  active.erase(std::unique(active.begin(), active.end()), active.end());
+  auto element_text = [](uint64_t key) { return printed("element %llu field %u", (unsigned long long)(key / 8), unsigned(key % 8)); };
+
+  std::map<uint64_t, std::set<uint64_t>> done;   // per word, the elements written there
+  std::map<uint64_t, uint64_t> last_key;          // per word, the last element written, for element order
+  span.clear();
+  for (size_t index : group) {
+    const BankWrite& write = performed_[index];
+    const StoreAnswer& answer = performed_answers_[index];
+    std::string what = printed("write to %#llx (strobe %02x, bank %u, cycle %llu, element %u joined %u field %u-%u%s)",
+                               (unsigned long long)write.addr, write.strb, write.bank, (unsigned long long)write.cycle, answer.elem,
+                               answer.joined, answer.field, answer.field_last, answer.seg ? ", segment" : answer.word ? ", whole word" : "");
+    auto found = words.find(write.addr);
+    if (found == words.end()) {
+      problem = what + " that the store does not write";
+      return false;
+    }
+    const std::vector<Byte>& bytes = found->second;
+
+    // the elements the write performs, as the store unit names them
+    std::set<uint64_t> claimed;
+    if (answer.seg) {
+      // fields field to field_last of the first segment, and what the later segments merged into it hold in the word
+      auto first = std::lower_bound(active.begin(), active.end(), uint64_t(answer.elem));
+      if (first == active.end() || *first != answer.elem || size_t(active.end() - first) <= answer.joined) {
+        problem = what + printed(" names segment %u and %u after it, which the store does not write", answer.elem, answer.joined);
+        return false;
+      }
+      for (unsigned f = answer.field; f <= answer.field_last; f++) claimed.insert(uint64_t(answer.elem) * 8 + f);
+      for (unsigned j = 1; j <= answer.joined; j++)
+        for (const Byte& byte : bytes)
+          if (byte.key / 8 == first[j]) claimed.insert(byte.key);
+    } else if (answer.word) {
+      uint64_t lowest = UINT64_MAX;
+      for (const Byte& byte : bytes)
+        if (write.strb >> byte.lane & 1) {
+          claimed.insert(byte.key);
+          lowest = std::min(lowest, byte.key / 8);
+        }
+      if (claimed.empty() || lowest != answer.elem) {
+        problem = what + printed(" names element %u, the first element in its strobe is %lld", answer.elem,
+                                 claimed.empty() ? -1ll : (long long)lowest);
+        return false;
+      }
+    } else {
+      // a merged write performs consecutive active elements, so masked-off elements are passed over
+      auto first = std::lower_bound(active.begin(), active.end(), uint64_t(answer.elem));
+      if (first == active.end() || *first != answer.elem || size_t(active.end() - first) <= answer.joined) {
+        problem = what + printed(" names element %u and %u after it, which the store does not write", answer.elem, answer.joined);
+        return false;
+      }
+      for (unsigned j = 0; j <= answer.joined; j++) claimed.insert(first[j] * 8 + answer.field);
+    }
+
+    // strobe and data from those elements, the later element's bytes winning
+    uint8_t mask = 0;
+    uint64_t data = 0;
+    uint64_t winner[8] = {};
+    std::set<uint64_t> present;
+    for (const Byte& byte : bytes) {
+      if (!claimed.count(byte.key)) continue;
+      present.insert(byte.key);
+      if ((mask >> byte.lane & 1) && winner[byte.lane] > byte.key) continue;
+      mask |= uint8_t(1u << byte.lane);
+      winner[byte.lane] = byte.key;
+      data = (data & ~(0xffull << (8 * byte.lane))) | (uint64_t(byte.value) << (8 * byte.lane));
+    }
+    for (uint64_t key : claimed)
+      if (!present.count(key)) {
+        problem = what + " names " + element_text(key) + ", which the store does not write in that word";
+        return false;
+      }
+    if (mask != write.strb) {
+      problem = what + printed(": strobe %02x, its elements write %02x", write.strb, mask);
+      return false;
+    }
+    for (unsigned lane = 0; lane < 8; lane++)
+      if ((mask >> lane & 1) && uint8_t(data >> (8 * lane)) != uint8_t(write.data >> (8 * lane))) {
+        problem = what + printed(": data %016llx, its elements give %016llx", (unsigned long long)write.data, (unsigned long long)data);
+        return false;
+      }
+
+    // once each, and in element order within the word
+    std::set<uint64_t>& written = done[write.addr];
+    for (uint64_t key : claimed)
+      if (!written.insert(key).second) {
+        problem = what + " writes " + element_text(key) + " a second time";
+        return false;
+      }
+    auto previous = last_key.find(write.addr);
+    if (previous != last_key.end() && *claimed.begin() < previous->second) {
+      problem = what + " comes after a write of " + element_text(previous->second) + " to that word";
+      return false;
+    }
+    last_key[write.addr] = *claimed.rbegin();
+    for (uint64_t key : claimed) {
+      auto it = span.find(key / 8);
+      if (it == span.end())
+        span[key / 8] = {write.cycle, write.cycle};
+      else
+        it->second = {std::min(it->second.first, write.cycle), std::max(it->second.second, write.cycle)};
+    }
+  }
+  for (auto& word : words)
+    for (const Byte& byte : word.second)
+      if (!done[word.first].count(byte.key)) {
+        problem = printed("word %#llx: ", (unsigned long long)word.first) + element_text(byte.key) + " never written";
+        return false;
+      }
+  return true;
 }
 
 void StoreWatch::check(const Expected& expected) {
+  if (!expected.dump && store_answers_bound) {
+    // the store's writes are granted by its result and carry one issue queue entry, which a younger store can
+    // share only after that result; every entry among the writes granted so far is tried, oldest first
+    size_t granted = 0;
+    while (granted < performed_.size() && performed_[granted].cycle <= expected.cycle) granted++;
+    std::vector<unsigned> entries;
+    for (size_t i = 0; i < granted; i++)
+      if (std::find(entries.begin(), entries.end(), performed_answers_[i].iq) == entries.end()) entries.push_back(performed_answers_[i].iq);
+    std::map<uint64_t, std::pair<uint64_t, uint64_t>> span;
+    std::string problem, first_problem;
+    std::vector<size_t> group;
+    bool solved = false;
+    if (expected.writes.empty()) {
+      solved = true;
+    } else if (entries.empty()) {
+      solved = check_exact(expected, group, span, first_problem);
+    }
+    for (unsigned entry : entries) {
+      if (solved) break;
+      group.clear();
+      for (size_t i = 0; i < granted; i++)
+        if (performed_answers_[i].iq == entry) group.push_back(i);
+      solved = check_exact(expected, group, span, problem);
+      if (!solved) first_problem += (first_problem.empty() ? "" : "; ") + printed("issue queue entry %u: ", entry) + problem;
+    }
+    if (!solved) {
+      mismatch(expected, "%s", first_problem.c_str());
+      return;
+    }
+    for (size_t k = group.size(); k-- > 0;) {
+      performed_.erase(performed_.begin() + group[k]);
+      performed_answers_.erase(performed_answers_.begin() + group[k]);
+    }
+    bool ordered = field(expected.insn, 27, 26) == 3;
+    if (ordered) {
+      uint64_t latest = 0, latest_element = 0;
+      for (auto& entry : span) {
+        if (entry.second.first < latest) {
+          fail("store %08x (rs1 %#llx, result at cycle %llu): ordered scatter: element %llu taken at cycle %llu, before element %llu "
+               "at cycle %llu",
+               expected.insn, (unsigned long long)expected.rs1, (unsigned long long)expected.cycle, (unsigned long long)entry.first,
+               (unsigned long long)entry.second.first, (unsigned long long)latest_element, (unsigned long long)latest);
+          order_failures++;
+          break;
+        }
+        if (entry.second.second >= latest) {
+          latest = entry.second.second;
+          latest_element = entry.first;
+        }
+      }
+      ordered_checked++;
+    }
+    stores_checked++;
+    for (auto& write : expected.writes) bytes_checked += write.size;
+    return;
+  }
+  check_values(expected);
+}
+
+// register dumps of the harness: their bytes are not known to the model, so writes are matched by address
+void StoreWatch::check_values(const Expected& expected) {
   struct Byte {
     uint8_t value;
     unsigned element;
@@ -280,6 +536,7 @@ void StoreWatch::check(const Expected& expected) {
     return;
   }
   performed_.erase(performed_.begin(), performed_.begin() + count);
+  performed_answers_.erase(performed_answers_.begin(), performed_answers_.begin() + count);
 
   // ordered scatter: no byte of an element is taken before every earlier element is taken
   if (ordered && !expected.dump) {
@@ -307,6 +564,10 @@ void StoreWatch::check(const Expected& expected) {
 }
 
 void StoreWatch::finish(bool bank_report) {
+  pair_answers();
+  for (unsigned bank = 0; bank < 8; bank++)
+    if (!broken_ && (!responded_[bank].empty() || !answers_[bank].empty()))
+      fail("TCM bank %u: %zu writes and %zu store answers left unpaired", bank, responded_[bank].size(), answers_[bank].size());
   while (!expected_.empty()) {
     Expected entry = std::move(expected_.front());
     expected_.pop_front();
@@ -325,10 +586,11 @@ void StoreWatch::finish(bool bank_report) {
       std::printf("\n");
     }
   }
-  std::printf("store check: %llu stores, %llu bytes, %llu ordered scatters (%llu out of order), %llu TCM writes, %llu not performed\n",
+  std::printf("store check: %llu stores, %llu bytes, %llu ordered scatters (%llu out of order), %llu TCM writes (%llu named by element), "
+              "%llu not performed\n",
               (unsigned long long)stores_checked, (unsigned long long)bytes_checked, (unsigned long long)ordered_checked,
-              (unsigned long long)order_failures,
-              (unsigned long long)writes_seen, (unsigned long long)writes_failed);
+              (unsigned long long)order_failures, (unsigned long long)writes_seen, (unsigned long long)writes_identified,
+              (unsigned long long)writes_failed);
 }
 
 BoundLog::BoundLog(Reference& reference, const std::string& path) : ref_(reference) {
@@ -380,4 +642,26 @@ void aly_tcm_watch_response(int bank, int write, int err) {
 
 void aly_tcm_watch_wait(int bank) {
   if (tb::watch) tb::watch->waiting(unsigned(bank));
+}
+
+void aly_store_watch_grant(int, int, int) {}
+
+// a netlist build has no store unit to bind to, and its stores are then matched by address and value
+void aly_store_watch_register() { tb::store_answers_bound = true; }
+
+void aly_store_watch_answer(int bank, int err, int dropped, int iq, int elem, int joined, int field, int field_last, int flags,
+                            int size, long long addr) {
+  tb::StoreAnswer answer{};
+  answer.err = err != 0;
+  answer.dropped = dropped != 0;
+  answer.iq = unsigned(iq);
+  answer.elem = unsigned(elem);
+  answer.joined = unsigned(joined);
+  answer.field = unsigned(field);
+  answer.field_last = unsigned(field_last);
+  answer.word = flags & 1;
+  answer.seg = flags >> 1 & 1;
+  answer.size = unsigned(size);
+  answer.addr = uint64_t(addr);
+  if (tb::watch) tb::watch->answer(unsigned(bank), answer);
 }

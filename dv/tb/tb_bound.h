@@ -3,6 +3,8 @@
 #include <deque>
 #include <functional>
 #include <map>
+#include <string>
+#include <vector>
 
 #include "Valy_vpu.h"
 #include "tb_ref.h"
@@ -18,6 +20,24 @@ struct BankWrite {
   uint64_t data;
   uint8_t strb;
   bool err = false;
+};
+
+extern bool store_answers_bound;
+
+// the store unit's answer to one TCM write, with the elements the write performs
+struct StoreAnswer {
+  uint64_t cycle;
+  bool err;
+  bool dropped;
+  unsigned iq;
+  unsigned elem;
+  unsigned joined;
+  unsigned field;
+  unsigned field_last;
+  bool word;        // a whole word of a unit-stride group
+  bool seg;         // fields of one segment
+  unsigned size;
+  uint64_t addr;
 };
 
 // instructions between issue and result in program order, as the coprocessor port shows them; ids can
@@ -55,10 +75,12 @@ class StoreWatch {
   void grant(unsigned bank, bool write, unsigned word, uint64_t data, uint8_t strb);
   void response(unsigned bank, bool write, bool err);
   void waiting(unsigned bank);
+  void answer(unsigned bank, const StoreAnswer& answer);
 
   bool enabled = true;
   std::function<void(uint64_t word_addr)> on_grant;   // every vector-side grant, reads included
   uint64_t stores_checked = 0, bytes_checked = 0, ordered_checked = 0, order_failures = 0, writes_seen = 0, writes_failed = 0;
+  uint64_t writes_identified = 0;
   uint64_t bank_waits[8][8] = {};   // vector request not taken, by bank and cycle mod 8
 
  private:
@@ -70,13 +92,24 @@ class StoreWatch {
     std::vector<MemWrite> writes;
     std::vector<unsigned> places;   // each write's place among all the model's writes of the store
   };
+  struct Identified {
+    BankWrite write;
+    StoreAnswer answer;
+  };
   void check(const Expected& expected);
+  void check_values(const Expected& expected);
+  bool check_exact(const Expected& expected, const std::vector<size_t>& group, std::map<uint64_t, std::pair<uint64_t, uint64_t>>& span,
+                   std::string& problem);
+  void pair_answers();
   void mismatch(const Expected& expected, const char* format, ...) __attribute__((format(printf, 3, 4)));
 
   Reference& ref_;
   PortOrder order_;
   std::deque<BankWrite> pending_[8];
+  std::deque<BankWrite> responded_[8];
+  std::deque<StoreAnswer> answers_[8];
   std::deque<BankWrite> performed_;
+  std::deque<StoreAnswer> performed_answers_;   // beside performed_, one each
   std::deque<Expected> expected_;
   bool broken_ = false;
 };

@@ -24,7 +24,13 @@ void Reference::start(const aly::ModelConfig& settings, const SparseMemory& imag
     std::memcpy(write.bytes, bytes, 64);
     vreg_writes.push_back(write);
   };
-  observer.on_mem_write = [this](uint64_t addr, unsigned size, uint64_t data) { mem_writes.push_back({addr, size, data}); };
+  observer.on_mem_element = [this](uint64_t element, unsigned field) {
+    next_element_ = element;
+    next_field_ = field;
+  };
+  observer.on_mem_write = [this](uint64_t addr, unsigned size, uint64_t data) {
+    mem_writes.push_back({addr, size, data, next_element_, next_field_});
+  };
   model_->set_observer(observer);
   started_ = true;
 }

@@ -9,6 +9,8 @@ struct MemWrite {
   uint64_t addr;
   unsigned size;
   uint64_t data;
+  uint64_t element = 0;
+  unsigned field = 0;
 };
 
 struct VregWrite {
@@ -52,6 +54,8 @@ class Reference {
   bool started_ = false;
   aly::Model* model_ = nullptr;
   SparseMemory pending_;   // writes before the model starts
+  uint64_t next_element_ = 0;
+  unsigned next_field_ = 0;
   std::vector<uint64_t> pending_ecc_;
 };
 
