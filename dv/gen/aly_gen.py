@@ -18,6 +18,7 @@ L2_SLVERR = 0x20000000
 L2_DECERR = 0x21000000
 L2_HANG = 0x22000000
 WDOG_BUDGET = 65536
+TRAFFIC_RATES = (0.02, 0.05, 0.1)
 
 ALL_CLASSES = [
     "int", "fixed", "mask", "mem", "vtype", "vstart", "illegal", "misalign", "pmp", "ecc",
@@ -720,6 +721,8 @@ class Program:
         if "axi" in self.classes:
             # a strided AXI store of 512 elements, one write at a time, can outlast the reset budget
             emit(f"  .ascii \"wdog_budget {WDOG_BUDGET}\\n\"")
+        # subordinate traffic of every burst kind beside the program, at a rate of its own
+        emit(f"  .ascii \"traffic_rate {self.rng.choice(TRAFFIC_RATES)}\\n\"")
         emit("")
         return "\n".join(out)
 

@@ -40,6 +40,7 @@ struct ProgramConfig {
   std::vector<std::pair<uint64_t, uint64_t>> read_once;
   uint64_t max_cycles = 0;
   int traffic = -1;
+  double traffic_rate = -1;               // chance per idle cycle that the subordinate traffic starts a transfer
   int latency_min = -1, latency_max = -1;
   unsigned watchdog = 0;                  // the first access faults of the program are watchdog aborts to be timed
   unsigned min_reads = 0, min_writes = 0; // AXI transactions the program must have in flight at some point
@@ -115,6 +116,8 @@ ProgramConfig parse_config(const ElfImage& image) {
       uint64_t count = 1;
       words >> name >> count;
       config.witness.push_back({name, count});
+    } else if (key == "traffic_rate") {
+      words >> config.traffic_rate;
     } else if (key == "wdog_budget") {
       std::string value;
       words >> value;
@@ -384,6 +387,7 @@ int main(int argc, char** argv) {
   bool traffic_wanted = options.traffic && config.traffic != 0;
   sub.traffic = false;
   sub.saturate = options.saturate;
+  if (config.traffic_rate >= 0) sub.traffic_probability = config.traffic_rate;
   StoreWatch store_watch(reference);
   BoundLog bound_log(reference, options.bound);
   store_watch.on_grant = [&sub](uint64_t word_addr) { sub.vector_grant(word_addr); };
@@ -745,6 +749,11 @@ int main(int argc, char** argv) {
   }
 
   store_watch.finish(options.saturate);
+  if (core.done() && !sub.hung) sub.compare_scratch();
+  if (sub.bursts_by_kind[0] + sub.bursts_by_kind[1] + sub.bursts_by_kind[2])
+    std::printf("subordinate traffic: %llu INCR, %llu WRAP and %llu FIXED bursts, %llu of them narrow\n",
+                (unsigned long long)sub.bursts_by_kind[1], (unsigned long long)sub.bursts_by_kind[2],
+                (unsigned long long)sub.bursts_by_kind[0], (unsigned long long)sub.narrow_bursts);
   top->final();
   if (log) std::fclose(log);
   std::printf(

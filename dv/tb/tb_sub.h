@@ -27,12 +27,18 @@ struct SubTransfer {
   uint64_t addr = 0;
   unsigned beats = 1;
   unsigned size = 3;
+  unsigned burst = 1;                   // 0 FIXED, 1 INCR, 2 WRAP
   std::vector<uint64_t> data;           // one per beat, in the 64-bit lane
   std::vector<uint8_t> strb;            // one per beat
   std::vector<int> expect;              // expected response per beat (write: first entry), -1 not checked
   uint64_t queued_at = 0;
   std::function<void(const SubTransfer&, const std::vector<uint64_t>&, const std::vector<int>&)> done;
 };
+
+// address of one beat of an AXI burst
+uint64_t sub_beat_addr(const SubTransfer& transfer, unsigned beat);
+// byte lanes of one beat on the 64-bit bus
+uint8_t sub_beat_lanes(const SubTransfer& transfer, unsigned beat);
 
 // AXI manager driving the subordinate port: harness loads and dumps, scalar core accesses to the TCM and
 // random DMA traffic into a scratch range that the programs leave alone
@@ -66,6 +72,9 @@ class SubDriver {
   uint64_t transfers_done = 0;
   uint64_t worst_wait = 0;
   uint64_t slverr_responses = 0;   // beats since the last reset
+  uint64_t bursts_by_kind[3] = {}, narrow_bursts = 0;
+  // the scratch range in the TCM against what the random traffic wrote there
+  void compare_scratch();
   bool hung = false;
   std::function<void(RegisterAccess)> registers;   // the harness's APB manager
 
