@@ -32,6 +32,9 @@ struct ModelConfig {
   uint64_t pmp_addr[8] = {};
   uint8_t priv = 3;
   bool posted_writes = false;
+  // write bursts of unit-stride stores to AXI: 0 for one burst per element group, N for runs of
+  // consecutive words cut into bursts of N beats of 16 bytes
+  unsigned axi_burst_beats = 0;
   // legality of the ISA simulator: every OP-V instruction but vset{i}vl{i} is illegal
   // with vstart != 0, and vmv<nr>r.v is illegal while vill is set
   bool spike_legality = false;

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <unordered_map>
 
 #include "aly_model_impl.h"
@@ -173,10 +174,66 @@ void Model::Impl::exec_load_store(bool store) {
 
   uint8_t misaligned = store ? kCauseStoreMisaligned : kCauseLoadMisaligned;
   uint8_t access = store ? kCauseStoreAccess : kCauseLoadAccess;
+
+  // a unit-stride store to AXI moves in bursts of up to 8 beats of 16 bytes over runs of consecutive words;
+  // a burst that fails anywhere faults at its first active element, and earlier bursts are performed
+  int64_t burst_fault = -1;
+  uint64_t burst_fault_byte = 0;
+  if (store && merged && nf == 1 && unanswered.empty()) {
+    auto axi_error = [&](uint64_t addr) {
+      RegionKind kind = region_of(addr);
+      return kind == RegionKind::kAxiSlverr || kind == RegionKind::kAxiDecerr || kind == RegionKind::kAxiHang;
+    };
+    unsigned beats = config.axi_burst_beats;
+    uint64_t per_group = 32 / bytes;
+    uint64_t previous_word = 0, run_block = 0, group = 0;
+    int64_t burst_first = -1;
+    bool have_word = false;
+    for (uint64_t i = vstart; i < evl && burst_fault < 0; ++i) {
+      if (!is_active(i)) continue;
+      uint64_t addr = address(i, 0);
+      if (addr % bytes || (addr >> kPaWidth) != 0 || !pmp_allows(addr, bytes, store)) break;
+      for (uint64_t word = addr & ~7ull; word < addr + bytes; word += 8) {
+        if (region_of(word) == RegionKind::kTcm) {
+          have_word = false;
+          continue;
+        }
+        if (beats == 0) {
+          if (!have_word || i / per_group != group || (word >> 12) != (previous_word >> 12)) burst_first = static_cast<int64_t>(i);
+          group = i / per_group;
+        } else if (have_word && word == previous_word) {
+          // the same word again, from an element that straddles it
+        } else if (!have_word || word != previous_word + 8 || (word >> 12) != (previous_word >> 12) ||
+                   (word >> 4) - run_block >= beats) {
+          run_block = word >> 4;
+          burst_first = static_cast<int64_t>(i);
+        }
+        have_word = true;
+        previous_word = word;
+        uint64_t low = std::max(word, addr), high = std::min(word + 8, addr + bytes);
+        for (uint64_t b = low; b < high && burst_fault < 0; ++b)
+          if (axi_error(b)) {
+            burst_fault = burst_first;
+            burst_fault_byte = b;
+          }
+      }
+    }
+  }
+
   for (uint64_t i = vstart; i < evl; ++i) {
     if (abort_at >= 0 && i >= static_cast<uint64_t>(abort_at)) {
       vstart = i;
       throw Trap{access, 0};
+    }
+    if (burst_fault >= 0 && i == static_cast<uint64_t>(burst_fault)) {
+      // a target that never answers leaves the port in quarantine, and tval names the hung byte so that the
+      // harness can tell a watchdog abort (tval 0) from a timeout
+      vstart = i;
+      if (region_of(burst_fault_byte) == RegionKind::kAxiHang) {
+        unanswered.insert(region_at(burst_fault_byte)->base);
+        throw Trap{access, burst_fault_byte};
+      }
+      throw Trap{access, address(i, 0)};
     }
     if (!is_active(i)) continue;
     if (track_ecc && !merged) {

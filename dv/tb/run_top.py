@@ -30,6 +30,10 @@ SPARSE_SPANS = {
     10: "vssseg2e16 LMUL 4 vl 128", 11: "vlseg4e8 LMUL 2 vl 128", 12: "vsseg4e8 LMUL 2 vl 128",
     13: "vlse8 SEW 8 LMUL 8 vl 512, first and last active",
 }
+MARKER_AXI = 0x4158
+AXI_SPANS = {
+    0: "baseline span", 1: "vle64 of 512 bytes from the L2 model, latency 20", 2: "vse64 of 512 bytes to the L2 model, latency 20",
+}
 VECTOR_CSRS = {0x008, 0x009, 0x00A, 0x00F, 0xC20, 0xC21, 0xC22}
 SPIKE_CAUSES = {
     "trap_illegal_instruction": 2,
@@ -323,13 +327,16 @@ def reduction_cycles(output):
 
 
 def sparse_cycles(output):
-    """Cycles of masked accesses with only their last element active, as masked_sparse_cycles reports them."""
+    """Cycles that programs report by marker: masked_sparse_cycles and axi_burst_cycles."""
     lines = []
     for match in re.finditer(r"program marker (\d+)", output):
         value = int(match.group(1))
         if value >> 48 == MARKER_SPARSE:
             span = (value >> 32) & 0xFFFF
             lines.append(f"{SPARSE_SPANS.get(span, span)}: {value & 0xFFFFFFFF} cycles")
+        elif value >> 48 == MARKER_AXI:
+            span = (value >> 32) & 0xFFFF
+            lines.append(f"{AXI_SPANS.get(span, span)}: {value & 0xFFFFFFFF} cycles")
     return lines
 
 
@@ -400,7 +407,7 @@ def execute(test, args):
     reductions = reduction_cycles(output) or sparse_cycles(output)
     if reductions:
         summary = reductions + summary
-    elif test.name in ("fred_cycles", "masked_sparse_cycles"):
+    elif test.name in ("fred_cycles", "masked_sparse_cycles", "axi_burst_cycles"):
         passed = False
         summary.insert(0, "no cycle counts reported")
     if utilization:

@@ -52,3 +52,5 @@ spike-check: $(TB_TOP_BIN)
 -include dv/tb/bound.mk
 
 -include dv/tb/matvec.mk
+
+-include dv/tb/axi.mk

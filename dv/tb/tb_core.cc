@@ -1,5 +1,8 @@
 #include "tb_core.h"
 
+#include <algorithm>
+#include <set>
+
 #include "tb_decode.h"
 #include "tb_ecc.h"
 #include "tb_tcm.h"
@@ -52,6 +55,7 @@ aly::ModelConfig Core::model_config() const {
   }
   config.priv = priv_;
   config.regions = ref_.config.regions;
+  config.axi_burst_beats = ref_.config.axi_burst_beats;
   return config;
 }
 
@@ -311,8 +315,17 @@ void Core::on_result(Entry& entry, const aly::Result& dut) {
     drop_from(0);
     restore(entry.checkpoint);
     trap(dut.cause, dut.tval, entry.pc);
-    if (!l2_.written.empty()) fail("%zu AXI bytes written by flushed instructions", l2_.written.size());
+    // the OKAY beats of a write burst that failed elsewhere may have been performed, so the model takes them
+    size_t stray = 0;
+    for (auto& byte : l2_.written) {
+      if (std::find(l2_.failed_bursts.begin(), l2_.failed_bursts.end(), byte.burst) != l2_.failed_bursts.end())
+        ref_.write8(byte.addr, byte.data);
+      else
+        stray++;
+    }
+    if (stray) fail("%zu AXI bytes written by flushed instructions", stray);
     l2_.written.clear();
+    l2_.failed_bursts.clear();
     queue_dump(false, settings.fault_memory_check && dut.cause >= 4 && dut.cause <= 7);
     return;
   }
@@ -386,6 +399,7 @@ void Core::check_program_result(Entry& entry, const aly::Result& dut) {
   // AXI writes of this instruction, exactly once each, in element order for ordered scatters
   bool ordered = opcode == 0x27 && field(entry.insn, 27, 26) == 3;
   size_t cursor = 0;
+  std::set<uint64_t> bursts;
   for (auto& write : ref_.mem_writes) {
     if (in_tcm(write.addr)) continue;
     for (unsigned i = 0; i < write.size; i++) {
@@ -405,10 +419,19 @@ void Core::check_program_result(Entry& entry, const aly::Result& dut) {
       if (l2_.written[found].data != value)
         fail("pc %#llx insn %08x: AXI byte %#llx written %02x, model %02x", (unsigned long long)entry.pc, entry.insn,
              (unsigned long long)addr, l2_.written[found].data, value);
+      bursts.insert(l2_.written[found].burst);
       l2_.written.erase(l2_.written.begin() + found);
       cursor = found;
     }
   }
+
+  // a burst that carries the instruction's bytes sets no strobe for a byte of an inactive element
+  for (auto& byte : l2_.written)
+    if (bursts.count(byte.burst)) {
+      fail("pc %#llx insn %08x: AXI byte %#llx written %02x in a burst of the instruction, but no active element writes it",
+           (unsigned long long)entry.pc, entry.insn, (unsigned long long)byte.addr, byte.data);
+      break;
+    }
 }
 
 // harness sequences: state dumps at faults and at the end, memory compares

@@ -50,6 +50,11 @@ void L2Model::release_hang(uint64_t addr) {
         (region.kind == L2Kind::kHang || region.kind == L2Kind::kHangData)) {
       region.kind = L2Kind::kSlverr;
       note("hung AXI target at %#llx released", (unsigned long long)region.base);
+      for (auto& burst : writes_)
+        if (!burst.data_done && burst.addr >= region.base && burst.addr < region.base + region.size) {
+          burst.released = true;
+          burst.held_beat = true;
+        }
       return;
     }
   fail("no hung AXI target at %#llx to release", (unsigned long long)addr);
@@ -57,6 +62,7 @@ void L2Model::release_hang(uint64_t addr) {
 
 void L2Model::reset() {
   hung_issued.clear();
+  failed_bursts.clear();
   read_counts_.clear();
   reads_.clear();
   writes_.clear();
@@ -65,8 +71,35 @@ void L2Model::reset() {
   r_valid_ = b_valid_ = false;
 }
 
+void L2Model::check_expected(const char* channel, std::deque<Request>& expected, uint64_t addr, unsigned len, unsigned size) {
+  bool inside = false;
+  for (auto& [base, bytes] : expect_windows) inside |= addr >= base && addr < base + bytes;
+  if (!inside) return;
+  if (expected.empty()) {
+    fail("axi %s %#llx len %u size %u: no further request expected in the window", channel, (unsigned long long)addr, len, size);
+    return;
+  }
+  Request next = expected.front();
+  expected.pop_front();
+  if (next.addr != addr || next.len != len || next.size != size)
+    fail("axi %s %#llx len %u size %u, expected %#llx len %u size %u", channel, (unsigned long long)addr, len, size,
+         (unsigned long long)next.addr, next.len, next.size);
+}
+
+void L2Model::check_expected_left() {
+  if (!expect_ar.empty())
+    fail("axi AR %#llx len %u size %u expected but never sent (%zu left)", (unsigned long long)expect_ar.front().addr,
+         expect_ar.front().len, expect_ar.front().size, expect_ar.size());
+  if (!expect_aw.empty())
+    fail("axi AW %#llx len %u size %u expected but never sent (%zu left)", (unsigned long long)expect_aw.front().addr,
+         expect_aw.front().len, expect_aw.front().size, expect_aw.size());
+}
+
 void L2Model::check_request(const char* channel, uint64_t addr, unsigned len, unsigned size, unsigned burst) {
   if (size > 4) fail("axi %s: size %u wider than the 128-bit bus", channel, size);
+
+  // unit-stride runs move in bursts of at most 8 beats of 16 bytes, the other forms in single transfers
+  if (size == 4 ? len > 7 : len != 0) fail("axi %s at %#llx: len %u with size %u", channel, (unsigned long long)addr, len, size);
   if (burst != 1 && !(burst == 0 && len == 0)) fail("axi %s: burst type %u with len %u", channel, burst, len);
   uint64_t bytes = 1ull << size;
   uint64_t last = (addr & ~(bytes - 1)) + uint64_t(len) * bytes + bytes - 1;
@@ -176,6 +209,7 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     burst.id = top->o_maxi_arid;
     burst.due = cycle + rng_.range(settings.latency_min, settings.latency_max);
     check_request("AR", burst.addr, burst.len, burst.size, burst.burst);
+    check_expected("AR", expect_ar, burst.addr, burst.len, burst.size);
     note("axi AR %#llx len %u size %u", (unsigned long long)burst.addr, burst.len, burst.size);
     reads_.push_back(burst);
     if (kind_at(burst.addr) == L2Kind::kHang || kind_at(burst.addr) == L2Kind::kHangData) hung_issued.push_back(burst.addr);
@@ -202,6 +236,7 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     if (burst.after_error) posted_bursts++;
     if (close_pending_) error_open_ = close_pending_ = false;
     check_request("AW", burst.addr, burst.len, burst.size, burst.burst);
+    check_expected("AW", expect_aw, burst.addr, burst.len, burst.size);
     note("axi AW %#llx len %u size %u", (unsigned long long)burst.addr, burst.len, burst.size);
     if (kind_at(burst.addr) == L2Kind::kHang || kind_at(burst.addr) == L2Kind::kHangData) hung_issued.push_back(burst.addr);
     writes_.push_back(burst);
@@ -228,6 +263,13 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
       for (unsigned lane = 0; lane < 16; lane++)
         if ((strb >> lane & 1) && (lane < first || lane >= low + bytes))
           fail("axi W strobe lane %u outside the beat at %#llx size %u", lane, (unsigned long long)addr, target->size);
+      // an abandoned burst is finished with its held beat and then beats without strobes
+      if (target->released) {
+        if (target->held_beat)
+          target->held_beat = false;
+        else if (strb)
+          fail("axi W beat %u of an abandoned burst at %#llx has strobes %04x", target->beat, (unsigned long long)target->addr, strb);
+      }
       bool last = target->beat == target->len;
       if (bool(top->o_maxi_wlast) != last) fail("axi WLAST %d on beat %u of len %u", top->o_maxi_wlast, target->beat, target->len);
       int resp = resp_of(addr);
@@ -266,6 +308,7 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     Burst failed = writes_.front();
     writes_.pop_front();
     b_valid_ = false;
+    if (failed.resp != RESP_OKAY) failed_bursts.push_back(failed.serial);
     if (failed.resp != RESP_OKAY && posted) {
       error_open_ = true;
       for (auto& burst : writes_)

@@ -64,6 +64,20 @@ class L2Model {
   std::vector<std::pair<uint64_t, uint64_t>> read_once;
   unsigned max_reads = 0;
   unsigned max_writes = 0;
+
+  // address requests expected in a window, in order, each channel on its own; every request in the window
+  // must be the next one listed
+  struct Request {
+    uint64_t addr;
+    unsigned len;
+    unsigned size;
+  };
+  std::vector<std::pair<uint64_t, uint64_t>> expect_windows;
+  std::deque<Request> expect_ar, expect_aw;
+  void check_expected_left();
+
+  // write bursts answered with an error, whose OKAY beats the target may still have performed
+  std::vector<uint64_t> failed_bursts;
   uint64_t beats_read = 0;
   uint64_t beats_written = 0;
   bool idle() const { return reads_.empty() && writes_.empty(); }
@@ -81,9 +95,12 @@ class L2Model {
     bool data_done = false;
     uint64_t serial = 0;
     bool after_error = false;
+    bool released = false;    // its target hung and answered late; the manager has abandoned it
+    bool held_beat = false;   // the one beat after the release that may still carry data
   };
   static uint64_t beat_addr(const Burst& burst, unsigned beat);
   void check_request(const char* channel, uint64_t addr, unsigned len, unsigned size, unsigned burst);
+  void check_expected(const char* channel, std::deque<Request>& expected, uint64_t addr, unsigned len, unsigned size);
   int resp_of(uint64_t addr) const;
 
   SparseMemory& memory_;

@@ -40,7 +40,10 @@ struct ProgramConfig {
   std::vector<std::pair<uint64_t, uint64_t>> read_once;
   uint64_t max_cycles = 0;
   int traffic = -1;
-  double traffic_rate = -1;               // chance per idle cycle that the subordinate traffic starts a transfer
+  double traffic_rate = -1;
+  unsigned axi_burst_beats = AXI_BURST_BEATS;   // the write bursts the reference model expects
+  std::vector<std::pair<uint64_t, uint64_t>> expect_windows;   // AXI requests there must be those listed, in order
+  std::deque<L2Model::Request> expect_ar, expect_aw;               // chance per idle cycle that the subordinate traffic starts a transfer
   int latency_min = -1, latency_max = -1;
   unsigned watchdog = 0;                  // the first access faults of the program are watchdog aborts to be timed
   unsigned min_reads = 0, min_writes = 0; // AXI transactions the program must have in flight at some point
@@ -116,6 +119,18 @@ ProgramConfig parse_config(const ElfImage& image) {
       uint64_t count = 1;
       words >> name >> count;
       config.witness.push_back({name, count});
+    } else if (key == "axi_window") {
+      std::string base, size;
+      words >> base >> size;
+      config.expect_windows.push_back({std::stoull(base, nullptr, 0), std::stoull(size, nullptr, 0)});
+    } else if (key == "ar" || key == "aw") {
+      std::string addr;
+      L2Model::Request request{};
+      words >> addr >> request.len >> request.size;
+      request.addr = std::stoull(addr, nullptr, 0);
+      (key == "ar" ? config.expect_ar : config.expect_aw).push_back(request);
+    } else if (key == "axi_burst_beats") {
+      words >> config.axi_burst_beats;
     } else if (key == "traffic_rate") {
       words >> config.traffic_rate;
     } else if (key == "wdog_budget") {
@@ -368,6 +383,7 @@ int main(int argc, char** argv) {
   Apb apb(rng);
   Core core(memory, sub, l2, reference, rng);
   reference.config.tcm_base = TCM_BASE;
+  reference.config.axi_burst_beats = config.axi_burst_beats;
   for (auto& region : config.regions) {
     l2.add_region(region);
     aly::RegionKind kind = region.kind == L2Kind::kSlverr ? aly::RegionKind::kAxiSlverr
@@ -376,6 +392,9 @@ int main(int argc, char** argv) {
     reference.config.regions.push_back({region.base, region.size, kind});
   }
   l2.read_once = config.read_once;
+  l2.expect_windows = config.expect_windows;
+  l2.expect_ar = config.expect_ar;
+  l2.expect_aw = config.expect_aw;
   if (config.latency_min >= 0) {
     l2.settings.latency_min = config.latency_min;
     l2.settings.latency_max = config.latency_max;
@@ -710,6 +729,7 @@ int main(int argc, char** argv) {
       fail("port event %s seen %llu times, expected at least %llu", name.c_str(), (unsigned long long)it->second,
            (unsigned long long)count);
   }
+  if (core.done()) l2.check_expected_left();
   if (sub.armed_left()) fail("%zu subordinate transfers armed by the program never started", sub.armed_left());
   if (config.mirror_edge) {
     std::printf("pmp mirror: %llu vector memory issues in the first cycle after the setup time\n",
