@@ -3,8 +3,7 @@
 # spike: no
 # cycles of a 512-byte unit-stride load and store to the L2 model, which answers 20 cycles after each read
 # address and after the last beat of each write, and never stalls a channel; make test-axi-cycles prints
-# them. Each figure is the counter span
-# around one access less the same span around no instruction
+# them. Each figure is the counter span around one access less the same span around no instruction
 #include "tb.inc"
 
   .equ CYCLE_LO, 0x0c0
