@@ -1,7 +1,9 @@
 # classes: int,mem,stride
+# spike: no
 # long strided TCM loads and stores whose length steps past a fixed watchdog budget, so some abort lands
 # after the last element is performed and the access completes without a trap; each access is followed
-# by a run of TCM loads and stores that takes every window tag, and all must match the reference model
+# by a run of TCM loads and stores that takes every window tag, and all must match the reference model.
+# The watchdog aborts TCM accesses, which Spike does not model, so the program does not run there
 #include "tb.inc"
 
 # TCM loads and stores on every window tag
