@@ -215,6 +215,22 @@ void test_faults() {
   r = env.run(mem(true, 1, kStride, true, 2, 1, 32, 6), kTcm + 0x48, 4);
   expect(!r.exc, "consecutive narrow elements filling the word merge and need no read");
   env.model->clear_ecc_errors();
+
+  // a unit-stride AXI store failing on the fourth beat of its second 8-beat burst, or of its sixth element group
+  for (unsigned beats : {8u, 0u}) {
+    aly::ModelConfig burst_config;
+    burst_config.regions.push_back({0x800c00b0, 0x10, aly::RegionKind::kAxiSlverr});
+    burst_config.axi_burst_beats = beats;
+    Env burst(burst_config);
+    burst.vset(64, 3, 64);
+    for (unsigned i = 0; i < 64; ++i) burst.set(8, i, 64, 0x1000 + i);
+    r = burst.run(vse(64, 8), 0x800c0000);
+    uint64_t first = beats ? 16 : 20;
+    expect(r.exc && r.cause == 7 && r.vstart == first && r.tval == 0x800c0000 + 8 * first,
+           beats ? "failing store burst faults at its first element" : "failing element group faults at its first element");
+    expect(burst.load(0x800c0000 + 8 * (first - 1), 8) == 0x1000 + first - 1 && burst.load(0x800c0000 + 8 * first, 8) == 0,
+           "store bursts before the failing one written");
+  }
 }
 
 void test_quarantine() {
