@@ -32,6 +32,9 @@ struct ModelConfig {
   uint64_t pmp_addr[8] = {};
   uint8_t priv = 3;
   bool posted_writes = false;
+  // write bursts of unit-stride stores to AXI: 0 for one burst per element group, N for runs of
+  // consecutive words cut into bursts of N beats of 16 bytes
+  unsigned axi_burst_beats = 0;
   // legality of the ISA simulator: every OP-V instruction but vset{i}vl{i} is illegal
   // with vstart != 0, and vmv<nr>r.v is illegal while vill is set
   bool spike_legality = false;
@@ -59,12 +62,14 @@ struct Result {
   uint64_t tval = 0;
 };
 
-// on_mem_write fires per element as it is performed, fields in order inside a segment;
+// on_mem_write fires per element as it is performed, fields in order inside a segment, and
+// on_mem_element just before it with that write's element and field;
 // on_vreg_write fires after the instruction or its fault, once per register holding at
 // least one written element, in ascending order, with the whole register
 struct Observer {
   std::function<void(int vreg, const uint8_t* bytes)> on_vreg_write;
   std::function<void(uint64_t addr, unsigned size, uint64_t data)> on_mem_write;
+  std::function<void(uint64_t element, unsigned field)> on_mem_element;
 };
 
 class Model {

@@ -40,6 +40,10 @@ struct ProgramConfig {
   std::vector<std::pair<uint64_t, uint64_t>> read_once;
   uint64_t max_cycles = 0;
   int traffic = -1;
+  double traffic_rate = -1;
+  unsigned axi_burst_beats = AXI_BURST_BEATS;   // the write bursts the reference model expects
+  std::vector<std::pair<uint64_t, uint64_t>> expect_windows;   // AXI requests there must be those listed, in order
+  std::deque<L2Model::Request> expect_ar, expect_aw;               // chance per idle cycle that the subordinate traffic starts a transfer
   int latency_min = -1, latency_max = -1;
   unsigned watchdog = 0;                  // the first access faults of the program are watchdog aborts to be timed
   unsigned min_reads = 0, min_writes = 0; // AXI transactions the program must have in flight at some point
@@ -115,6 +119,20 @@ ProgramConfig parse_config(const ElfImage& image) {
       uint64_t count = 1;
       words >> name >> count;
       config.witness.push_back({name, count});
+    } else if (key == "axi_window") {
+      std::string base, size;
+      words >> base >> size;
+      config.expect_windows.push_back({std::stoull(base, nullptr, 0), std::stoull(size, nullptr, 0)});
+    } else if (key == "ar" || key == "aw") {
+      std::string addr;
+      L2Model::Request request{};
+      words >> addr >> request.len >> request.size;
+      request.addr = std::stoull(addr, nullptr, 0);
+      (key == "ar" ? config.expect_ar : config.expect_aw).push_back(request);
+    } else if (key == "axi_burst_beats") {
+      words >> config.axi_burst_beats;
+    } else if (key == "traffic_rate") {
+      words >> config.traffic_rate;
     } else if (key == "wdog_budget") {
       std::string value;
       words >> value;
@@ -130,6 +148,8 @@ constexpr uint32_t CTRL_POSTED_WRITES = 0x1;
 constexpr uint32_t APB_IRQ_STATUS = 0x00C;
 constexpr uint32_t APB_IRQ_ENABLE = 0x010;
 constexpr uint32_t APB_WDOG_BUDGET = 0x014;
+constexpr uint32_t APB_AXI_TIMEOUT = 0x018;
+constexpr uint32_t AXI_TIMEOUT_RESET = 1024;
 constexpr uint32_t IRQ_BITS = 0x3f;
 constexpr uint32_t IRQ_ENABLE_RESET = 0x7;
 constexpr uint32_t WDOG_BUDGET_RESET = 4096;
@@ -156,6 +176,7 @@ class Apb {
     active_ = false;
     queue_.clear();
     wdog_budget = WDOG_BUDGET_RESET;
+    axi_timeout = AXI_TIMEOUT_RESET;
     irq_enable = IRQ_ENABLE_RESET;
     ctrl = CTRL_RESET;
   }
@@ -228,6 +249,7 @@ class Apb {
   uint64_t done = 0;
   bool idle() const { return !active_ && queue_.empty(); }
   uint32_t wdog_budget = WDOG_BUDGET_RESET;
+  uint32_t axi_timeout = AXI_TIMEOUT_RESET;
   uint32_t irq_enable = IRQ_ENABLE_RESET;
   uint32_t ctrl = CTRL_RESET;
   uint64_t irq_checks = 0;
@@ -251,6 +273,9 @@ class Apb {
     if ((addr & ~3u) == APB_WDOG_BUDGET)
       for (unsigned i = 0; i < 4; i++)
         if (strb >> i & 1) wdog_budget = (wdog_budget & ~(0xffu << (8 * i))) | (data & (0xffu << (8 * i)));
+    if ((addr & ~3u) == APB_AXI_TIMEOUT)
+      for (unsigned i = 0; i < 4; i++)
+        if (strb >> i & 1) axi_timeout = (axi_timeout & ~(0xffu << (8 * i))) | (data & (0xffu << (8 * i)));
     if (on_write) on_write(addr & ~3u);
   }
   Rng& rng_;
@@ -358,6 +383,7 @@ int main(int argc, char** argv) {
   Apb apb(rng);
   Core core(memory, sub, l2, reference, rng);
   reference.config.tcm_base = TCM_BASE;
+  reference.config.axi_burst_beats = config.axi_burst_beats;
   for (auto& region : config.regions) {
     l2.add_region(region);
     aly::RegionKind kind = region.kind == L2Kind::kSlverr ? aly::RegionKind::kAxiSlverr
@@ -366,6 +392,9 @@ int main(int argc, char** argv) {
     reference.config.regions.push_back({region.base, region.size, kind});
   }
   l2.read_once = config.read_once;
+  l2.expect_windows = config.expect_windows;
+  l2.expect_ar = config.expect_ar;
+  l2.expect_aw = config.expect_aw;
   if (config.latency_min >= 0) {
     l2.settings.latency_min = config.latency_min;
     l2.settings.latency_max = config.latency_max;
@@ -377,6 +406,7 @@ int main(int argc, char** argv) {
   bool traffic_wanted = options.traffic && config.traffic != 0;
   sub.traffic = false;
   sub.saturate = options.saturate;
+  if (config.traffic_rate >= 0) sub.traffic_probability = config.traffic_rate;
   StoreWatch store_watch(reference);
   BoundLog bound_log(reference, options.bound);
   store_watch.on_grant = [&sub](uint64_t word_addr) { sub.vector_grant(word_addr); };
@@ -464,6 +494,8 @@ int main(int argc, char** argv) {
     if (addr == APB_ERRCNT + 4 * ERRCNT_ECC_CORRECTED) corrected_base = ecc_corrected_reads();
     if (addr == APB_ERRCNT + 4 * ERRCNT_ECC_UNCORRECTED) uncorrected_base = ecc_uncorrected_reads();
     if (addr == APB_ERRCNT + 4 * ERRCNT_SUBORDINATE) sub.slverr_responses = 0;
+    if (addr == APB_WDOG_BUDGET) core.wdog_budget = apb.wdog_budget;
+    if (addr == APB_AXI_TIMEOUT) core.axi_timeout = apb.axi_timeout;
   };
 
   while (true) {
@@ -616,6 +648,8 @@ int main(int argc, char** argv) {
       sub.reset();
       apb.reset();
       core.vpu_reset();
+      core.wdog_budget = WDOG_BUDGET_RESET;
+      core.axi_timeout = AXI_TIMEOUT_RESET;
       store_watch.reset();
       reference.reset();
       ecc_clear();
@@ -695,6 +729,7 @@ int main(int argc, char** argv) {
       fail("port event %s seen %llu times, expected at least %llu", name.c_str(), (unsigned long long)it->second,
            (unsigned long long)count);
   }
+  if (core.done()) l2.check_expected_left();
   if (sub.armed_left()) fail("%zu subordinate transfers armed by the program never started", sub.armed_left());
   if (config.mirror_edge) {
     std::printf("pmp mirror: %llu vector memory issues in the first cycle after the setup time\n",
@@ -734,6 +769,11 @@ int main(int argc, char** argv) {
   }
 
   store_watch.finish(options.saturate);
+  if (core.done() && !sub.hung) sub.compare_scratch();
+  if (sub.bursts_by_kind[0] + sub.bursts_by_kind[1] + sub.bursts_by_kind[2])
+    std::printf("subordinate traffic: %llu INCR, %llu WRAP and %llu FIXED bursts, %llu of them narrow\n",
+                (unsigned long long)sub.bursts_by_kind[1], (unsigned long long)sub.bursts_by_kind[2],
+                (unsigned long long)sub.bursts_by_kind[0], (unsigned long long)sub.narrow_bursts);
   top->final();
   if (log) std::fclose(log);
   std::printf(
