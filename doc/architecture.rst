@@ -305,8 +305,10 @@ bank at most once. A store merges the fields of a segment into each word before 
 write. A load word counts on the hold-buffer entry of the group's first field, and
 the load unit writes each field of the word into the entry of that field, so the
 group's fields are written back one register group after another once all its words
-have returned. A group of eight fields fills the eight-entry hold buffer, and its
-walk starts only when the group before it has been written. A word below EEW 64 is
+have returned. The hold buffer has 16 entries, one per field op, so a group of up
+to eight fields and the group after it fit together, and the next group's field ops
+and walk run while the words of the group before it return and its fields are
+written. A word below EEW 64 is
 checked per 4-byte half, which no PMP boundary splits, so a fault is found at the
 first field of the failing half. A fault stops the access at that field. The fields
 before it in the same segment are performed, and vstart is the segment index. On AXI

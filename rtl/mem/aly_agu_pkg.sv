@@ -5,7 +5,7 @@ package aly_agu_pkg;
   localparam int unsigned AGU_SLOTS = 4;
   localparam int unsigned OPQ_DEPTH = 8;
   localparam int unsigned OPQ_PTR_W = $clog2(OPQ_DEPTH);
-  localparam int unsigned HOLD_DEPTH = 8;
+  localparam int unsigned HOLD_DEPTH = 16;
   localparam int unsigned HOLD_IDX_W = $clog2(HOLD_DEPTH);
   localparam int unsigned IQ_DEPTH = 8;
   localparam int unsigned IQ_IDX_W = $clog2(IQ_DEPTH);

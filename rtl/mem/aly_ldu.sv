@@ -59,6 +59,7 @@ module aly_ldu
     // completion
     input  logic       [   WINDOW-1:0]               i_mem_clear,
     input  mem_fault_t [ IQ_DEPTH-1:0]               i_iq_fault,
+    input  logic       [ IQ_DEPTH-1:0]               i_iq_fof,
     output logic       [RSP_PORTS-1:0]               o_load_rsp,
     output logic       [RSP_PORTS-1:0]               o_load_fault,
     output mem_fault_t [RSP_PORTS-1:0]               o_load_fault_info,
@@ -390,11 +391,11 @@ module aly_ldu
       for (int unsigned p = 0; p < RSP_PORTS; p++) begin
         logic [HOLD_IDX_W-1:0] d;
         d = HOLD_IDX_W'(h) - rsp_r[p].meta.hold;
-        seg_hit[h][p] = rsp_r[p].valid && rsp_r[p].meta.seg && d >= rsp_r[p].meta.field &&
-            d <= rsp_r[p].meta.field_last;
+        seg_hit[h][p] = rsp_r[p].valid && rsp_r[p].meta.seg &&
+            d >= HOLD_IDX_W'(rsp_r[p].meta.field) && d <= HOLD_IDX_W'(rsp_r[p].meta.field_last);
         for (int unsigned i = 0; i < 8; i++) begin
           case (hold_r[h].eew)
-            SEW8:    seg_field[h][p][8*i+:8] = turned[p][8*h+:8];
+            SEW8:    seg_field[h][p][8*i+:8] = turned[p][8*(h%8)+:8];
             SEW16:   seg_field[h][p][8*i+:8] = turned[p][16*(h%4)+8*(i%2)+:8];
             SEW32:   seg_field[h][p][8*i+:8] = turned[p][32*(h%2)+8*(i%4)+:8];
             default: seg_field[h][p][8*i+:8] = turned[p][8*i+:8];
@@ -466,9 +467,21 @@ module aly_ldu
     chunk_ready = chunk_ready && found;
   end
 
+  // A load that traps is done at its first skipped EG, because every later EG of it is skipped
+  // too, and one skip a cycle through a second group would take the fault report past its bound.
+  // Its remaining EGs are then skipped by this flag, not by the fault record, whose queue entry
+  // can be reused once the load completes. A fault-only-first load that trims keeps its done at
+  // its last EG, since nothing flushes the EGs it leaves.
+  logic                     skipping_r;
+  logic                     head_trap;
+
+  assign head_trap = head_fault && (!i_iq_fof[head.iq] || head_fault_elem == '0 ||
+      i_iq_fault[head.iq].src == FSRC_WATCHDOG);
+
   always_comb begin
     head_complete = chunk_ready;
-    head_skip     = head_fault && {head_fault_elem, head_fault_field} <= {head.op_elem, head.field};
+    head_skip     = skipping_r ||
+        (head_fault && {head_fault_elem, head_fault_field} <= {head.op_elem, head.field});
     for (int unsigned p = 0; p < MAX_ELEMS_EG; p++) begin
       head_en[p] = head.en[p] && (!head_fault ||
           {head.bit0_elem + VL_W'(p), head.field} < {head_fault_elem, head_fault_field});
@@ -491,8 +504,19 @@ module aly_ldu
       !(hold_pop && hold_head_r[HOLD_IDX_W-1:0] == i_abort_hold);
 
   // an aborted load whose EGs have all left ends here
-  assign o_hold_done = (hold_pop && head.last) || (i_abort_close && !abort_open);
+  assign o_hold_done = (hold_pop && !skipping_r && (head.last || (head_skip && head_trap))) ||
+      (i_abort_close && !abort_open);
   assign o_hold_done_iq = i_abort_close ? i_abort_iq : head.iq;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      skipping_r <= 1'b0;
+    end else if (hold_pop && head.last) begin
+      skipping_r <= 1'b0;
+    end else if (hold_pop && head_skip && head_trap) begin
+      skipping_r <= 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     hold_data_r <= merged;
@@ -574,6 +598,9 @@ module aly_ldu
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_ld_fire && (i_ld_push[0].valid || i_ld_push[1].valid || i_ld_push[2].valid ||
       i_ld_push[3].valid) |-> o_ld_ok);
+  skip_one_load_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    skipping_r && hold_pop |-> !o_wr.valid && !(o_hold_done && !i_abort_close));
   write_held_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     o_wr.valid && !i_wr_gnt |=> o_wr.valid && $stable(

@@ -90,7 +90,10 @@ module aly_lsu
   logic       [ VL_W-1:0] stu_abort_elem;
   logic       [      2:0] stu_abort_field;
 
-  // queue head and its completion
+  // queue entries, the head and its completion
+  lsu_iq_t    [IQ_DEPTH-1:0] iq_entries;
+  logic       [IQ_DEPTH-1:0] iq_entry_valid;
+  logic       [IQ_DEPTH-1:0] iq_fof;
   lsu_iq_t                head;
   logic                   head_valid;
   logic                   head_complete;
@@ -168,7 +171,7 @@ module aly_lsu
       logic [2:0] hi;
       lo          = beat.slot[k].addr[2:0];
       hi          = beat.slot[k].addr_end[2:0];
-      seg_turn[k] = {3'd0, lo - ((seg_hold + beat.slot[k].field) << beat.eew)};
+      seg_turn[k] = {3'd0, lo - 3'((seg_hold + beat.slot[k].field) << beat.eew)};
       seg_size[k] = 3'd3;
       if (lo[2] == hi[2]) seg_size[k] = 3'd2;
       if (lo[2:1] == hi[2:1]) seg_size[k] = 3'd1;
@@ -297,6 +300,7 @@ module aly_lsu
       .i_r              (i_r),
       .i_mem_clear      (i_mem_clear),
       .i_iq_fault       (iq_fault),
+      .i_iq_fof         (iq_fof),
       .o_load_rsp       (load_rsp),
       .o_load_fault     (load_fault),
       .o_load_fault_info(load_fault_info),
@@ -435,6 +439,8 @@ module aly_lsu
       .i_abort_vstart (abort_vstart),
       .i_ordered      (tag_ordered),
       .o_ordered      (iq_ordered),
+      .o_entries      (iq_entries),
+      .o_entry_valid  (iq_entry_valid),
       .o_head         (head),
       .o_head_valid   (head_valid),
       .o_head_idx     (iq_head),
@@ -463,9 +469,11 @@ module aly_lsu
       .i_tail            (iq_tail),
       .i_abort_go        (abort_early),
       .i_abort_in_iq     (abort_in_iq),
+      .i_abort_tag       (abort_tag),
       .i_abort_store     (abort_store),
       .i_abort_vstart    (abort_vstart),
-      .i_head            (head),
+      .i_entries         (iq_entries),
+      .i_entry_valid     (iq_entry_valid),
       .i_head_idx        (iq_head),
       .i_stu_abort_valid (stu_abort_valid),
       .i_stu_abort_elem  (stu_abort_elem),
@@ -474,6 +482,12 @@ module aly_lsu
   );
 
   assign head_fault = iq_fault[iq_head];
+
+  always_comb begin
+    for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
+      iq_fof[i] = iq_entries[i].fof;
+    end
+  end
 
   always_comb begin
     for (int unsigned i = 0; i < IQ_DEPTH; i++) begin

@@ -28,13 +28,15 @@ module aly_lsu_fault
     // watchdog abort of the head
     input logic                i_abort_go,
     input logic                i_abort_in_iq,
+    input logic [   TAG_W-1:0] i_abort_tag,
     input logic                i_abort_store,
     input logic [    VL_W-1:0] i_abort_vstart,
-    // the head's bookkeeping fields are not all needed here
+    // the entries' bookkeeping fields are not all needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    input lsu_iq_t             i_head,
+    input lsu_iq_t [IQ_DEPTH-1:0] i_entries,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [IQ_IDX_W-1:0] i_head_idx,
+    input logic    [IQ_DEPTH-1:0] i_entry_valid,
+    input logic    [IQ_IDX_W-1:0] i_head_idx,
     input logic                i_stu_abort_valid,
     input logic [    VL_W-1:0] i_stu_abort_elem,
     input logic [         2:0] i_stu_abort_field,
@@ -43,33 +45,46 @@ module aly_lsu_fault
     output mem_fault_t [IQ_DEPTH-1:0] o_fault
 );
 
-  // one candidate per bank, two AXI reads, two AXI writes and the abort
-  localparam int unsigned CANDS = TCM_BANKS + 5;
+  // one candidate per bank, two AXI reads and two AXI writes, then the abort of the entry
+  localparam int unsigned CANDS = TCM_BANKS + 4;
   localparam int unsigned ORDER_W = VL_W + 3;
 
   mem_fault_t [IQ_DEPTH-1:0] fault_r;
   mem_fault_t [IQ_DEPTH-1:0] fault_nxt;
 
-  // the fault an abort records: the first element not sent, or the first store element held back
-  mem_fault_t abort_fault;
+  // The fault an abort records: the first element not sent, or the first store element held back.
+  // It is formed for every entry and enabled for the head alone, so that no path goes from the
+  // head pointer through an entry read into the ordering below.
+  mem_fault_t [IQ_DEPTH-1:0] abort_fault;
+  logic       [IQ_DEPTH-1:0] abort_valid;
+  logic                      abort_in_iq;
 
   always_comb begin
-    logic [VL_W-1:0] elem;
-    logic [     2:0] field;
-    elem  = i_head.cursor;
-    field = i_head.cursor_field;
-    if (i_head.store && i_stu_abort_valid &&
-        (i_head.agu_done || {i_stu_abort_elem, i_stu_abort_field} < {elem, field})) begin
-      elem  = i_stu_abort_elem;
-      field = i_stu_abort_field;
+    abort_in_iq = 1'b0;
+    for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
+      abort_in_iq = abort_in_iq || (i_head_idx == IQ_IDX_W'(i) && i_entry_valid[i] &&
+          i_entries[i].tag == i_abort_tag);
     end
-    abort_fault = '0;
-    abort_fault.valid = i_abort_go && i_abort_in_iq &&
-        (!i_head.agu_done || (i_head.store && i_stu_abort_valid));
-    abort_fault.cause = i_head.store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
-    abort_fault.src = FSRC_WATCHDOG;
-    abort_fault.elem  = elem;
-    abort_fault.field = field;
+    for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
+      logic [VL_W-1:0] elem;
+      logic [     2:0] field;
+      elem  = i_entries[i].cursor;
+      field = i_entries[i].cursor_field;
+      if (i_entries[i].store && i_stu_abort_valid &&
+          (i_entries[i].agu_done || {i_stu_abort_elem, i_stu_abort_field} < {elem, field})) begin
+        elem  = i_stu_abort_elem;
+        field = i_stu_abort_field;
+      end
+      abort_fault[i] = '0;
+      abort_fault[i].valid = i_abort_go && i_head_idx == IQ_IDX_W'(i) && i_entry_valid[i] &&
+          i_entries[i].tag == i_abort_tag &&
+          (!i_entries[i].agu_done || (i_entries[i].store && i_stu_abort_valid));
+      abort_fault[i].cause = i_entries[i].store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+      abort_fault[i].src = FSRC_WATCHDOG;
+      abort_fault[i].elem = elem;
+      abort_fault[i].field = field;
+      abort_valid[i] = abort_fault[i].valid;
+    end
   end
 
   // candidates
@@ -96,9 +111,6 @@ module aly_lsu_fault
       cand_iq[TCM_BANKS+2+p]    = i_store_fault_iq[TCM_BANKS+p];
       cand[TCM_BANKS+2+p]       = i_store_fault_info[TCM_BANKS+p];
     end
-    cand_valid[CANDS-1] = abort_fault.valid;
-    cand_iq[CANDS-1]    = i_head_idx;
-    cand[CANDS-1]       = abort_fault;
     for (int unsigned c = 0; c < CANDS; c++) begin
       cand_order[c] = {cand[c].elem, cand[c].field};
     end
@@ -145,12 +157,28 @@ module aly_lsu_fault
   assign agu_record = i_take && i_check.fault && (!i_alloc || !i_full);
   assign agu_alloc  = i_take && i_alloc && !i_full;
 
+  // the abort of each entry against the shared candidates and the beat's slots
+  logic [IQ_DEPTH-1:0][  CANDS-1:0] abort_before;
+  logic [IQ_DEPTH-1:0][AGU_SLOTS-1:0] slot_before_abort;
+
+  always_comb begin
+    for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
+      logic [ORDER_W-1:0] order;
+      order = {abort_fault[i].elem, abort_fault[i].field};
+      for (int unsigned c = 0; c < CANDS; c++) abort_before[i][c] = order < cand_order[c];
+      for (int unsigned k = 0; k < AGU_SLOTS; k++) slot_before_abort[i][k] = slot_order[k] < order;
+    end
+  end
+
   always_comb begin
     for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
       logic       [  CANDS-1:0] mine;
       logic       [  CANDS-1:0] win;
       logic       [  CANDS-1:0] before_base;
       logic       [ORDER_W-1:0] base_order;
+      logic                     mine_abort;
+      logic                     win_abort;
+      logic                     abort_before_base;
       logic                     take_cand;
       mem_fault_t               best;
       mem_fault_t               base;
@@ -161,17 +189,24 @@ module aly_lsu_fault
         mine[c]        = cand_valid[c] && cand_iq[c] == IQ_IDX_W'(i);
         before_base[c] = cand_order[c] < base_order;
       end
+      mine_abort        = abort_fault[i].valid;
+      abort_before_base = {abort_fault[i].elem, abort_fault[i].field} < base_order;
+
+      // the abort comes last among equal elements
       best = '0;
       for (int unsigned c = 0; c < CANDS; c++) begin
-        win[c] = mine[c] && &(~mine | cand_before[c]);
+        win[c] = mine[c] && &(~mine | cand_before[c]) && !(mine_abort && abort_before[i][c]);
         if (win[c]) best = best | cand[c];
       end
-      best.valid     = |mine;
-      take_cand      = |mine && (!base.valid || |(win & before_base));
+      win_abort = mine_abort && &(~mine | abort_before[i]);
+      if (win_abort) best = best | abort_fault[i];
+      best.valid     = |mine || mine_abort;
+      take_cand      = (|mine || mine_abort) &&
+          (!base.valid || |(win & before_base) || (win_abort && abort_before_base));
       other_fault[i] = take_cand ? best : base;
       for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
-        slot_first[i][k] = take_cand ? |(win & slot_before_cand[k]) :
-            !base.valid || slot_order[k] < base_order;
+        slot_first[i][k] = take_cand ? |(win & slot_before_cand[k]) ||
+            (win_abort && slot_before_abort[i][k]) : !base.valid || slot_order[k] < base_order;
       end
     end
   end
@@ -192,7 +227,7 @@ module aly_lsu_fault
       if (agu_record && i_beat_iq == IQ_IDX_W'(i) && slot_first[i][i_check.fault_slot]) begin
         fault_nxt[i] = agu_fault;
       end
-      if (i_abort_go && !i_abort_in_iq && i_tail == IQ_IDX_W'(i)) begin
+      if (i_abort_go && !abort_in_iq && i_tail == IQ_IDX_W'(i)) begin
         fault_nxt[i]       = '0;
         fault_nxt[i].valid = 1'b1;
         fault_nxt[i].cause = i_abort_store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
@@ -219,8 +254,11 @@ module aly_lsu_fault
     (!fault_r[i_beat_iq].valid ||
      {fault_nxt[i_beat_iq].elem, fault_nxt[i_beat_iq].field} <=
      {fault_r[i_beat_iq].elem, fault_r[i_beat_iq].field} ||
-     (i_abort_go && !i_abort_in_iq)));
+     (i_abort_go && !abort_in_iq)));
   abort_on_head_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_fault.valid |-> i_abort_go);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    abort_valid != '0 |-> i_abort_go && $onehot(abort_valid) && i_abort_in_iq);
+  abort_in_iq_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_in_iq == i_abort_in_iq);
 
 endmodule

@@ -53,6 +53,10 @@ module aly_lsu_iq
     input  logic [  WINDOW-1:0] i_ordered,
     output logic [IQ_DEPTH-1:0] o_ordered,
 
+    // entries, for the abort's fault record
+    output lsu_iq_t [IQ_DEPTH-1:0] o_entries,
+    output logic    [IQ_DEPTH-1:0] o_entry_valid,
+
     // head and its completion
     output lsu_iq_t             o_head,
     output logic                o_head_valid,
@@ -72,6 +76,8 @@ module aly_lsu_iq
   logic    [  IQ_IDX_W-1:0]            cur_iq_r;
   logic    [HOLD_IDX_W-1:0]            cur_hold_r;
   logic    [  IQ_DEPTH-1:0][READS_W-1:0] reads_r;
+  logic    [  IQ_DEPTH-1:0][  CNT_W-1:0] finished_r;
+  logic    [  IQ_DEPTH-1:0]              drained;
 
   logic [IQ_IDX_W:0] iq_count;
 
@@ -108,12 +114,36 @@ module aly_lsu_iq
     end
   end
 
+  // The store unit's finished counts are registered before they are taken off the outstanding
+  // count, because its sum of bank answers does not fit the cycle in front of the subtraction. A
+  // store is drained when the two registers are equal, in the cycle it was before.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      finished_r <= '0;
+    end else begin
+      finished_r <= i_finished;
+    end
+  end
+
+  // a load that traps is done at its first skipped EG, and it completes once its reads are back,
+  // so a later instruction on its queue entry never counts them; an aborted load is flushed
+  logic [IQ_DEPTH-1:0] reads_idle;
+
+  always_comb begin
+    for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
+      drained[i]    = iq_r[i].outstanding == finished_r[i];
+      reads_idle[i] = reads_r[i] == '0 || iq_r[i].aborted;
+    end
+  end
+
   // head
+  assign o_entries       = iq_r;
+  assign o_entry_valid   = iq_valid_r;
   assign o_head_idx      = iq_head_r[IQ_IDX_W-1:0];
   assign o_head          = iq_r[o_head_idx];
   assign o_head_valid    = iq_valid_r[o_head_idx];
   assign o_head_complete = o_head_valid && o_head.agu_done &&
-      (o_head.store ? o_head.outstanding == '0 : o_head.load_done);
+      (o_head.store ? drained[o_head_idx] : o_head.load_done && reads_idle[o_head_idx]);
 
   // reads in flight per load, and the responses of this cycle
   logic [IQ_DEPTH-1:0][READS_W-1:0] returned;
@@ -165,13 +195,35 @@ module aly_lsu_iq
       reads_r <= '0;
     end else begin
       for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
-        logic [READS_W-1:0] reads;
-        reads = reads_r[i] - returned[i];
-        if (i_fire && o_alloc && iq_tail_r[IQ_IDX_W-1:0] == IQ_IDX_W'(i)) reads = '0;
-        if (i_fire && !i_beat.store && o_beat_iq == IQ_IDX_W'(i)) begin
-          reads = reads + READS_W'(i_go_count);
-        end
-        reads_r[i] <= reads;
+        logic [READS_W-1:0] kept;
+        logic               fresh;
+        logic               added;
+        kept  = reads_r[i] - returned[i];
+        fresh = i_fire && o_alloc && iq_tail_r[IQ_IDX_W-1:0] == IQ_IDX_W'(i);
+        added = i_fire && !i_beat.store && o_beat_iq == IQ_IDX_W'(i);
+        if (fresh) reads_r[i] <= added ? READS_W'(i_go_count) : '0;
+        else reads_r[i] <= added ? kept + READS_W'(i_go_count) : kept;
+      end
+    end
+  end
+
+  // outstanding store elements, every sum from registers and the beat, the fire picks one
+  logic [IQ_DEPTH-1:0][CNT_W-1:0] outstanding_nxt;
+
+  always_comb begin
+    for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
+      logic [CNT_W-1:0] kept;
+      logic [CNT_W-1:0] fresh_kept;
+      logic             fresh;
+      logic             added;
+      kept       = iq_r[i].outstanding - finished_r[i];
+      fresh_kept = '0 - finished_r[i];
+      fresh      = i_fire && o_alloc && iq_tail_r[IQ_IDX_W-1:0] == IQ_IDX_W'(i);
+      added      = i_fire && i_beat.store && o_beat_iq == IQ_IDX_W'(i);
+      if (fresh) outstanding_nxt[i] = added ? fresh_kept + CNT_W'(i_go_count) : fresh_kept;
+      else outstanding_nxt[i] = added ? kept + CNT_W'(i_go_count) : kept;
+      if (i_abort_go && !i_abort_in_iq && o_head_idx == IQ_IDX_W'(i)) begin
+        outstanding_nxt[i] = fresh_kept;
       end
     end
   end
@@ -189,7 +241,6 @@ module aly_lsu_iq
         next.load_done    = 1'b0;
         next.aborted      = 1'b0;
         next.checked      = 1'b0;
-        next.outstanding  = '0;
         next.cursor       = i_alloc_vstart;
         next.cursor_field = '0;
         next.unsure       = '0;
@@ -197,7 +248,6 @@ module aly_lsu_iq
       end
       if (i_fire && o_beat_iq == IQ_IDX_W'(i)) begin
         if (i_go_axi != '0) next.axi = 1'b1;
-        if (i_beat.store) next.outstanding = next.outstanding + CNT_W'(i_go_count);
         if ((i_beat.op_last && i_beat.beat_last) || i_stop) next.agu_done = 1'b1;
         if (beat_any) begin
           next.cursor       = beat_end;
@@ -211,7 +261,6 @@ module aly_lsu_iq
           next.fof          = 1'b0;
           next.load_done    = 1'b1;
           next.checked      = 1'b0;
-          next.outstanding  = '0;
           next.cursor       = i_abort_vstart;
           next.cursor_field = '0;
           next.unsure       = '0;
@@ -225,7 +274,7 @@ module aly_lsu_iq
       if (i_unsure && i_unsure_iq == IQ_IDX_W'(i)) begin
         next.unsure = next.unsure + (VL_W + 1)'(i_unsure_count);
       end
-      next.outstanding = next.outstanding - i_finished[i];
+      next.outstanding = outstanding_nxt[i];
       iq_r[i] <= next;
     end
   end
@@ -279,7 +328,7 @@ module aly_lsu_iq
     i_fire && !o_alloc |-> iq_valid_r[cur_iq_r] && iq_r[cur_iq_r].tag == i_beat.tag);
   outstanding_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_head_valid |-> o_head.outstanding >= i_finished[o_head_idx]);
+    o_head_valid |-> o_head.outstanding >= finished_r[o_head_idx]);
   valid_count_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     $countones(iq_valid_r) == 32'(iq_count));
@@ -299,6 +348,9 @@ module aly_lsu_iq
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     o_head_complete |-> !o_empty);
   for (genvar i = 0; i < IQ_DEPTH; i++) begin : g_entry_a
+    finished_owned_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      finished_r[i] != '0 |-> iq_valid_r[i] && iq_r[i].store && iq_r[i].outstanding >= finished_r[i]);
     check_after_reads_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       o_check_valid && check_pick[i] |-> iq_r[i].agu_done && reads_r[i] == returned[i] &&
