@@ -348,6 +348,59 @@ ordering section. Younger load elements that overlap a word in the
 store data queue wait until that store has entered its bank queue, and each bank
 queue keeps program order per word. There is no store-to-load forwarding.
 
+Indexed access budget
+~~~~~~~~~~~~~~~~~~~~~
+
+An indexed access of n active elements wholly in TCM retires within
+ceil(8n/7) + 20 cycles of its issue on the coprocessor port, where n counts every
+active element moved (s x nf for a segment access of s active segments). The
+fixed part of that budget is spent as follows by a one-element gather
+(vluxei64.v at SEW 64, vl = 1), measured on the top-level harness with the
+subordinate port taking its slot on every bank (``make test-bound``). Cycle 0 is
+the issue handshake, and each row gives the cycle in which the step happens. A
+request that meets the subordinate slot of its bank waits one more cycle in its
+bank queue.
+
+.. list-table:: One-element gather, issue to retire
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - Issue handshake on the coprocessor port
+   * - 4
+     - Window entry allocated, after the instruction buffer, the commit, decode and the legality checks
+   * - 6
+     - EG op issued to the memory pipeline
+   * - 7
+     - Index EG read from the register file, op captured by the address generator
+   * - 8
+     - Address generator stage 1 sets up the first active element
+   * - 9
+     - Stage 1 builds the beat
+   * - 10
+     - Stage 2 checks PMP, alignment and range and routes the element to the TCM
+   * - 11
+     - Stage 3 hands the beat over, a hold-buffer entry is allocated and the request enters its bank queue
+   * - 12
+     - Bank request granted, SRAM read
+   * - 14
+     - SECDED decode registered in the bank
+   * - 15
+     - Response register of the load unit
+   * - 16
+     - Realignment register, write on register-file write port 1
+   * - 17
+     - Load done recorded in the memory instruction queue
+   * - 18
+     - Completion reported to the window
+   * - 19
+     - Retire
+   * - 20
+     - Result message on the coprocessor port
+
+.. the one-element scatter, stage by stage, follows here
+
 Traps and flush
 ---------------
 
