@@ -1,7 +1,11 @@
 #!/usr/bin/env python3
 """Indexed-access bound harness: generates gather and scatter programs, runs them with the subordinate
 port in every bank slot, and prints the worst issue-to-retire latency of every class against
-ceil(8n/7) + 20 cycles, where n counts every active element moved (s x nf for s active segments)."""
+ceil(8n/7) + 20 cycles, where n counts every active element moved (s x nf for s active segments).
+
+The CI set measures every class at its largest n, at every n from 1 to 16 that its field count
+allows, and at the variant of its worst case in the last full sweep (--worst). The full sweep adds a
+sparse mask at a random group size and vl, and a last-element-only mask for one-field classes."""
 
 import argparse
 import concurrent.futures
@@ -13,6 +17,7 @@ import subprocess
 import sys
 
 SEWS = (8, 16, 32, 64)
+SMALL_N = 16
 EEWS = (8, 16, 32, 64)
 LMULS = (0.125, 0.25, 0.5, 1, 2, 4, 8)
 PATTERNS = ("one", "word", "bank", "stride", "random")
@@ -59,16 +64,20 @@ def legal_lmuls(sew, eew, nf):
 
 
 class Program:
-    def __init__(self, store, sew, seed, quick):
+    def __init__(self, store, sew, eew, seed, mode, worst):
         self.store = store
         self.sew = sew
+        self.eew = eew
         self.rng = random.Random(seed * 1000003 + sew * 2 + store)
-        self.quick = quick
+        self.mode = mode
+        self.worst = worst
         self.lines = []
         self.expected = []
         self.masks = {}
         self.mask_data = []
+        # drawn first, so a variant named by lmul, vl and mask is the same instruction in every mode
         self.sparse = [self.rng.random() < 0.25 for _ in range(VLEN)]
+        self.rng = random.Random(seed * 1000003 + sew * 2 + store + eew * 64)
 
     def mask_table(self, kind, vl):
         key = (kind, vl)
@@ -131,27 +140,46 @@ class Program:
     def build(self):
         rng = self.rng
         flip = rng.random() < 0.5
-        for eew in EEWS:
-            for nf in range(1, 9):
-                for pattern in PATTERNS:
-                    lmuls = legal_lmuls(self.sew, eew, nf)
-                    if not lmuls:
-                        continue
-                    top = max(lmuls)
-                    vlmax = int(top * VLEN / self.sew)
+        eew = self.eew
+        for nf in range(1, 9):
+            for pattern in PATTERNS:
+                lmuls = legal_lmuls(self.sew, eew, nf)
+                if not lmuls:
+                    continue
+                top = max(lmuls)
+                vlmax = int(top * VLEN / self.sew)
+                flip = not flip
+                done = {(top, vlmax, "full")}
+                self.add(eew, nf, pattern, top, vlmax, "full", flip)
+                if self.mode == "largest":
+                    continue
+
+                # small n: s segments of nf fields for every s x nf up to 16
+                for segments in range(1, min(SMALL_N // nf, vlmax - 1) + 1):
                     flip = not flip
-                    self.add(eew, nf, pattern, top, vlmax, "full", flip)
-                    if self.quick:
-                        continue
-                    lmul = rng.choice(lmuls)
-                    vlmax = int(lmul * VLEN / self.sew)
-                    self.add(eew, nf, pattern, lmul, rng.randint(1, vlmax), "sparse", not flip)
-                    if nf == 1 and pattern in ("bank", "random"):
-                        self.add(eew, nf, pattern, top, int(top * VLEN / self.sew), "last", rng.random() < 0.5)
+                    done.add((top, segments, "full"))
+                    self.add(eew, nf, pattern, top, segments, "full", flip)
+
+                # the worst case of the last full sweep
+                label = class_label(self.store, self.sew, eew, nf, pattern)
+                if label in self.worst:
+                    lmul, vl, mask, ordered = self.worst[label]
+                    if (lmul, vl, mask) not in done and lmul in lmuls and vl <= int(lmul * VLEN / self.sew):
+                        done.add((lmul, vl, mask))
+                        self.add(eew, nf, pattern, lmul, vl, mask, ordered)
+                if self.mode != "full":
+                    continue
+
+                lmul = rng.choice(lmuls)
+                vlmax = int(lmul * VLEN / self.sew)
+                self.add(eew, nf, pattern, lmul, rng.randint(1, vlmax), "sparse", not flip)
+                if nf == 1 and pattern in ("bank", "random"):
+                    self.add(eew, nf, pattern, top, int(top * VLEN / self.sew), "last", rng.random() < 0.5)
 
     def text(self):
         rng = self.rng
-        out = ["# classes: int,mem,idx,mask,mul,perm", f"# {'scatters' if self.store else 'gathers'} at SEW {self.sew}",
+        out = ["# classes: int,mem,idx,mask,mul,perm",
+               f"# {'scatters' if self.store else 'gathers'} at SEW {self.sew}, indices of EEW {self.eew}",
                '#include "tb.inc"', "  tb_start", "  li s1, 0x10000000", f"  li s2, {hex(0x10000000 + STORE_BASE)}",
                "  li a1, 64", "  vsetvli x0, a1, e64, m8, ta, mu", "  vle64.v v8, (s1)"]
         out += self.lines
@@ -166,6 +194,28 @@ class Program:
         return "\n".join(out) + "\n"
 
 
+def class_label(store, sew, eew, nf, pattern):
+    return f"{'scatter' if store else 'gather'} sew {sew} eew {eew} nf {nf} {pattern}"
+
+
+def read_worst(path):
+    """Variant of each class's worst case: label, then lmul L vl V mask M ordered|unordered."""
+    worst = {}
+    if not path:
+        return worst
+    with open(path) as handle:
+        for line in handle:
+            words = line.split("#")[0].split()
+            if not words:
+                continue
+            if len(words) != 15 or words[8] != "lmul" or words[10] != "vl" or words[12] != "mask" or \
+                    words[14] not in ("ordered", "unordered"):
+                raise RuntimeError(f"{path}: unparsed line: {line.strip()}")
+            worst[" ".join(words[:8])] = (float(words[9]) if "." in words[9] else int(words[9]), int(words[11]),
+                                          words[13], words[14] == "ordered")
+    return worst
+
+
 def parse_latencies(path):
     rows = []
     if not os.path.exists(path):
@@ -177,15 +227,15 @@ def parse_latencies(path):
     return rows
 
 
-def run_program(args, store, sew):
-    name = f"bound_{'scatter' if store else 'gather'}_e{sew}"
+def run_program(args, store, sew, eew, worst):
+    name = f"bound_{'scatter' if store else 'gather'}_e{sew}_i{eew}"
     if args.reuse:
         with open(os.path.join(args.build, name + ".json")) as handle:
             expected = json.load(handle)
         with open(os.path.join(args.build, name + ".log")) as handle:
             output = handle.read()
         return (name, expected, parse_latencies(os.path.join(args.build, name + ".lat"))) + outcome(output)
-    program = Program(store, sew, args.seed, args.quick)
+    program = Program(store, sew, eew, args.seed, args.mode, worst)
     program.build()
     source = os.path.join(args.build, name + ".S")
     with open(source, "w") as handle:
@@ -230,8 +280,11 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=600)
-    parser.add_argument("--quick", action="store_true", help="one instruction per class")
-    parser.add_argument("--only", help="gather or scatter, optionally with :SEW")
+    parser.add_argument("--mode", choices=("largest", "ci", "full"), default="full",
+                        help="largest n only; the CI set (largest n, every n to 16, last worst case); or the full sweep")
+    parser.add_argument("--worst", help="file of each class's worst-case variant, replayed by the CI set and the full sweep")
+    parser.add_argument("--write-worst", help="write each class's worst-case variant to this file")
+    parser.add_argument("--only", help="gather or scatter, optionally with :SEW and :EEW")
     parser.add_argument("--reuse", action="store_true", help="report on the programs and logs already in the build folder")
     parser.add_argument("--known", help="file of listed misses: class labels and WCL register checks, one a line")
     parser.add_argument("--write-known", help="write the classes that miss the target, with their worst case, to this file")
@@ -239,10 +292,13 @@ def main():
     os.makedirs(args.build, exist_ok=True)
 
     # the narrow scatters run longest, so they start first
-    programs = [(store, sew) for store in (1, 0) for sew in SEWS]
+    programs = [(store, sew, eew) for store in (1, 0) for sew in SEWS for eew in EEWS]
     if args.only:
-        kind, _, sew = args.only.partition(":")
-        programs = [p for p in programs if p[0] == (kind == "scatter") and (not sew or p[1] == int(sew))]
+        kind, _, rest = args.only.partition(":")
+        sew, _, eew = rest.partition(":")
+        programs = [p for p in programs if p[0] == (kind == "scatter") and (not sew or p[1] == int(sew)) and
+                    (not eew or p[2] == int(eew))]
+    worst_variants = read_worst(args.worst)
 
     # a listed miss is reported as KNOWN and does not fail the run; every other check still does
     known = set()
@@ -254,7 +310,7 @@ def main():
     passed = failed = 0
     classes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_program, args, store, sew) for store, sew in programs]
+        futures = [pool.submit(run_program, args, store, sew, eew, worst_variants) for store, sew, eew in programs]
         for future in concurrent.futures.as_completed(futures):
             name, expected, measured, ok, summary, registers = future.result()
             print(f"{'PASS' if ok else 'FAIL'} {name}: {summary}", flush=True)
@@ -282,6 +338,9 @@ def main():
                 if margin < entry["margin"]:
                     entry.update(margin=margin, n=want["n"], latency=latency, lmul=want["lmul"], vl=want["vl"],
                                  mask=want["mask"], ordered=want["ordered"])
+                if latency - strict_bound(want["n"]) > entry.get("excess", -10 ** 9):
+                    entry.update(excess=latency - strict_bound(want["n"]),
+                                 variant=(want["lmul"], want["vl"], want["mask"], want["ordered"]))
                 entry["worst"] = max(entry["worst"], latency)
             if registers is None:
                 print(f"FAIL {name}: WCL registers not read")
@@ -356,6 +415,15 @@ def main():
                     handle.write(line + "\n")
             for line in misses:
                 handle.write(line + "\n")
+    if args.write_worst:
+        with open(args.write_worst, "w") as handle:
+            handle.write("# variant of each indexed-access bound class's worst case (largest latency over ceil(8n/7) + 20),\n"
+                         "# replayed by make test-bound; written by dv/gen/aly_bound.py --write-worst from make test-bound-full\n")
+            for key in sorted(classes):
+                entry = classes[key]
+                lmul, vl, mask, ordered = entry["variant"]
+                handle.write(f"{class_label(key[0] == 'scatter', *key[1:])}  lmul {lmul} vl {vl} mask {mask} "
+                             f"{'ordered' if ordered else 'unordered'}  # {entry['excess']:+d}\n")
     if known_seen:
         print(f"{known_seen} listed misses seen (known, not counted as failures)")
     print(f"{passed} passed, {failed} failed")
