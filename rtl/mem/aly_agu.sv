@@ -146,29 +146,30 @@ module aly_agu
   // current op and its shape
   // the op record is shared with the other units, the AGU reads its memory fields
   /* verilator lint_off UNUSEDSIGNAL */
-  agu_opq_entry_t            cur;
-  eg_op_t                    op;
+  agu_op_copy_t            cur;
+  eg_op_t                  op;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [EG_W-1:0] op_data;
-  logic           [    63:0] op_addr;
-  logic           [     4:0] op_first_elem;
-  logic                      op_avail;
-  logic           [     1:0] size_log;
-  logic           [     1:0] wide_log;
-  logic           [     2:0] chunk_log;
-  logic                      indexed;
-  logic                      strided;
-  logic                      unit_class;
-  logic           [     2:0] fields;
-  logic           [     4:0] part_elems;
-  logic           [VL_W-1:0] elem_base;
-  logic           [    63:0] size_bytes;
-  logic           [     6:0] seg_bytes;
-  logic                      op_dead;
-  logic                      elem_op;
-  logic                      seg_op;
-  logic                      seg_gather;
-  logic                      empty_op;
+  logic         [EG_W-1:0] cur_index;
+  logic         [EG_W-1:0] op_data;
+  logic         [    63:0] op_addr;
+  logic         [     4:0] op_first_elem;
+  logic                    op_avail;
+  logic         [     1:0] size_log;
+  logic         [     1:0] wide_log;
+  logic         [     2:0] chunk_log;
+  logic                    indexed;
+  logic                    strided;
+  logic                    unit_class;
+  logic         [     2:0] fields;
+  logic         [     4:0] part_elems;
+  logic         [VL_W-1:0] elem_base;
+  logic         [    63:0] size_bytes;
+  logic         [     6:0] seg_bytes;
+  logic                    op_dead;
+  logic                    elem_op;
+  logic                    seg_op;
+  logic                    seg_gather;
+  logic                    empty_op;
 
   assign op = cur.op;
   // the window numbers memory ops by chunk and leaves out chunks without an active element
@@ -374,6 +375,7 @@ module aly_agu
       .o_ptr        (s1_ptr),
       .o_avail      (op_avail),
       .o_cur        (cur),
+      .o_cur_index  (cur_index),
       .o_next_queued(next_queued),
       .o_next_op    (next_queued_op)
   );
@@ -483,7 +485,7 @@ module aly_agu
   always_ff @(posedge i_clk) begin
     if (capture) begin
       // indices come with the first field only
-      if (field_r == '0) index_hold_r <= cur.index;
+      if (field_r == '0) index_hold_r <= cur_index;
     end
   end
 

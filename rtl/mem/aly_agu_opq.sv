@@ -15,7 +15,8 @@ module aly_agu_opq
     output logic           [OPQ_PTR_W-1:0] o_head,
     output logic           [OPQ_PTR_W-1:0] o_ptr,
     output logic                           o_avail,
-    output agu_opq_entry_t                 o_cur,
+    output agu_op_copy_t                   o_cur,
+    output logic           [     EG_W-1:0] o_cur_index,
     output logic                           o_next_queued,
     output eg_op_t                         o_next_op
 );
@@ -28,8 +29,8 @@ module aly_agu_opq
   logic           [   QPTR_W-1:0] ptr_r;
   logic           [   QPTR_W-1:0] ptr_nxt;
 
-  // copies of the entries at the stage 1 pointer and after it
-  agu_opq_entry_t                 cur_r;
+  // copies of the entries at the stage 1 pointer and after it, the index is read in place
+  agu_op_copy_t                   cur_r;
   eg_op_t                         next_r;
 
   assign o_used        = wr_ptr_r - head_r;
@@ -37,20 +38,38 @@ module aly_agu_opq
   assign o_ptr         = ptr_r[OPQ_PTR_W-1:0];
   assign o_avail       = ptr_r != wr_ptr_r;
   assign o_cur         = cur_r;
+  assign o_cur_index   = queue_r[ptr_r[OPQ_PTR_W-1:0]].index;
   assign o_next_queued = o_avail && ptr_r + QPTR_W'(1'b1) != wr_ptr_r;
   assign o_next_op     = next_r;
 
+  // the copy leaves out the index
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic agu_op_copy_t copy_of(agu_opq_entry_t entry);
+    agu_op_copy_t copy;
+    copy.op    = entry.op;
+    copy.data  = entry.data;
+    copy.addr  = entry.addr;
+    copy.first = entry.first;
+    return copy;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // entry as it stands after this cycle's push
-  function automatic agu_opq_entry_t entry_at(logic [QPTR_W-1:0] ptr);
-    agu_opq_entry_t entry;
-    entry = queue_r[ptr[OPQ_PTR_W-1:0]];
-    if (i_push && wr_ptr_r == ptr) entry = i_entry;
-    return entry;
+  function automatic agu_op_copy_t entry_at(logic [QPTR_W-1:0] ptr);
+    agu_op_copy_t copy;
+    copy = copy_of(queue_r[ptr[OPQ_PTR_W-1:0]]);
+    if (i_push && wr_ptr_r == ptr) copy = copy_of(i_entry);
+    return copy;
   endfunction
 
   always_ff @(posedge i_clk) begin
     if (i_push) queue_r[wr_ptr_r[OPQ_PTR_W-1:0]] <= i_entry;
   end
+
+  // the copy the stage 1 pointer should see
+  agu_op_copy_t queued_copy;
+
+  assign queued_copy = copy_of(queue_r[ptr_r[OPQ_PTR_W-1:0]]);
 
   // pointers
   always_comb begin
@@ -86,7 +105,7 @@ module aly_agu_opq
       cur_r  <= entry_at(ptr_r + QPTR_W'(1'b1));
       next_r <= entry_at(ptr_r + QPTR_W'(2'd2)).op;
     end else begin
-      if (i_push && wr_ptr_r == ptr_r) cur_r <= i_entry;
+      if (i_push && wr_ptr_r == ptr_r) cur_r <= copy_of(i_entry);
       if (i_push && wr_ptr_r == ptr_r + QPTR_W'(1'b1)) next_r <= i_entry.op;
     end
   end
@@ -100,7 +119,7 @@ module aly_agu_opq
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_free |-> o_used != '0);
   cur_copy_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_avail |-> cur_r == queue_r[ptr_r[OPQ_PTR_W-1:0]]);
+    o_avail |-> cur_r == queued_copy);
   next_copy_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     o_next_queued |-> next_r == queue_r[OPQ_PTR_W'(ptr_r + QPTR_W'(1'b1))].op);

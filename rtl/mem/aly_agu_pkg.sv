@@ -78,6 +78,14 @@ package aly_agu_pkg;
     logic [4:0]      first;
   } agu_opq_entry_t;
 
+  // registered copy of a queued op for stage 1, the index stays in the queue
+  typedef struct packed {
+    eg_op_t          op;
+    logic [EG_W-1:0] data;
+    logic [63:0]     addr;
+    logic [4:0]      first;
+  } agu_op_copy_t;
+
   // one element, or one word of a unit-stride group, between the AGU stages
   typedef struct packed {
     logic            valid;
