@@ -20,6 +20,8 @@ module aly_agu
     input  logic                                          i_accept,
     input  logic                                          i_kill,
     input  logic       [       TAG_W-1:0]                 i_kill_tag,
+    input  logic                                          i_oldest_valid,
+    input  logic       [       TAG_W-1:0]                 i_oldest_tag,
     output logic                                          o_idle
 );
 
@@ -134,14 +136,20 @@ module aly_agu
   assign capture_entry.addr  = capture_addr;
   assign capture_entry.first = capture_first;
 
-  // an aborted instruction loses every op still here or still to come
+  // an aborted instruction loses every op still here or still to come. The ops already queued
+  // are marked at the kill, and later ones at capture for as long as the instruction is the
+  // oldest, because the window issues none of its ops after it retires and none after a flush
   logic             kill_r;
   logic [TAG_W-1:0] kill_tag_r;
   logic             killing;
   logic [TAG_W-1:0] killing_tag;
+  logic             kill_gone;
+  logic             capture_dead;
 
-  assign killing     = i_kill || kill_r;
-  assign killing_tag = i_kill ? i_kill_tag : kill_tag_r;
+  assign killing      = i_kill || kill_r;
+  assign killing_tag  = i_kill ? i_kill_tag : kill_tag_r;
+  assign kill_gone    = !(i_oldest_valid && i_oldest_tag == kill_tag_r);
+  assign capture_dead = killing && op_r.tag == killing_tag;
 
   // current op and its shape
   // the op record is shared with the other units, the AGU reads its memory fields
@@ -149,6 +157,7 @@ module aly_agu
   agu_op_copy_t            cur;
   eg_op_t                  op;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                    cur_dead;
   logic         [EG_W-1:0] cur_index;
   logic         [EG_W-1:0] op_data;
   logic         [    63:0] op_addr;
@@ -190,7 +199,7 @@ module aly_agu
   assign elem_base = VL_W'(chunk) << chunk_log;
   // the window drops the ops that a trimmed fault-only-first load has left, so the run of dead
   // ops also ends at the next first op, which can carry the same tag once the load has retired
-  assign op_dead = (dead_r && op.tag == dead_tag_r && !op.first) ||
+  assign op_dead = (dead_r && op.tag == dead_tag_r && !op.first) || cur_dead ||
       (killing && op.tag == killing_tag);
   assign elem_op = !unit_class || elem_mode_r;
   assign seg_op = fields != '0;
@@ -370,11 +379,15 @@ module aly_agu
       .i_rewind     (redirect_replay),
       .i_skip       (redirect_fault),
       .i_free       (free_op),
+      .i_push_dead  (capture_dead),
+      .i_kill       (i_kill),
+      .i_kill_tag   (i_kill_tag),
       .o_used       (used),
       .o_head       (head),
       .o_ptr        (s1_ptr),
       .o_avail      (op_avail),
       .o_cur        (cur),
+      .o_cur_dead   (cur_dead),
       .o_cur_index  (cur_index),
       .o_next_queued(next_queued),
       .o_next_op    (next_queued_op)
@@ -590,7 +603,7 @@ module aly_agu
     end else if (i_kill) begin
       kill_r     <= 1'b1;
       kill_tag_r <= i_kill_tag;
-    end else if (s1_emit && op_dead && op.last && op.tag == kill_tag_r) begin
+    end else if (kill_gone) begin
       kill_r <= 1'b0;
     end
   end
@@ -603,5 +616,16 @@ module aly_agu
     primed_r && phase_r == PH_NEXT |-> op_avail && op.first);
   ready_in_reset_a :
   assert property (@(posedge i_clk) !i_rst_n |=> !op_valid_r);
+  kill_oldest_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_kill |-> i_oldest_valid && i_oldest_tag == i_kill_tag);
+  // the watchdog counts from the first op's issue, so a first op behind a kill is a new
+  // instruction on the killed tag
+  kill_ends_before_reuse_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    op_valid_r && op_r.first && kill_r |-> op_r.tag != kill_tag_r);
+  kill_ends_with_insn_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    kill_gone && !i_kill |=> !kill_r);
 
 endmodule

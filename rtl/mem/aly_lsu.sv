@@ -101,23 +101,25 @@ module aly_lsu
   aly_agu #(
       .TCM_BASE(TCM_BASE)
   ) u_agu (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_flush   (i_flush),
-      .i_op_valid(i_op_valid),
-      .i_op      (i_op),
-      .o_op_ready(o_op_ready),
-      .i_rd_data (i_rd_data),
-      .i_pmp_cfg (i_pmp_cfg),
-      .i_pmp_addr(i_pmp_addr),
-      .i_priv    (i_priv),
-      .o_beat    (beat),
-      .o_check   (check),
-      .o_take    (take),
-      .i_accept  (accept),
-      .i_kill    (agu_kill),
-      .i_kill_tag(abort_tag),
-      .o_idle    (agu_idle)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_op_valid    (i_op_valid),
+      .i_op          (i_op),
+      .o_op_ready    (o_op_ready),
+      .i_rd_data     (i_rd_data),
+      .i_pmp_cfg     (i_pmp_cfg),
+      .i_pmp_addr    (i_pmp_addr),
+      .i_priv        (i_priv),
+      .o_beat        (beat),
+      .o_check       (check),
+      .o_take        (take),
+      .i_accept      (accept),
+      .i_kill        (agu_kill),
+      .i_kill_tag    (abort_tag),
+      .i_oldest_valid(i_oldest_valid),
+      .i_oldest_tag  (i_oldest_tag),
+      .o_idle        (agu_idle)
   );
 
   // instruction queue, program order

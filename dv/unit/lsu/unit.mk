@@ -26,6 +26,9 @@ LSU_RTL := \
 	rtl/mem/aly_lsu.sv
 
 LSU_TB := dv/unit/lsu/tb_lsu.sv
+AGU_KILL_TB := dv/unit/lsu/tb_agu_kill.sv
+AGU_KILL_RTL := $(filter-out rtl/mem/aly_store_hold.sv rtl/mem/aly_bank_queue.sv rtl/mem/aly_ldu.sv \
+	rtl/mem/aly_stu_axi.sv rtl/mem/aly_stu.sv rtl/mem/aly_lsu%.sv,$(LSU_RTL))
 LSU_INC := dv/unit/lsu/tb_lsu_seg.svh dv/unit/lsu/tb_lsu_stream.svh
 
 UNIT_TESTS += test-lsu
@@ -34,8 +37,18 @@ $(LSU_BUILD)/Vtb_lsu: $(LSU_RTL) $(LSU_TB) $(LSU_INC)
 	$(LSU_VERILATOR) --binary --timing --assert -j $(or $(JOBS),4) -Wno-fatal -Wno-lint -Wno-style \
 		-Idv/unit/lsu --top-module tb_lsu -Mdir $(LSU_BUILD) -o Vtb_lsu -CFLAGS -O0 $(LSU_RTL) $(LSU_TB)
 
-.PHONY: test-lsu
-test-lsu: $(LSU_BUILD)/Vtb_lsu
+# the address generator's kill state on its own
+$(LSU_BUILD)/agu_kill/Vtb_agu_kill: $(AGU_KILL_RTL) $(AGU_KILL_TB)
+	@mkdir -p $(LSU_BUILD)
+	$(LSU_VERILATOR) --binary --timing --assert -j $(or $(JOBS),4) -Wno-fatal -Wno-lint -Wno-style \
+		--top-module tb_agu_kill -Mdir $(LSU_BUILD)/agu_kill -o Vtb_agu_kill -CFLAGS -O0 $(AGU_KILL_RTL) $(AGU_KILL_TB)
+
+.PHONY: test-lsu test-agu-kill
+test-agu-kill: $(LSU_BUILD)/agu_kill/Vtb_agu_kill
+	$(LSU_BUILD)/agu_kill/Vtb_agu_kill
+
+test-lsu: $(LSU_BUILD)/Vtb_lsu $(LSU_BUILD)/agu_kill/Vtb_agu_kill
+	@$(LSU_BUILD)/agu_kill/Vtb_agu_kill
 	@for seed in $(LSU_SEEDS); do $(LSU_BUILD)/Vtb_lsu +seed=$$seed || exit 1; done
 	@$(LSU_BUILD)/Vtb_lsu +seed=1 +only=sparse
 
