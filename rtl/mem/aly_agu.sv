@@ -45,6 +45,7 @@ module aly_agu
   phase_e                         phase_r;
   logic                           unit_beat1_r;
   logic           [          5:0] group_j_r;
+  logic           [          7:0] group_mask_r;
   logic                           elem_mode_r;
   logic                           replay_r;
   logic                           first_beat_r;
@@ -256,6 +257,27 @@ module aly_agu
       .o_restart  (unit_restart)
   );
 
+  // Bit g of group_mask_r is set when the group g groups on from the current one holds an active
+  // element, so a strided step passes over empty groups. The groups count from the op's first
+  // active element, or from the restart of a replay.
+  logic [7:0] setup_mask;
+  logic [2:0] group_skip;
+
+  always_comb begin
+    logic [MAX_ELEMS_EG-1:0] live;
+    logic [             5:0] start;
+    start = replay_r ? restart_r : {1'b0, op_first_elem};
+    live  = op.elem_en & MAX_ELEMS_EG'((64'd1 << (7'd1 << chunk_log)) - 64'd1);
+    live  = live >> start;
+    for (int unsigned g = 0; g < 8; g++) begin
+      setup_mask[g] = live[4*g+:4] != '0;
+    end
+    group_skip = 3'd1;
+    for (int g = 7; g >= 1; g--) begin
+      if (group_mask_r[g]) group_skip = 3'(unsigned'(g));
+    end
+  end
+
   // strided and indexed elements of the group
   agu_slot_t [AGU_SLOTS-1:0] elem_slot;
   logic                      elem_last;
@@ -275,6 +297,7 @@ module aly_agu
       .i_part_elems (part_elems),
       .i_field      (field_r),
       .i_group_j    (group_j_r),
+      .i_group_skip (group_skip),
       .i_group_addr (group_addr_r),
       .i_group_end  (group_end_r),
       .i_index_base (index_base_r),
@@ -398,6 +421,7 @@ module aly_agu
       phase_r      <= PH_NEXT;
       unit_beat1_r <= 1'b0;
       group_j_r    <= '0;
+      group_mask_r <= '0;
       elem_mode_r  <= 1'b0;
       replay_r     <= 1'b0;
       first_beat_r <= 1'b1;
@@ -435,6 +459,7 @@ module aly_agu
         group_j_r <= {1'b0, op_first_elem};
         if (indexed) group_j_r <= {first_group, 2'b00};
         if (replay_r) group_j_r <= restart_r;
+        group_mask_r <= setup_mask;
         replay_r <= 1'b0;
       end
       if (s1_emit) begin
@@ -457,6 +482,7 @@ module aly_agu
           phase_r      <= PH_BEAT;
           unit_beat1_r <= !elem_op;
           group_j_r    <= next_j;
+          group_mask_r <= group_mask_r >> group_skip;
         end
       end
       if (prime) begin
@@ -474,6 +500,29 @@ module aly_agu
   logic [63:0] index_base_next;
   logic [63:0] index_end_next;
 
+  // a step of one to seven groups, made of four, eight, sixteen and twenty-four strides
+  logic [63:0] skip_low;
+  logic [63:0] skip_high;
+
+  always_comb begin
+    skip_low = group_skip[0] ? stride_r << 2 : '0;
+    case (group_skip[2:1])
+      2'd1:    skip_high = stride_r << 3;
+      2'd2:    skip_high = stride_r << 4;
+      2'd3:    skip_high = stride3_r << 3;
+      default: skip_high = '0;
+    endcase
+  end
+
+  // one carry-save level ahead of the carry chain
+  function automatic logic [63:0] add3(logic [63:0] a, logic [63:0] b, logic [63:0] c);
+    logic [63:0] sum;
+    logic [63:0] carry;
+    sum   = a ^ b ^ c;
+    carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return sum + carry;
+  endfunction
+
   always_comb begin
     logic [63:0] from;
     logic [63:0] offset;
@@ -481,8 +530,8 @@ module aly_agu
     offset          = (replay_r ? 64'(restart_r) : 64'(field_r)) << size_log;
     setup_addr      = from + offset;
     setup_end       = from + (offset + size_bytes - 64'd1);
-    step_addr       = group_addr_r + (stride_r << 2);
-    step_end        = group_end_r + (stride_r << 2);
+    step_addr       = add3(group_addr_r, skip_low, skip_high);
+    step_end        = add3(group_end_r, skip_low, skip_high);
     index_base_next = base_r + (64'(field_r) << size_log);
     index_end_next  = base_r + ((64'(field_r) << size_log) + size_bytes - 64'd1);
   end
@@ -614,6 +663,10 @@ module aly_agu
   primed_first_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     primed_r && phase_r == PH_NEXT |-> op_avail && op.first);
+  strided_last_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    s1_emit && phase_r == PH_BEAT && elem_op && !indexed && !seg_op && !op_dead |->
+      elem_last == (group_mask_r[7:1] == '0));
   ready_in_reset_a :
   assert property (@(posedge i_clk) !i_rst_n |=> !op_valid_r);
   kill_oldest_a :

@@ -14,6 +14,7 @@ module aly_agu_elem
     input  logic      [             4:0] i_part_elems,
     input  logic      [             2:0] i_field,
     input  logic      [             5:0] i_group_j,
+    input  logic      [             2:0] i_group_skip,
     input  logic      [            63:0] i_group_addr,
     input  logic      [            63:0] i_group_end,
     input  logic      [            63:0] i_index_base,
@@ -43,7 +44,7 @@ module aly_agu_elem
     for (int g = EG_BYTES / 4 - 1; g >= 0; g--) begin
       if (i_elem_en[4*g+:4] != '0) o_first_group = 4'(unsigned'(g));
     end
-    o_next_j = i_indexed ? (first_rest & 6'h3c) : i_group_j + 6'd4;
+    o_next_j = i_indexed ? (first_rest & 6'h3c) : i_group_j + {1'b0, i_group_skip, 2'b00};
   end
 
   // four elements of the group
