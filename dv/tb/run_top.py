@@ -29,6 +29,8 @@ SPARSE_SPANS = {
     7: "vlse64 SEW 64 LMUL 8 vl 64", 8: "vsse64 SEW 64 LMUL 8 vl 64", 9: "vlsseg2e16 LMUL 4 vl 128",
     10: "vssseg2e16 LMUL 4 vl 128", 11: "vlseg4e8 LMUL 2 vl 128", 12: "vsseg4e8 LMUL 2 vl 128",
     13: "vlse8 SEW 8 LMUL 8 vl 512, first and last active",
+    14: "vlse8 SEW 8 LMUL 8 vl 512, elements 0 and 31 active", 15: "vsse8 SEW 8 LMUL 8 vl 512, elements 0 and 31 active",
+    16: "vlse16 SEW 16 LMUL 8 vl 256, elements 0 and 15 active",
 }
 VECTOR_CSRS = {0x008, 0x009, 0x00A, 0x00F, 0xC20, 0xC21, 0xC22}
 SPIKE_CAUSES = {

@@ -96,6 +96,14 @@
   mask first_last_512
   timed 13, 2, 8, m8, 512, vlse8.v v24, (s0), s6, v0.t
 
+  # the first and last element of one chunk active: the access passes over the empty groups of
+  # four between them
+  mask first_last_32
+  timed 14, 2, 8, m8, 512, vlse8.v v24, (s0), s6, v0.t
+  timed 15, 2, 8, m8, 512, vsse8.v v16, (s1), s6, v0.t
+  mask first_last_16
+  timed 16, 2, 16, m8, 256, vlse16.v v24, (s0), s7, v0.t
+
   bnez s5, fail
   tb_pass
 fail:
@@ -113,6 +121,10 @@ last_128:
   .dword 0, 0x8000000000000000, 0, 0, 0, 0, 0, 0
 first_last_512:
   .dword 1, 0, 0, 0, 0, 0, 0, 0x8000000000000000
+first_last_32:
+  .dword 0x80000001, 0, 0, 0, 0, 0, 0, 0
+first_last_16:
+  .dword 0x8001, 0, 0, 0, 0, 0, 0, 0
 
   .section .tcm, "aw"
   .set n, 1
