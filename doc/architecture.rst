@@ -288,7 +288,10 @@ moves from op to op, so every first-stage sum starts from registers and
 consecutive ops follow without a lost cycle. Unit-stride word ops
 start at the base plus 32 bytes per chunk. A strided op starts its element groups
 at the first active element and a segment walk at the first active segment, so a
-chunk with one active element takes one beat.
+chunk with one active element takes one beat. A strided op then steps from one group
+of four elements straight to the next group that holds an active element, and takes
+no cycle for an empty group between them. An indexed op does the same from its
+first active group.
 
 TCM requests enter per-bank queues, up to four per cycle. A load request enters a
 queue only with a reserved slot in the hold buffer, so a queued request never waits

@@ -145,7 +145,10 @@ base values of dropped words stay in memory as they are.
 From the cycle after a watchdog abort, the store's words are frozen for three
 cycles, and the store is cut at the commit point of that frozen state. Held words before the cut are
 written, and every word from the cut on is dropped as above, together with the
-elements still in the address generator and the store data queue. Granted reads
+elements still in the address generator and the store data queue. The address
+generator drops every op of the aborted instruction that waits in it at the abort or
+reaches it later, until the instruction retires or is flushed, so a later instruction
+on the same window tag loses none of its own. Granted reads
 finish, and AXI transactions still open are abandoned as for a timeout. The
 instruction faults at the first element not performed. If no element is left, it
 completes without an exception and the cut ends with it. The abort is counted and
