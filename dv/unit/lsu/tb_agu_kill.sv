@@ -78,8 +78,8 @@ module tb_agu_kill;
   end
 
   // beats taken by the load-store unit, by tag
-  int unsigned     taken      [WINDOW];
-  longint unsigned taken_addr [WINDOW];
+  int unsigned     taken     [WINDOW];
+  longint unsigned taken_addr[WINDOW];
 
   always @(posedge clk) begin
     if (rst_n && take && accept) begin
@@ -94,23 +94,23 @@ module tb_agu_kill;
   function automatic void send(int unsigned tag, longint unsigned base, int unsigned chunks);
     for (int unsigned c = 0; c < chunks; c++) begin
       eg_op_t o;
-      o           = '0;
-      o.tag       = TAG_W'(tag);
-      o.idx       = OPI_W'(c);
-      o.first     = c == 0;
-      o.last      = c == chunks - 1;
-      o.unit      = U_LD;
-      o.sew       = SEW64;
-      o.vm        = 1'b1;
-      o.scalar    = base;
-      o.wr        = 1'b1;
-      o.vl        = VL_W'(4 * chunks);
-      o.mem_mode  = MM_UNIT;
-      o.mem_eew   = SEW64;
-      o.idx_eew   = SEW64;
-      o.elem_en   = 32'hf;
-      o.dst.eg    = EG_IDX_W'(32 + c);
-      o.dst.mode  = WM_FULL;
+      o             = '0;
+      o.tag         = TAG_W'(tag);
+      o.idx         = OPI_W'(c);
+      o.first       = c == 0;
+      o.last        = c == chunks - 1;
+      o.unit        = U_LD;
+      o.sew         = SEW64;
+      o.vm          = 1'b1;
+      o.scalar      = base;
+      o.wr          = 1'b1;
+      o.vl          = VL_W'(4 * chunks);
+      o.mem_mode    = MM_UNIT;
+      o.mem_eew     = SEW64;
+      o.idx_eew     = SEW64;
+      o.elem_en     = 32'hf;
+      o.dst.eg      = EG_IDX_W'(32 + c);
+      o.dst.mode    = WM_FULL;
       o.dst.eg_done = 1'b1;
       issue_queue.push_back(o);
     end
@@ -163,8 +163,8 @@ module tb_agu_kill;
     if (taken[tag] != beats) begin
       fail($sformatf("%s: %0d beats of tag %0d taken, expected %0d", name, taken[tag], tag, beats));
     end else if (beats != 0 && taken_addr[tag] != last_addr) begin
-      fail($sformatf("%s: last beat of tag %0d at %h, expected %h", name, tag, taken_addr[tag],
-                     last_addr));
+      fail($sformatf(
+           "%s: last beat of tag %0d at %h, expected %h", name, tag, taken_addr[tag], last_addr));
     end
   endfunction
 
