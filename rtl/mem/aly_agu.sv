@@ -20,6 +20,8 @@ module aly_agu
     input  logic                                          i_accept,
     input  logic                                          i_kill,
     input  logic       [       TAG_W-1:0]                 i_kill_tag,
+    input  logic                                          i_oldest_valid,
+    input  logic       [       TAG_W-1:0]                 i_oldest_tag,
     output logic                                          o_idle
 );
 
@@ -43,6 +45,7 @@ module aly_agu
   phase_e                         phase_r;
   logic                           unit_beat1_r;
   logic           [          5:0] group_j_r;
+  logic           [          7:0] group_mask_r;
   logic                           elem_mode_r;
   logic                           replay_r;
   logic                           first_beat_r;
@@ -134,41 +137,49 @@ module aly_agu
   assign capture_entry.addr  = capture_addr;
   assign capture_entry.first = capture_first;
 
-  // an aborted instruction loses every op still here or still to come
+  // an aborted instruction loses every op still here or still to come. The ops already queued
+  // are marked at the kill, and later ones at capture for as long as the instruction is the
+  // oldest, because the window issues none of its ops after it retires and none after a flush
   logic             kill_r;
   logic [TAG_W-1:0] kill_tag_r;
   logic             killing;
   logic [TAG_W-1:0] killing_tag;
+  logic             kill_gone;
+  logic             capture_dead;
 
-  assign killing     = i_kill || kill_r;
-  assign killing_tag = i_kill ? i_kill_tag : kill_tag_r;
+  assign killing      = i_kill || kill_r;
+  assign killing_tag  = i_kill ? i_kill_tag : kill_tag_r;
+  assign kill_gone    = !(i_oldest_valid && i_oldest_tag == kill_tag_r);
+  assign capture_dead = killing && op_r.tag == killing_tag;
 
   // current op and its shape
   // the op record is shared with the other units, the AGU reads its memory fields
   /* verilator lint_off UNUSEDSIGNAL */
-  agu_opq_entry_t            cur;
-  eg_op_t                    op;
+  agu_op_copy_t            cur;
+  eg_op_t                  op;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [EG_W-1:0] op_data;
-  logic           [    63:0] op_addr;
-  logic           [     4:0] op_first_elem;
-  logic                      op_avail;
-  logic           [     1:0] size_log;
-  logic           [     1:0] wide_log;
-  logic           [     2:0] chunk_log;
-  logic                      indexed;
-  logic                      strided;
-  logic                      unit_class;
-  logic           [     2:0] fields;
-  logic           [     4:0] part_elems;
-  logic           [VL_W-1:0] elem_base;
-  logic           [    63:0] size_bytes;
-  logic           [     6:0] seg_bytes;
-  logic                      op_dead;
-  logic                      elem_op;
-  logic                      seg_op;
-  logic                      seg_gather;
-  logic                      empty_op;
+  logic                    cur_dead;
+  logic         [EG_W-1:0] cur_index;
+  logic         [EG_W-1:0] op_data;
+  logic         [    63:0] op_addr;
+  logic         [     4:0] op_first_elem;
+  logic                    op_avail;
+  logic         [     1:0] size_log;
+  logic         [     1:0] wide_log;
+  logic         [     2:0] chunk_log;
+  logic                    indexed;
+  logic                    strided;
+  logic                    unit_class;
+  logic         [     2:0] fields;
+  logic         [     4:0] part_elems;
+  logic         [VL_W-1:0] elem_base;
+  logic         [    63:0] size_bytes;
+  logic         [     6:0] seg_bytes;
+  logic                    op_dead;
+  logic                    elem_op;
+  logic                    seg_op;
+  logic                    seg_gather;
+  logic                    empty_op;
 
   assign op = cur.op;
   // the window numbers memory ops by chunk and leaves out chunks without an active element
@@ -189,7 +200,7 @@ module aly_agu
   assign elem_base = VL_W'(chunk) << chunk_log;
   // the window drops the ops that a trimmed fault-only-first load has left, so the run of dead
   // ops also ends at the next first op, which can carry the same tag once the load has retired
-  assign op_dead = (dead_r && op.tag == dead_tag_r && !op.first) ||
+  assign op_dead = (dead_r && op.tag == dead_tag_r && !op.first) || cur_dead ||
       (killing && op.tag == killing_tag);
   assign elem_op = !unit_class || elem_mode_r;
   assign seg_op = fields != '0;
@@ -246,6 +257,27 @@ module aly_agu
       .o_restart  (unit_restart)
   );
 
+  // Bit g of group_mask_r is set when the group g groups on from the current one holds an active
+  // element, so a strided step passes over empty groups. The groups count from the op's first
+  // active element, or from the restart of a replay.
+  logic [7:0] setup_mask;
+  logic [2:0] group_skip;
+
+  always_comb begin
+    logic [MAX_ELEMS_EG-1:0] live;
+    logic [             5:0] start;
+    start = replay_r ? restart_r : {1'b0, op_first_elem};
+    live  = op.elem_en & MAX_ELEMS_EG'((64'd1 << (7'd1 << chunk_log)) - 64'd1);
+    live  = live >> start;
+    for (int unsigned g = 0; g < 8; g++) begin
+      setup_mask[g] = live[4*g+:4] != '0;
+    end
+    group_skip = 3'd1;
+    for (int g = 7; g >= 1; g--) begin
+      if (group_mask_r[g]) group_skip = 3'(unsigned'(g));
+    end
+  end
+
   // strided and indexed elements of the group
   agu_slot_t [AGU_SLOTS-1:0] elem_slot;
   logic                      elem_last;
@@ -265,6 +297,7 @@ module aly_agu
       .i_part_elems (part_elems),
       .i_field      (field_r),
       .i_group_j    (group_j_r),
+      .i_group_skip (group_skip),
       .i_group_addr (group_addr_r),
       .i_group_end  (group_end_r),
       .i_index_base (index_base_r),
@@ -369,11 +402,16 @@ module aly_agu
       .i_rewind     (redirect_replay),
       .i_skip       (redirect_fault),
       .i_free       (free_op),
+      .i_push_dead  (capture_dead),
+      .i_kill       (i_kill),
+      .i_kill_tag   (i_kill_tag),
       .o_used       (used),
       .o_head       (head),
       .o_ptr        (s1_ptr),
       .o_avail      (op_avail),
       .o_cur        (cur),
+      .o_cur_dead   (cur_dead),
+      .o_cur_index  (cur_index),
       .o_next_queued(next_queued),
       .o_next_op    (next_queued_op)
   );
@@ -383,6 +421,7 @@ module aly_agu
       phase_r      <= PH_NEXT;
       unit_beat1_r <= 1'b0;
       group_j_r    <= '0;
+      group_mask_r <= '0;
       elem_mode_r  <= 1'b0;
       replay_r     <= 1'b0;
       first_beat_r <= 1'b1;
@@ -420,6 +459,7 @@ module aly_agu
         group_j_r <= {1'b0, op_first_elem};
         if (indexed) group_j_r <= {first_group, 2'b00};
         if (replay_r) group_j_r <= restart_r;
+        group_mask_r <= setup_mask;
         replay_r <= 1'b0;
       end
       if (s1_emit) begin
@@ -442,6 +482,7 @@ module aly_agu
           phase_r      <= PH_BEAT;
           unit_beat1_r <= !elem_op;
           group_j_r    <= next_j;
+          group_mask_r <= group_mask_r >> group_skip;
         end
       end
       if (prime) begin
@@ -459,6 +500,29 @@ module aly_agu
   logic [63:0] index_base_next;
   logic [63:0] index_end_next;
 
+  // a step of one to seven groups, made of four, eight, sixteen and twenty-four strides
+  logic [63:0] skip_low;
+  logic [63:0] skip_high;
+
+  always_comb begin
+    skip_low = group_skip[0] ? stride_r << 2 : '0;
+    case (group_skip[2:1])
+      2'd1:    skip_high = stride_r << 3;
+      2'd2:    skip_high = stride_r << 4;
+      2'd3:    skip_high = stride3_r << 3;
+      default: skip_high = '0;
+    endcase
+  end
+
+  // one carry-save level ahead of the carry chain
+  function automatic logic [63:0] add3(logic [63:0] a, logic [63:0] b, logic [63:0] c);
+    logic [63:0] sum;
+    logic [63:0] carry;
+    sum   = a ^ b ^ c;
+    carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return sum + carry;
+  endfunction
+
   always_comb begin
     logic [63:0] from;
     logic [63:0] offset;
@@ -466,8 +530,8 @@ module aly_agu
     offset          = (replay_r ? 64'(restart_r) : 64'(field_r)) << size_log;
     setup_addr      = from + offset;
     setup_end       = from + (offset + size_bytes - 64'd1);
-    step_addr       = group_addr_r + (stride_r << 2);
-    step_end        = group_end_r + (stride_r << 2);
+    step_addr       = add3(group_addr_r, skip_low, skip_high);
+    step_end        = add3(group_end_r, skip_low, skip_high);
     index_base_next = base_r + (64'(field_r) << size_log);
     index_end_next  = base_r + ((64'(field_r) << size_log) + size_bytes - 64'd1);
   end
@@ -483,7 +547,7 @@ module aly_agu
   always_ff @(posedge i_clk) begin
     if (capture) begin
       // indices come with the first field only
-      if (field_r == '0) index_hold_r <= cur.index;
+      if (field_r == '0) index_hold_r <= cur_index;
     end
   end
 
@@ -588,7 +652,7 @@ module aly_agu
     end else if (i_kill) begin
       kill_r     <= 1'b1;
       kill_tag_r <= i_kill_tag;
-    end else if (s1_emit && op_dead && op.last && op.tag == kill_tag_r) begin
+    end else if (kill_gone) begin
       kill_r <= 1'b0;
     end
   end
@@ -599,7 +663,22 @@ module aly_agu
   primed_first_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     primed_r && phase_r == PH_NEXT |-> op_avail && op.first);
+  strided_last_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    s1_emit && phase_r == PH_BEAT && elem_op && !indexed && !seg_op && !op_dead |->
+      elem_last == (group_mask_r[7:1] == '0));
   ready_in_reset_a :
   assert property (@(posedge i_clk) !i_rst_n |=> !op_valid_r);
+  kill_oldest_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_kill |-> i_oldest_valid && i_oldest_tag == i_kill_tag);
+  // the watchdog counts from the first op's issue, so a first op behind a kill is a new
+  // instruction on the killed tag
+  kill_ends_before_reuse_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    op_valid_r && op_r.first && kill_r |-> op_r.tag != kill_tag_r);
+  kill_ends_with_insn_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    kill_gone && !i_kill |=> !kill_r);
 
 endmodule
