@@ -6,7 +6,8 @@ module aly_vrf
     input  vrf_rd_t            i_rd     [VRF_RD_PORTS],
     output logic    [EG_W-1:0] o_rd_data[VRF_RD_PORTS],
     input  vrf_wr_t            i_wr     [VRF_WR_PORTS],
-    output logic    [VLEN-1:0] o_v0
+    output logic    [VLEN-1:0] o_v0,
+    output logic    [VLEN-1:0] o_v0_next
 );
 
   localparam int unsigned NUM_SEWS = 4;
@@ -26,11 +27,13 @@ module aly_vrf
   logic [    EG_IDX_W-1:0] rd_eg       [VRF_RD_PORTS];
   logic [        EG_W-1:0] rd_raw      [VRF_RD_PORTS];
   logic [        EG_W-1:0] rd_spread   [VRF_RD_PORTS];
-  logic [        EG_W-1:0] rd_data_r   [VRF_RD_PORTS];
+  logic [             1:0] rd_spread_r [VRF_RD_PORTS];
+  logic [             2:0] rd_part_r   [VRF_RD_PORTS];
   logic [      LANE_W-1:0] lane_rd_word[       LANES] [VRF_RD_PORTS];
   logic [      LANE_W-1:0] lane_wr_data[       LANES] [VRF_WR_PORTS];
   logic [      LANE_W-1:0] lane_wr_bits[       LANES] [VRF_WR_PORTS];
   logic [      LANE_W-1:0] lane_v0_word[       LANES] [ EGS_PER_REG];
+  logic [      LANE_W-1:0] lane_v0_next[       LANES] [ EGS_PER_REG];
 
   // write placement
   always_comb begin
@@ -127,13 +130,20 @@ module aly_vrf
         .i_wr_eg   (wr_eg),
         .i_wr_data (lane_wr_data[l]),
         .i_wr_bits (lane_wr_bits[l]),
-        .o_v0_word (lane_v0_word[l])
+        .o_v0_word (lane_v0_word[l]),
+        .o_v0_next (lane_v0_next[l])
     );
   end
 
-  // read spread
-  // the spread and part are decoded beside the row read, so each result bit is one AND-OR of at
-  // most 15 candidates
+  // read spread, after the lanes' read registers
+  // each result bit is one AND-OR of at most 15 candidates, selected by registered controls
+  always_ff @(posedge i_clk) begin
+    for (int unsigned r = 0; r < VRF_RD_PORTS; r++) begin
+      rd_spread_r[r] <= i_rd[r].spread;
+      rd_part_r[r]   <= i_rd[r].part;
+    end
+  end
+
   always_comb begin
     for (int unsigned r = 0; r < VRF_RD_PORTS; r++) begin
       logic [ NUM_SEWS-1:0] spread_sel;
@@ -143,10 +153,10 @@ module aly_vrf
         rd_raw[r][l*LANE_W+:LANE_W] = lane_rd_word[l][r];
       end
       for (int unsigned k = 0; k < NUM_SEWS; k++) begin
-        spread_sel[k] = i_rd[r].spread == 2'(k);
+        spread_sel[k] = rd_spread_r[r] == 2'(k);
       end
       for (int unsigned q = 0; q < NUM_PARTS; q++) begin
-        part_sel[q] = i_rd[r].part == 3'(q);
+        part_sel[q] = rd_part_r[r] == 3'(q);
       end
 
       for (int unsigned l = 0; l < LANES; l++) begin
@@ -155,13 +165,13 @@ module aly_vrf
           result = spread_sel[0] && rd_raw[r][l*LANE_W+j];
           if (j < LANE_W / 2) begin
             for (int unsigned q = 0; q < 2; q++) begin
-              result |= spread_sel[1] && i_rd[r].part[0] == 1'(q) &&
+              result |= spread_sel[1] && rd_part_r[r][0] == 1'(q) &&
                   rd_raw[r][(2*q+l/2)*LANE_W+(l%2)*(LANE_W/2)+j];
             end
           end
           if (j < LANE_W / 4) begin
             for (int unsigned q = 0; q < 4; q++) begin
-              result |= spread_sel[2] && i_rd[r].part[1:0] == 2'(q) &&
+              result |= spread_sel[2] && rd_part_r[r][1:0] == 2'(q) &&
                   rd_raw[r][q*LANE_W+l*(LANE_W/4)+j];
             end
           end
@@ -177,19 +187,14 @@ module aly_vrf
     end
   end
 
-  // loaded in every cycle to keep the late request valid off the data path, because a unit reads
-  // a port only in the cycle after its request
-  always_ff @(posedge i_clk) begin
-    rd_data_r <= rd_spread;
-  end
+  assign o_rd_data = rd_spread;
 
-  assign o_rd_data = rd_data_r;
-
-  // v0 shadow straight from the lane rows
+  // v0 shadow straight from the lane rows, and its value after this cycle's writes
   always_comb begin
     for (int unsigned e = 0; e < EGS_PER_REG; e++) begin
       for (int unsigned l = 0; l < LANES; l++) begin
         o_v0[e*EG_W+l*LANE_W+:LANE_W] = lane_v0_word[l][e];
+        o_v0_next[e*EG_W+l*LANE_W+:LANE_W] = lane_v0_next[l][e];
       end
     end
   end

@@ -9,7 +9,8 @@ module aly_vrf_lane
     input  logic [    EG_IDX_W-1:0] i_wr_eg   [VRF_WR_PORTS],
     input  logic [      LANE_W-1:0] i_wr_data [VRF_WR_PORTS],
     input  logic [      LANE_W-1:0] i_wr_bits [VRF_WR_PORTS],
-    output logic [      LANE_W-1:0] o_v0_word [ EGS_PER_REG]
+    output logic [      LANE_W-1:0] o_v0_word [ EGS_PER_REG],
+    output logic [      LANE_W-1:0] o_v0_next [ EGS_PER_REG]
 );
 
   logic [      LANE_W-1:0] row_r        [     NUM_EGS];
@@ -63,7 +64,7 @@ module aly_vrf_lane
     end
   end
 
-  // reads with the held and the new write forwarded
+  // reads with the held and the new write forwarded, registered here
   // the request arrives late in the cycle, so the forward compares run beside the one-hot row
   // select and a single merge follows it
   // a held write to v0 is in its row already and forwards the same value again
@@ -73,6 +74,8 @@ module aly_vrf_lane
   logic [ LANE_W-1:0] fwd_new_data[VRF_RD_PORTS];
   logic [ LANE_W-1:0] fwd_mask    [VRF_RD_PORTS];
   logic [ LANE_W-1:0] fwd_data    [VRF_RD_PORTS];
+  logic [ LANE_W-1:0] rd_word     [VRF_RD_PORTS];
+  logic [ LANE_W-1:0] rd_word_r   [VRF_RD_PORTS];
 
   always_comb begin
     for (int unsigned r = 0; r < VRF_RD_PORTS; r++) begin
@@ -104,13 +107,21 @@ module aly_vrf_lane
       end
       fwd_data[r] = (fwd_data[r] & ~fwd_new_mask[r]) | fwd_new_data[r];
       fwd_mask[r] |= fwd_new_mask[r];
-      o_rd_word[r] = (rd_row[r] & ~fwd_mask[r]) | fwd_data[r];
+      rd_word[r] = (rd_row[r] & ~fwd_mask[r]) | fwd_data[r];
     end
   end
+
+  // loaded in every cycle, because a unit reads a port only in the cycle after its request
+  always_ff @(posedge i_clk) begin
+    rd_word_r <= rd_word;
+  end
+
+  assign o_rd_word = rd_word_r;
 
   always_comb begin
     for (int unsigned e = 0; e < EGS_PER_REG; e++) begin
       o_v0_word[e] = row_r[e];
+      o_v0_next[e] = row_nxt[e];
     end
   end
 

@@ -9,6 +9,7 @@ module tb_vrf;
   logic    [EG_W-1:0] rd_data       [VRF_RD_PORTS];
   vrf_wr_t            wr            [VRF_WR_PORTS];
   logic    [VLEN-1:0] v0;
+  logic    [VLEN-1:0] v0_next;
 
   logic    [VLEN-1:0] model         [   NUM_VREGS];
   logic    [EG_W-1:0] expect_data   [VRF_RD_PORTS];
@@ -24,7 +25,8 @@ module tb_vrf;
       .i_rd     (rd),
       .o_rd_data(rd_data),
       .i_wr     (wr),
-      .o_v0     (v0)
+      .o_v0     (v0),
+      .o_v0_next(v0_next)
   );
 
   initial clk = 1'b0;
@@ -207,6 +209,12 @@ module tb_vrf;
           mode_count[wr[p].dst.mode]++;
         end
       end
+    end
+    // the v0 value after this cycle's writes, ahead of the shadow
+    #1;
+    if (!reset && v0_next !== model[0]) begin
+      errors++;
+      if (errors < 20) $display("ERROR v0 next: got %h want %h", v0_next, model[0]);
     end
     for (int r = 0; r < VRF_RD_PORTS; r++) begin
       int reg_r;
