@@ -30,6 +30,7 @@ module aly_scoreboard
     output logic [ UNITS-1:0] o_ready,
     output logic [ UNITS-1:0] o_mask_ready,
     output logic [WINDOW-1:0] o_mask_final,
+    output logic [WINDOW-1:0] o_mask_final_next,
     output logic              o_alloc_mask_final
 );
 
@@ -301,6 +302,7 @@ module aly_scoreboard
   always_comb begin
     for (int unsigned t = 0; t < WINDOW; t++) begin
       o_mask_final[t] = (raw_r[t][SLOT_V0] & ~i_complete) == '0;
+      o_mask_final_next[t] = (raw_r[t][SLOT_V0] & ~(i_complete | i_complete_set)) == '0;
     end
   end
 

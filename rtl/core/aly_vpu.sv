@@ -192,6 +192,7 @@ module aly_vpu
   // window
   vrf_rd_t  [         VRF_RD_PORTS-1:0] rd_req;
   logic     [                 VLEN-1:0] v0;
+  logic     [                 VLEN-1:0] v0_next;
   vrf_wr_t  [         VRF_WR_PORTS-1:0] wr;
   logic                                 alu_valid;
   eg_op_t                               alu_op;
@@ -259,6 +260,7 @@ module aly_vpu
       .o_result_tval      (o_cp_result_tval),
       .o_rd               (rd_req),
       .i_v0               (v0),
+      .i_v0_next          (v0_next),
       .i_wr               (wr),
       .o_alu_valid        (alu_valid),
       .o_alu_op           (alu_op),
@@ -322,7 +324,8 @@ module aly_vpu
       .i_rd     (vrf_rd),
       .o_rd_data(rd_data),
       .i_wr     (vrf_wr),
-      .o_v0     (v0)
+      .o_v0     (v0),
+      .o_v0_next(v0_next)
   );
 
   // integer alu, four lanes

@@ -36,6 +36,7 @@ module aly_window
     // register file
     output vrf_rd_t [VRF_RD_PORTS-1:0] o_rd,
     input  logic    [        VLEN-1:0] i_v0,
+    input  logic    [        VLEN-1:0] i_v0_next,
     input  vrf_wr_t [VRF_WR_PORTS-1:0] i_wr,
 
     // execution units
@@ -394,6 +395,7 @@ module aly_window
       .o_issued_set  (issued_set),
       .o_rd          (o_rd),
       .i_v0          (i_v0),
+      .i_v0_next     (i_v0_next),
       .i_wr          (i_wr),
       .o_valid       (unit_valid),
       .o_op          (unit_op),

@@ -29,6 +29,7 @@ module aly_window_issue
     // register file
     output vrf_rd_t [VRF_RD_PORTS-1:0] o_rd,
     input  logic    [        VLEN-1:0] i_v0,
+    input  logic    [        VLEN-1:0] i_v0_next,
     input  vrf_wr_t [VRF_WR_PORTS-1:0] i_wr,
 
     // execution units
@@ -67,9 +68,14 @@ module aly_window_issue
   logic   [      UNITS-1:0]                   load_jump;
   logic   [      UNITS-1:0][     CHUNK_W-1:0] load_chunk;
   logic   [      UNITS-1:0]                   hollow;
+  logic   [      UNITS-1:0]                   known;
   logic   [      UNITS-1:0]                   skip;
+  // only the memory queue's bit is read, by an assertion on the chunk summary
+  /* verilator lint_off UNUSEDSIGNAL */
   logic   [      UNITS-1:0]                   mask_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic   [     WINDOW-1:0]                   mask_final;
+  logic   [     WINDOW-1:0]                   mask_final_next;
   logic                                       alloc_mask_final;
   logic   [      UNITS-1:0][MAX_ELEMS_EG-1:0] elem_en;
   logic   [      UNITS-1:0][MAX_ELEMS_EG-1:0] mask_bits;
@@ -141,36 +147,73 @@ module aly_window_issue
         .o_mask_bits(mask_bits[u])
     );
 
-    assign active[u] = elem_en[u] != '0;
-
     // memory accesses pass over chunks without an active element
     if (u == UQ_MEM) begin : g_skip
+      insn_t               load_insn;
+      logic  [ CHUNKS-1:0] cand_chunks;
+      logic  [ CHUNKS-1:0] load_chunks;
+      logic  [ CHUNKS-1:0] chunks_r;
+      logic                chunks_ok_r;
+      logic  [ CHUNKS-1:0] after;
       logic                from_alloc;
       insn_t               head_insn;
       logic                head_final;
-      logic                head_any;
-      logic  [CHUNK_W-1:0] head_first;
+      logic  [ CHUNKS-1:0] head_chunks;
       logic                head_jump_r;
       logic  [  TAG_W-1:0] head_tag_r;
       logic  [CHUNK_W-1:0] head_chunk_r;
-      // the head's own chunk is 0, so the chunks after it are of no use
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic                head_more;
-      logic  [CHUNK_W-1:0] head_next;
-      /* verilator lint_on UNUSEDSIGNAL */
+
+      // the issue decision and the next chunk come from a registered summary of the candidate's
+      // chunks, so v0 reaches no read request and no candidate field in its own cycle; it is
+      // taken from the v0 of the next cycle and counts when the mask is final in that cycle,
+      // the cycle in which the raw v0 would have served
+      assign load_insn = i_entry_insn[uq_tag[u]];
 
       aly_window_skip u_skip (
-          .i_chunk (cand[u].kidx),
           .i_wsew  (cand[u].wsew),
           .i_evl   (cand[u].evl),
           .i_vstart(cand[u].vstart),
           .i_vm    (cand[u].vm),
-          .i_v0    (i_v0),
-          .o_more  (more[u]),
-          .o_next  (next_chunk[u]),
-          .o_any   (any_chunk[u]),
-          .o_first (first_chunk[u])
+          .i_v0    (i_v0_next),
+          .o_chunks(cand_chunks)
       );
+
+      aly_window_skip u_load_skip (
+          .i_wsew  (mem_span_sew(load_insn)),
+          .i_evl   (mem_span_evl(load_insn)),
+          .i_vstart(load_insn.vstart),
+          .i_vm    (load_insn.vm),
+          .i_v0    (i_v0_next),
+          .o_chunks(load_chunks)
+      );
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n || i_flush) begin
+          chunks_ok_r <= 1'b0;
+        end else if (uq_pop[u]) begin
+          chunks_ok_r <= !load_insn.mask_src || mask_final_next[uq_tag[u]];
+        end else if (cand[u].valid && !(issue[u] && last[u]) && !drop[u]) begin
+          chunks_ok_r <= !cand[u].mask_src || mask_final_next[cand[u].tag];
+        end else begin
+          chunks_ok_r <= 1'b0;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          chunks_r <= '0;
+        end else begin
+          chunks_r <= uq_pop[u] ? load_chunks : cand_chunks;
+        end
+      end
+
+      assign after          = chunks_r & chunks_above(cand[u].kidx);
+      assign known[u]       = chunks_ok_r;
+      assign active[u]      = chunks_ok_r && chunks_r[cand[u].kidx[CHUNK_W-1:0]];
+      assign more[u]        = |after;
+      assign next_chunk[u]  = lowest_chunk(after);
+      assign any_chunk[u]   = |chunks_r;
+      assign first_chunk[u] = lowest_chunk(chunks_r);
 
       // first active chunk of the instruction that the queue offers next, a cycle before its load:
       // the head that stays, else the instruction allocated into this queue now; it counts only
@@ -180,31 +223,52 @@ module aly_window_issue
       assign head_final = from_alloc ? alloc_mask_final : mask_final[uq_tag[u]];
 
       aly_window_skip u_head_skip (
-          .i_chunk ('0),
           .i_wsew  (mem_span_sew(head_insn)),
           .i_evl   (mem_span_evl(head_insn)),
           .i_vstart(head_insn.vstart),
           .i_vm    (head_insn.vm),
           .i_v0    (i_v0),
-          .o_more  (head_more),
-          .o_next  (head_next),
-          .o_any   (head_any),
-          .o_first (head_first)
+          .o_chunks(head_chunks)
       );
 
       always_ff @(posedge i_clk) begin
         if (!i_rst_n || i_flush) begin
           head_jump_r <= 1'b0;
         end else begin
-          head_jump_r <= (!from_alloc || uq_push[u]) && head_final && head_any && head_first != '0;
+          head_jump_r <= (!from_alloc || uq_push[u]) && head_final &&
+              (lowest_chunk(head_chunks) != '0);
         end
         head_tag_r   <= from_alloc ? i_alloc_tag : uq_tag[u];
-        head_chunk_r <= head_first;
+        head_chunk_r <= lowest_chunk(head_chunks);
       end
 
       assign load_jump[u]  = head_jump_r && head_tag_r == uq_tag[u];
       assign load_chunk[u] = head_chunk_r;
+
+      // the summary agrees with the raw v0 whenever it counts
+      logic  [ CHUNKS-1:0] live_chunks;
+
+      aly_window_skip u_check_skip (
+          .i_wsew  (cand[u].wsew),
+          .i_evl   (cand[u].evl),
+          .i_vstart(cand[u].vstart),
+          .i_vm    (cand[u].vm),
+          .i_v0    (i_v0),
+          .o_chunks(live_chunks)
+      );
+
+      a_chunks_current :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(cand[u].valid && chunks_ok_r) || (chunks_r == live_chunks));
+      a_chunk_enables :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(cand[u].valid && chunks_ok_r) || (active[u] == (elem_en[u] != '0)));
+      a_mask_ready_summary :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(cand[u].valid && mask_ready[u]) || chunks_ok_r);
     end else begin : g_no_skip
+      assign known[u]       = 1'b1;
+      assign active[u]      = elem_en[u] != '0;
       assign more[u]        = 1'b0;
       assign next_chunk[u]  = '0;
       assign any_chunk[u]   = 1'b0;
@@ -236,6 +300,7 @@ module aly_window_issue
       .o_ready           (sb_ready),
       .o_mask_ready      (mask_ready),
       .o_mask_final      (mask_final),
+      .o_mask_final_next (mask_final_next),
       .o_alloc_mask_final(alloc_mask_final)
   );
 
@@ -251,7 +316,7 @@ module aly_window_issue
       // an op without an active element is passed over once the mask is final, in place of an
       // issue; it is kept out of the port request because the enables come late in the cycle
       hollow[u] = cand[u].mem && !cand[u].lone && !active[u];
-      skip[u] = cand[u].valid && hollow[u] && mask_ready[u] && !i_block && !i_complete[cand[u].tag];
+      skip[u] = cand[u].valid && hollow[u] && known[u] && !i_block && !i_complete[cand[u].tag];
       req[u] = pre_req[u] && sb_ready[u] && !hollow[u];
       drop[u] = cand[u].valid && i_complete[cand[u].tag];
       port_need[u] = PORT_W'(cand[u].src[SLOT_VS1].valid) + PORT_W'(cand[u].src[SLOT_VS2].valid) +
@@ -374,13 +439,50 @@ module aly_window_issue
   assign o_op = op;
 
   // assertions, one expression each, which the proof tools also read
+
+  // an instruction whose first op has issued and whose last has not, per unit
+  logic [UNITS-1:0]            seq_open_r;
+  logic [UNITS-1:0][TAG_W-1:0] seq_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      seq_open_r <= '0;
+    end else begin
+      for (int unsigned u = 0; u < UNITS; u++) begin
+        if (issue[u]) begin
+          seq_open_r[u] <= !last[u];
+        end else if (drop[u]) begin
+          seq_open_r[u] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned u = 0; u < UNITS; u++) begin
+      if (issue[u]) begin
+        seq_tag_r[u] <= cand[u].tag;
+      end
+    end
+  end
+
   for (genvar u = 0; u < UNITS; u++) begin : g_issue_assert
+    // each unit gets the ops of one instruction back to back, from its first op to its last
+    a_ops_back_to_back :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !issue[u] || (cand[u].fresh ? !seq_open_r[u] :
+                    (seq_open_r[u] && (seq_tag_r[u] == cand[u].tag))));
     a_issue_ready :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !issue[u] || (cand[u].valid && sb_ready[u] && i_valid[cand[u].tag] &&
                     !i_complete[cand[u].tag]));
     a_no_skip_on_issue :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue[u] && skip[u]));
+    // a permutation is never left with its ops half sent, which its FP sum would wait on
+    if (u == UQ_PERM) begin : g_perm_whole
+      a_perm_no_drop_open :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) !(drop[u] && seq_open_r[u]));
+    end
     if (u != UQ_MEM) begin : g_barrier
       a_issue_barrier :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)

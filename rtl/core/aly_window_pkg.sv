@@ -144,6 +144,26 @@ package aly_window_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // lowest chunk of a set, 0 for an empty set
+  function automatic logic [CHUNK_W-1:0] lowest_chunk(logic [CHUNKS-1:0] chunks);
+    logic [CHUNK_W-1:0] lowest;
+    lowest = '0;
+    for (int k = CHUNKS - 1; k >= 0; k--) begin
+      if (chunks[k]) begin
+        lowest = CHUNK_W'(unsigned'(k));
+      end
+    end
+    return lowest;
+  endfunction
+
+  function automatic logic [CHUNKS-1:0] chunks_above(logic [OPI_W-1:0] chunk);
+    logic [CHUNKS-1:0] above;
+    for (int unsigned k = 0; k < CHUNKS; k++) begin
+      above[k] = OPI_W'(k) > chunk;
+    end
+    return above;
+  endfunction
+
   // v0 is an operand of merges and carry ops, not a mask, so every body element is written
   function automatic logic v0_operand(unit_e unit, logic [7:0] func);
     return ((unit == U_ALU) &&

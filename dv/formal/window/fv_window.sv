@@ -68,6 +68,7 @@ module fv_window
   logic                                idx_store;
   logic     [                    15:0] idx_latency;
   logic     [                VLEN-1:0] v0_r;
+  logic     [                VLEN-1:0] v0_next;
 
   aly_window u_dut (
       .i_clk              (i_clk),
@@ -96,6 +97,7 @@ module fv_window
       .o_result_tval      (result_tval),
       .o_rd               (rd),
       .i_v0               (v0_r),
+      .i_v0_next          (v0_next),
       .i_wr               (wr),
       .o_alu_valid        (alu_valid),
       .o_alu_op           (alu_op),
@@ -145,10 +147,10 @@ module fv_window
   assign v0_written = (wr[0].valid && (wr[0].dst.eg < EG_IDX_W'(EGS_PER_REG))) ||
                       (wr[1].valid && (wr[1].dst.eg < EG_IDX_W'(EGS_PER_REG)));
 
+  assign v0_next = v0_written ? i_v0_write : v0_r;
+
   always_ff @(posedge i_clk) begin
-    if (v0_written) begin
-      v0_r <= i_v0_write;
-    end
+    v0_r <= v0_next;
   end
 
   // ops in the fixed pipes, by cycles left to their write; an op without a register write

@@ -51,6 +51,7 @@ module tb_window;
   logic     [            63:0] result_tval;
   vrf_rd_t  [VRF_RD_PORTS-1:0] rd;
   logic     [        VLEN-1:0] v0;
+  logic     [        VLEN-1:0] v0_next;
   vrf_wr_t  [VRF_WR_PORTS-1:0] wr;
   vrf_wr_t                     wr0;
   logic     [       UNITS-1:0] op_valid;
@@ -117,6 +118,7 @@ module tb_window;
       .o_result_tval      (result_tval),
       .o_rd               (rd),
       .i_v0               (v0),
+      .i_v0_next          (v0_next),
       .i_wr               (wr),
       .o_alu_valid        (op_valid[UQ_ALU]),
       .o_alu_op           (op[UQ_ALU]),
@@ -1649,6 +1651,7 @@ module tb_window;
 
     // v0 shadow from the versions landed so far
     v0 = v0_value(ver_seq[0], ver_cnt[0], ver_seq[1], ver_cnt[1]);
+    v0_next = v0;
   endtask
 
   // per-cycle observation, after the outputs settle
@@ -1659,6 +1662,7 @@ module tb_window;
     // writes land before same-cycle reads
     if (wr[0].valid) vrf_write(wr[0], 0);
     if (wr[1].valid) vrf_write(wr[1], 1);
+    v0_next = v0_value(ver_seq[0], ver_cnt[0], ver_seq[1], ver_cnt[1]);
     if (ldu_wr_gnt) begin
       ld_q[0].ins.writes_left--;
       ld_q.pop_front();
@@ -1856,6 +1860,7 @@ module tb_window;
     checked_valid = 1'b0;
     checked_tag = '0;
     v0 = v0_value(-1, 0, -1, 0);
+    v0_next = v0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
