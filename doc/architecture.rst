@@ -167,6 +167,11 @@ they write and go in one pass. Widening reductions enable their vs2 elements at
 SEW. Masked vcpop.m, vfirst.m, vmsbf.m, vmsif.m and vmsof.m read v0 as an operand,
 and the last three also read the old vd, whose masked-off bits they keep.
 
+Each issue queue sends the ops of one instruction back to back: once an
+instruction's first op has issued, the next op of that queue is the same
+instruction's, up to its last, and a permutation is never dropped with ops unsent.
+The FP sums below rely on it.
+
 Reductions take element 0 of vs1 with the first op and write element 0 of vd after
 the last. Every permutation finishes in a time bounded by vl.
 
@@ -215,7 +220,11 @@ Register-file ports
 -------------------
 
 Each lane slice has three read and two write ports, so no bank conflict exists.
-Read ports are granted per cycle across all units, oldest first. Write port 0
+Read ports are granted per cycle across all units, oldest first, from registered
+state alone: a queue's candidate takes its ports before its hazard checks and its
+unit's ready signal are known, and an op that then stalls leaves its ports idle for
+that cycle. Each lane registers its read words, and the spread for widening and
+narrow sources is applied after that register. Write port 0
 serves the fixed-latency pipes (ALU, multiplier, divider, FPU), which reserve their
 write cycle at issue. Write port 1 serves the load unit and the permutation unit,
 oldest first, and both buffer their output. A write is forwarded to a read of the
@@ -270,7 +279,10 @@ field 0. Every access form sends only the chunks that hold an active element, an
 element being active when it lies in the body from vstart and, for a masked access,
 its mask bit is set. The window finds the first such chunk of the access at the head
 of the memory queue a cycle before the access is loaded, and when the mask is final
-by then the first op can issue in the cycle after the load. Otherwise the access is
+by then the first op can issue in the cycle after the load. The issue decision and
+the next chunk come from a per-chunk summary that the window registers from the
+value v0 takes after the cycle's writes, so an access whose mask becomes final
+issues in that cycle as before. Otherwise the access is
 loaded at chunk 0, and a chunk 0 without an active element is passed over, once the
 mask is final, in a cycle that takes no issue slot. After the first op the window
 moves from a chunk straight to the next chunk with an active element. The last field

@@ -47,6 +47,7 @@ module aly_window_issue
   cand_t  [      UNITS-1:0]                   cand;
   logic   [      UNITS-1:0]                   sb_ready;
   logic   [      UNITS-1:0]                   req;
+  logic   [      UNITS-1:0]                   go;
   logic   [      UNITS-1:0]                   pre_req;
   logic   [      UNITS-1:0]                   port_fit;
   logic   [      UNITS-1:0][      PORT_W-1:0] port_base;
@@ -156,8 +157,8 @@ module aly_window_issue
       logic                chunks_ok_r;
       logic  [ CHUNKS-1:0] after;
       logic                from_alloc;
-      insn_t               head_insn;
       logic                head_final;
+      logic  [ CHUNKS-1:0] alloc_chunks;
       logic  [ CHUNKS-1:0] head_chunks;
       logic                head_jump_r;
       logic  [  TAG_W-1:0] head_tag_r;
@@ -218,17 +219,19 @@ module aly_window_issue
       // first active chunk of the instruction that the queue offers next, a cycle before its load:
       // the head that stays, else the instruction allocated into this queue now; it counts only
       // under a final mask, which no younger instruction can change before this one has read it
+      // both summaries are formed ahead of the pop, which is known late in the cycle, and the
+      // head's own is the load summary, equal to the raw v0's under a final mask
       assign from_alloc = !uq_valid[u] || uq_pop[u];
-      assign head_insn  = from_alloc ? i_alloc_insn : i_entry_insn[uq_tag[u]];
       assign head_final = from_alloc ? alloc_mask_final : mask_final[uq_tag[u]];
+      assign head_chunks = from_alloc ? alloc_chunks : load_chunks;
 
       aly_window_skip u_head_skip (
-          .i_wsew  (mem_span_sew(head_insn)),
-          .i_evl   (mem_span_evl(head_insn)),
-          .i_vstart(head_insn.vstart),
-          .i_vm    (head_insn.vm),
+          .i_wsew  (mem_span_sew(i_alloc_insn)),
+          .i_evl   (mem_span_evl(i_alloc_insn)),
+          .i_vstart(i_alloc_insn.vstart),
+          .i_vm    (i_alloc_insn.vm),
           .i_v0    (i_v0),
-          .o_chunks(head_chunks)
+          .o_chunks(alloc_chunks)
       );
 
       always_ff @(posedge i_clk) begin
@@ -267,8 +270,9 @@ module aly_window_issue
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !(cand[u].valid && mask_ready[u]) || chunks_ok_r);
     end else begin : g_no_skip
+      // ops of the other queues are never passed over, so v0 stays off their issue decision
       assign known[u]       = 1'b1;
-      assign active[u]      = elem_en[u] != '0;
+      assign active[u]      = 1'b1;
       assign more[u]        = 1'b0;
       assign next_chunk[u]  = '0;
       assign any_chunk[u]   = 1'b0;
@@ -310,14 +314,14 @@ module aly_window_issue
       logic barrier_ok;
       barrier_ok = (u == UQ_MEM) || i_mem_clear[cand[u].tag];
 
-      pre_req[u] = cand[u].valid && barrier_ok && i_unit_ready[u] && !i_block &&
-                   !i_complete[cand[u].tag];
+      pre_req[u] = cand[u].valid && barrier_ok && !i_block && !i_complete[cand[u].tag];
 
       // an op without an active element is passed over once the mask is final, in place of an
       // issue; it is kept out of the port request because the enables come late in the cycle
       hollow[u] = cand[u].mem && !cand[u].lone && !active[u];
       skip[u] = cand[u].valid && hollow[u] && known[u] && !i_block && !i_complete[cand[u].tag];
       req[u] = pre_req[u] && sb_ready[u] && !hollow[u];
+      go[u] = req[u] && i_unit_ready[u];
       drop[u] = cand[u].valid && i_complete[cand[u].tag];
       port_need[u] = PORT_W'(cand[u].src[SLOT_VS1].valid) + PORT_W'(cand[u].src[SLOT_VS2].valid) +
                      PORT_W'(cand[u].src[SLOT_VD].valid);
@@ -340,7 +344,7 @@ module aly_window_issue
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_flush   (i_flush),
-      .i_req     (req[FIXED_UNITS-1:0]),
+      .i_req     (go[FIXED_UNITS-1:0]),
       .i_lat     (lat),
       .i_older   (fixed_older),
       .i_issue   (issue[FIXED_UNITS-1:0]),
@@ -348,8 +352,9 @@ module aly_window_issue
       .o_slot_ok (slot_ok)
   );
 
-  // read ports are placed before the hazard checks resolve, so the register file sees its
-  // read addresses early in the cycle; an older queue that then stalls leaves its ports idle
+  // read ports are placed from registered state alone, before the hazard checks and the units'
+  // ready signals are known, so the read addresses leave early in the cycle; an older queue that
+  // then stalls leaves its ports idle
   aly_rdport_alloc u_rdport_alloc (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -362,7 +367,7 @@ module aly_window_issue
 
   always_comb begin
     for (int unsigned u = 0; u < UNITS; u++) begin
-      issue[u] = req[u] && port_fit[u] && ((u >= FIXED_UNITS) || slot_ok[u]);
+      issue[u] = go[u] && port_fit[u] && ((u >= FIXED_UNITS) || slot_ok[u]);
     end
   end
 
@@ -415,6 +420,8 @@ module aly_window_issue
   end
 
   // read requests
+  // a port carries its placed read whether or not the op then issues, so that no input of the
+  // window reaches it; the register file reads every port in every cycle
   always_comb begin
     o_rd = '0;
     for (int unsigned u = 0; u < UNITS; u++) begin
@@ -426,7 +433,7 @@ module aly_window_issue
           default:  sel = op[u].opc;
         endcase
         if (port_fit[u] && sel.valid) begin
-          o_rd[sel.port].valid = issue[u];
+          o_rd[sel.port].valid = 1'b1;
           o_rd[sel.port].eg = cand[u].src[s].eg;
           o_rd[sel.port].spread = cand[u].src[s].shift;
           o_rd[sel.port].part = cand[u].src[s].part;

@@ -1689,7 +1689,8 @@ module tb_window;
           issued++;
         end
       end
-      if (claimed != used_ports) fail("read ports requested without an owner");
+      // a port may carry the read of an op that stalls, never an issued op without its read
+      if (claimed > used_ports) fail("an issued op reads a port without a request");
       if (issued > 1) st_dual_issue++;
     end
 
