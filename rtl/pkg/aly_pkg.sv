@@ -20,7 +20,12 @@ package aly_pkg;
   localparam int unsigned VLMAX_MAX = 512;
 
   // window and buffers
+  // the window's proof harness takes fewer entries through ALY_WINDOW_ENTRIES
+`ifdef ALY_WINDOW_ENTRIES
+  localparam int unsigned WINDOW = `ALY_WINDOW_ENTRIES;
+`else
   localparam int unsigned WINDOW = 16;
+`endif
   localparam int unsigned TAG_W = $clog2(WINDOW);
   localparam int unsigned IBUF = 4;
   localparam int unsigned CP_ID_W = 5;

@@ -245,6 +245,12 @@ module fv_window
     end
   end
 
+  function automatic logic in_destination(logic [TAG_W-1:0] tag, logic [EG_IDX_W-1:0] eg);
+    grp_t group;
+    group = u_dut.insn_r[tag].dst;
+    return group.valid && (eg >= group.base) && (7'(eg) < 7'(group.base) + 7'(group.count));
+  endfunction
+
   function automatic logic own_write(vrf_wr_t write);
     grp_t group;
     group = u_dut.insn_r[write.tag].dst;
@@ -286,6 +292,8 @@ module fv_window
       assume (i_wr0.dst == pipe_r[0].dst);
     end
     assume (i_wr0.data == '0);
+    // as the op counts of dispatch do, the ops of an instruction stay inside its destination
+    if (pipe_r[0].valid) assume (in_destination(pipe_r[0].tag, pipe_r[0].dst.eg));
     // each unit answers only for its own instructions; permutations raise no exception, and a
     // memory instruction faults only until checked
     if (i_perm_done.valid) assume (entry_of(i_perm_done.tag, U_PERM));

@@ -4,15 +4,16 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 8
+bmc: depth 9
 cover: mode cover
 cover: depth 9
 
 [engines]
-smtbmc yices
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL aly_pkg.sv aly_window_pkg.sv aly_window_uq.sv aly_issue_seq.sv aly_window_elem.sv aly_window_skip.sv aly_scoreboard.sv aly_wresv.sv aly_rdport_alloc.sv aly_wp1_arb.sv aly_window_issue.sv aly_window_retire.sv aly_window.sv fv_window.sv --top fv_window
+read_slang -DFORMAL -DALY_WINDOW_ENTRIES=4 aly_pkg.sv aly_window_pkg.sv aly_window_uq.sv aly_issue_seq.sv aly_window_elem.sv aly_window_skip.sv aly_scoreboard.sv aly_wresv.sv aly_rdport_alloc.sv aly_wp1_arb.sv aly_window_issue.sv aly_window_retire.sv aly_window.sv fv_window.sv --top fv_window
 prep -top fv_window
 
 [files]
