@@ -142,6 +142,15 @@ word is answered as a fault at its own element, so the instruction reports the
 lowest element that ended unperformed, and the window then flushes (rule M2). The
 base values of dropped words stay in memory as they are.
 
+The store data queue compares its entries with the fault records of the cycle
+before, so its release starts from registers. A word of the failing store can
+therefore still enter its bank queue in the cycle after the fault is recorded.
+That word lies after the cut and is dropped there like any other. A store whose
+AXI write failed is held for one more cycle after its response, so no later TCM
+element of it passes before its record is seen. A newly queued entry starts
+without a fault, so it never sees the record left by the instruction that held its
+issue-queue slot before.
+
 From the cycle after a watchdog abort, the store's words are frozen for three
 cycles, and the store is cut at the commit point of that frozen state. Held words before the cut are
 written, and every word from the cut on is dropped as above, together with the

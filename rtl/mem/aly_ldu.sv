@@ -310,14 +310,8 @@ module aly_ldu
   load_rsp_t  [RSP_PORTS-1:0] rsp_r;
   fault_src_e [RSP_PORTS-1:0] rsp_src_r;
 
-  // write responses are registered like reads, so each bank offers one fault per cycle
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      o_store_rsp <= '0;
-    end else begin
-      o_store_rsp <= bank_store_rsp;
-    end
-  end
+  // write responses are registered in the store unit, at its boundary
+  assign o_store_rsp = bank_store_rsp;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin

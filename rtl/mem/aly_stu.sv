@@ -82,7 +82,28 @@ module aly_stu
                                     logic [2:0] field);
     return i_iq_fault[iq].valid && {elem, field} >= {i_iq_fault[iq].elem, i_iq_fault[iq].field};
   endfunction
+
+  // Each entry's fault is taken from the record of the cycle before, so the release starts from
+  // registers. A record that is one cycle late only ever passes a word that something else
+  // stops: an address fault has no later entry, the bank queues drop every word after a
+  // double-bit error's cut, and an AXI error holds its store through risky_held_r below.
+  // A pushed entry starts clear, because the record it would see may be its slot's last owner's.
+  logic [SDQ_DEPTH-1:0] fault_r;
+  logic [ IQ_DEPTH-1:0] risky_held_r;
+
   logic [  SPTR_W-1:0] head_r;
+
+  // the head and the three entries behind it are read through their own registered indices
+  logic [AGU_SLOTS-1:0][SPTR_W-1:0] head_at_r;
+  sdq_t [AGU_SLOTS-1:0]             head_entry;
+  logic [AGU_SLOTS-1:0]             head_fault;
+
+  always_comb begin
+    for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+      head_entry[k] = sdq_r[head_at_r[k]];
+      head_fault[k] = fault_r[head_at_r[k]];
+    end
+  end
   logic [  SCNT_W-1:0] count_r;
   logic [  SCNT_W-1:0] push_count;
   logic [  SCNT_W-1:0] pop_count;
@@ -155,25 +176,21 @@ module aly_stu
   always_comb begin
     logic joined;
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
-      run_word[k] = sdq_r[head_r+SPTR_W'(k)].req.meta.word;
-      run_iq[k] = sdq_r[head_r+SPTR_W'(k)].req.meta.iq;
-      run_drop[k] = at_fault(
-        sdq_r[head_r+SPTR_W'(k)].req.meta.iq,
-        sdq_r[head_r+SPTR_W'(k)].req.meta.elem,
-        sdq_r[head_r+SPTR_W'(k)].req.meta.field
-      );
-      run_addr[k] = sdq_r[head_r+SPTR_W'(k)].req.meta.addr;
-      run_data[k] = sdq_r[head_r+SPTR_W'(k)].req.wdata;
-      run_strb[k] = sdq_r[head_r+SPTR_W'(k)].req.wstrb;
-      run_size[k] = sdq_r[head_r+SPTR_W'(k)].req.meta.size;
-      run_axi[k] = sdq_r[head_r+SPTR_W'(k)].axi;
+      run_word[k] = head_entry[k].req.meta.word;
+      run_iq[k] = head_entry[k].req.meta.iq;
+      run_drop[k] = head_fault[k];
+      run_addr[k] = head_entry[k].req.meta.addr;
+      run_data[k] = head_entry[k].req.wdata;
+      run_strb[k] = head_entry[k].req.wstrb;
+      run_size[k] = head_entry[k].req.meta.size;
+      run_axi[k] = head_entry[k].axi;
     end
     run    = 3'd1;
-    joined = run_word[0] && !sdq_r[head_r].req.meta.seg;
+    joined = run_word[0] && !head_entry[0].req.meta.seg;
     for (int unsigned k = 1; k < AGU_SLOTS; k++) begin
       joined = joined && SCNT_W'(k) < count_r && run_axi[k] && run_word[k] &&
           run_iq[k] == run_iq[k-1] &&
-          !run_drop[k] && !sdq_r[head_r+SPTR_W'(k)].req.meta.seg &&
+          !run_drop[k] && !head_entry[k].req.meta.seg &&
           run_addr[k][PA_WIDTH-1:12] == run_addr[k-1][PA_WIDTH-1:12] &&
           {1'b0, run_addr[k][11:3]} == {1'b0, run_addr[k-1][11:3]} + 10'd1;
       if (joined) run = run + 3'd1;
@@ -188,8 +205,8 @@ module aly_stu
     slot            = '0;
     axi_txn         = '0;
     axi_txn.iq      = run_iq[0];
-    axi_txn.elem    = sdq_r[head_r].req.meta.elem;
-    axi_txn.field   = sdq_r[head_r].req.meta.field;
+    axi_txn.elem    = head_entry[0].req.meta.elem;
+    axi_txn.field   = head_entry[0].req.meta.field;
     axi_txn.addr    = run_addr[0];
     axi_txn.entries = run;
     axi_aw          = '0;
@@ -235,11 +252,23 @@ module aly_stu
     for (int unsigned k = 1; k < AGU_SLOTS; k++) begin
       sdq_t entry;
       sdq_t prev;
-      entry   = sdq_r[head_r+SPTR_W'(k)];
-      prev    = sdq_r[head_r+SPTR_W'(k-1)];
+      entry   = head_entry[k];
+      prev    = head_entry[k-1];
       joins[k] = SCNT_W'(k) < count_r && !entry.axi && !prev.axi && !run_drop[k] &&
           entry.req.meta.iq == prev.req.meta.iq && entry.tag == prev.tag &&
           entry.bank == prev.bank && entry.req.word == prev.req.word;
+    end
+  end
+
+  // write responses are registered here like reads in the load unit, so each bank offers one
+  // fault per cycle
+  store_rsp_t [TCM_BANKS-1:0] store_rsp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      store_rsp_r <= '0;
+    end else begin
+      store_rsp_r <= i_store_rsp;
     end
   end
 
@@ -252,8 +281,8 @@ module aly_stu
   always_comb begin
     tcm_answered = '0;
     for (int unsigned b = 0; b < TCM_BANKS; b++) begin
-      if (i_store_rsp[b].valid) begin
-        tcm_answered = tcm_answered + OPEN_W'(i_store_rsp[b].meta.joined) + OPEN_W'(1);
+      if (store_rsp_r[b].valid) begin
+        tcm_answered = tcm_answered + OPEN_W'(store_rsp_r[b].meta.joined) + OPEN_W'(1);
       end
     end
   end
@@ -274,7 +303,7 @@ module aly_stu
     for (int unsigned n = 0; n < AGU_SLOTS; n++) begin
       int unsigned k;
       k          = AGU_SLOTS - 1 - n;
-      run_req[k] = sdq_r[head_r+SPTR_W'(k)].req;
+      run_req[k] = head_entry[k].req;
       if (k + 1 < AGU_SLOTS && joins[(k+1)%AGU_SLOTS]) begin
         run_req[k].wdata = merge_word(
           run_req[k].wdata, run_req[(k+1)%AGU_SLOTS].wdata, run_req[(k+1)%AGU_SLOTS].wstrb
@@ -286,98 +315,108 @@ module aly_stu
     end
   end
 
-  // release from the head in order
+  // release from the head in order. Every slot's outcome is found side by side and a slot goes
+  // when every slot before it goes, so no decision waits on the one before it
   bank_push_t [AGU_SLOTS-1:0] release_push;
-  logic       [ IQ_DEPTH-1:0][2:0] dropped;
+  logic       [AGU_SLOTS-1:0] slot_drop;
+  logic       [AGU_SLOTS-1:0] slot_follows;
+  logic       [AGU_SLOTS-1:0] slot_go;
+  logic       [AGU_SLOTS-1:0] slot_released;
+  logic       [ IQ_DEPTH-1:0] risky_any;
 
   assign o_st_push = release_push;
+  assign risky_any = risky | risky_held_r;
 
   always_comb begin
-    logic                             stop;
-    logic [TCM_BANKS-1:0][BQ_IDX_W:0] taken;
-    logic                             pushed;
-    pop_count    = '0;
-    axi_release  = 1'b0;
-    dropped      = '0;
-    tcm_released = '0;
-    stop         = 1'b0;
-    taken        = '0;
-    pushed       = 1'b0;
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
-      release_push[k].valid = 1'b0;
-      release_push[k].bank  = sdq_r[head_r+SPTR_W'(k)].bank;
-      release_push[k].req   = run_req[k];
+      slot_drop[k]    = head_fault[k] ||
+          (i_aborting && head_entry[k].req.meta.iq == i_abort_iq);
+      // merged into the write of the element before it
+      slot_follows[k] = k != 0 && joins[k] && !slot_drop[(k+AGU_SLOTS-1)%AGU_SLOTS];
     end
+  end
+
+  always_comb begin
+    logic [BQ_IDX_W:0] taken;
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
       sdq_t entry;
-      logic drop;
-      logic follows;
-      entry   = sdq_r[head_r+SPTR_W'(k)];
-      drop    = at_fault(entry.req.meta.iq, entry.req.meta.elem, entry.req.meta.field) ||
-          (i_aborting && entry.req.meta.iq == i_abort_iq);
-      follows = joins[k] && pushed;
-      pushed  = 1'b0;
-      if (SCNT_W'(k) >= count_r || stop) begin
-        stop = 1'b1;
-      end else if (follows) begin
-        // merged into the write of the element before it
-        pop_count    = pop_count + SCNT_W'(1'b1);
-        tcm_released = tcm_released + OPEN_W'(1);
-        pushed       = 1'b1;
-      end else if (drop) begin
-        pop_count                  = pop_count + SCNT_W'(1'b1);
-        dropped[entry.req.meta.iq] = dropped[entry.req.meta.iq] + 3'd1;
-      end else if (!i_mem_clear[entry.tag] || risky[entry.req.meta.iq]) begin
-        stop = 1'b1;
-      end else if (entry.axi) begin
-        stop = 1'b1;
-        // an AXI write is performed only once every TCM word before it is written
-        if (k == 0 && axi_room && tcm_open_r == '0 && !i_flush) begin
-          axi_release = 1'b1;
-          pop_count   = SCNT_W'(run);
+      entry = head_entry[k];
+      taken = '0;
+      for (int unsigned j = 0; j < k; j++) begin
+        if (head_entry[j].bank == entry.bank && !slot_follows[j] && !slot_drop[j]) begin
+          taken = taken + (BQ_IDX_W + 1)'(1'b1);
         end
-      end else if (taken[entry.bank] >= i_bank_free[entry.bank] || (i_posted && axi_open)) begin
-        // with posted writes a TCM element waits for every AXI write still open
-        stop = 1'b1;
-      end else begin
-        taken[entry.bank]     = taken[entry.bank] + (BQ_IDX_W + 1)'(1'b1);
-        release_push[k].valid = 1'b1;
-        pop_count             = pop_count + SCNT_W'(1'b1);
-        tcm_released          = tcm_released + OPEN_W'(1);
-        pushed                = 1'b1;
       end
+      // with posted writes a TCM element waits for every AXI write still open
+      slot_go[k] = SCNT_W'(k) < count_r &&
+          (slot_follows[k] || slot_drop[k] ||
+           (i_mem_clear[entry.tag] && !risky_any[entry.req.meta.iq] && !entry.axi &&
+            taken < i_bank_free[entry.bank] && !(i_posted && axi_open)));
     end
+  end
+
+  always_comb begin
+    logic all_go;
+    logic head_axi;
+    all_go       = 1'b1;
+    pop_count    = '0;
+    tcm_released = '0;
+    for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+      all_go                = all_go && slot_go[k];
+      slot_released[k]      = all_go;
+      release_push[k].valid = all_go && !slot_follows[k] && !slot_drop[k];
+      release_push[k].bank  = head_entry[k].bank;
+      release_push[k].req   = run_req[k];
+      pop_count             = pop_count + SCNT_W'(all_go);
+      tcm_released          = tcm_released + OPEN_W'(all_go && !slot_drop[k]);
+    end
+
+    // an AXI write is performed only once every TCM word before it is written
+    head_axi = count_r != '0 && head_entry[0].axi && !slot_drop[0] &&
+        i_mem_clear[head_entry[0].tag] && !risky_any[head_entry[0].req.meta.iq];
+    axi_release = head_axi && axi_room && tcm_open_r == '0 && !i_flush;
+    if (axi_release) pop_count = SCNT_W'(run);
   end
 
   // performed writes and words dropped after the store's first fault, summed as a tree from
   // registers alone; drops count a cycle after they leave, the answers as they arrive
   localparam int unsigned TERMS = 16;
-  logic [IQ_DEPTH-1:0][2:0] dropped_r;
+  logic [AGU_SLOTS-1:0]               dropped_r;
+  logic [AGU_SLOTS-1:0][IQ_IDX_W-1:0] dropped_iq_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      dropped_r <= '0;
+      dropped_r    <= '0;
+      dropped_iq_r <= '0;
     end else begin
-      dropped_r <= dropped;
+      for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+        dropped_r[k]    <= slot_released[k] && slot_drop[k];
+        dropped_iq_r[k] <= head_entry[k].req.meta.iq;
+      end
     end
   end
 
+  // the terms of one cycle sum to at most 82, so the tree is summed at 7 bits
+  localparam int unsigned SUM_W = 7;
+
   always_comb begin
     for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
-      logic [TERMS-1:0][CNT_W-1:0] term;
+      logic [TERMS-1:0][SUM_W-1:0] term;
       term = '0;
       for (int unsigned b = 0; b < TCM_BANKS; b++) begin
-        if (i_store_rsp[b].valid && i_store_rsp[b].meta.iq == IQ_IDX_W'(i)) begin
-          term[b] = CNT_W'(i_store_rsp[b].meta.joined) + CNT_W'(1'b1);
+        if (store_rsp_r[b].valid && store_rsp_r[b].meta.iq == IQ_IDX_W'(i)) begin
+          term[b] = SUM_W'(store_rsp_r[b].meta.joined) + SUM_W'(1'b1);
         end
       end
-      if (answered && answered_iq == IQ_IDX_W'(i)) term[TCM_BANKS] = CNT_W'(answered_entries);
-      if (withdrawn && withdrawn_iq == IQ_IDX_W'(i)) term[TCM_BANKS+1] = CNT_W'(withdrawn_entries);
-      term[TCM_BANKS+2] = CNT_W'(dropped_r[i]);
+      if (answered && answered_iq == IQ_IDX_W'(i)) term[TCM_BANKS] = SUM_W'(answered_entries);
+      if (withdrawn && withdrawn_iq == IQ_IDX_W'(i)) term[TCM_BANKS+1] = SUM_W'(withdrawn_entries);
+      for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+        term[TCM_BANKS+2+k] = SUM_W'(dropped_r[k] && dropped_iq_r[k] == IQ_IDX_W'(i));
+      end
       for (int unsigned width = TERMS / 2; width >= 1; width = width / 2) begin
         for (int unsigned t = 0; t < width; t++) term[t] = term[2*t] + term[2*t+1];
       end
-      o_finished[i] = term[0];
+      o_finished[i] = CNT_W'(term[0]);
     end
   end
 
@@ -385,14 +424,13 @@ module aly_stu
   always_comb begin
     logic [IQ_IDX_W-1:0] iq;
     logic                drop;
-    iq = sdq_r[head_r].req.meta.iq;
-    drop = at_fault(iq, sdq_r[head_r].req.meta.elem, sdq_r[head_r].req.meta.field) ||
-        (i_aborting && iq == i_abort_iq);
+    iq = head_entry[0].req.meta.iq;
+    drop = head_fault[0] || (i_aborting && iq == i_abort_iq);
     o_st_maybe = count_r != '0 &&
-        (drop || (i_mem_clear[sdq_r[head_r].tag] && !risky[iq] && !sdq_r[head_r].axi));
+        (drop || (i_mem_clear[head_entry[0].tag] && !risky_any[iq] && !head_entry[0].axi));
     o_abort_elem_valid = count_r != '0 && iq == i_abort_iq;
-    o_abort_elem = sdq_r[head_r].req.meta.elem;
-    o_abort_field = sdq_r[head_r].req.meta.field;
+    o_abort_elem = head_entry[0].req.meta.elem;
+    o_abort_field = head_entry[0].req.meta.field;
   end
 
   aly_stu_axi #(
@@ -444,15 +482,15 @@ module aly_stu
   // TCM faults: a double-bit error under a held word, or a word dropped after the store's cut
   always_comb begin
     for (int unsigned b = 0; b < TCM_BANKS; b++) begin
-      o_fault[b]            = i_store_rsp[b].valid && i_store_rsp[b].err;
-      o_fault_iq[b]         = i_store_rsp[b].meta.iq;
+      o_fault[b]            = store_rsp_r[b].valid && store_rsp_r[b].err;
+      o_fault_iq[b]         = store_rsp_r[b].meta.iq;
       o_fault_info[b]       = '0;
       o_fault_info[b].valid = o_fault[b];
       o_fault_info[b].cause = CAUSE_STORE_ACCESS;
-      o_fault_info[b].src   = i_store_rsp[b].dropped ? FSRC_WATCHDOG : FSRC_ECC;
-      o_fault_info[b].elem  = i_store_rsp[b].meta.elem;
-      o_fault_info[b].field = i_store_rsp[b].meta.field;
-      o_fault_info[b].tval  = 64'(i_store_rsp[b].meta.addr);
+      o_fault_info[b].src   = store_rsp_r[b].dropped ? FSRC_WATCHDOG : FSRC_ECC;
+      o_fault_info[b].elem  = store_rsp_r[b].meta.elem;
+      o_fault_info[b].field = store_rsp_r[b].meta.field;
+      o_fault_info[b].tval  = 64'(store_rsp_r[b].meta.addr);
     end
   end
 
@@ -472,10 +510,40 @@ module aly_stu
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
+      fault_r <= '0;
+    end else begin
+      logic [SPTR_W-1:0] slot;
+      for (int unsigned e = 0; e < SDQ_DEPTH; e++) begin
+        fault_r[e] <= at_fault(sdq_r[e].req.meta.iq, sdq_r[e].req.meta.elem, sdq_r[e].req.meta.field);
+      end
+      slot = head_r + SPTR_W'(count_r);
+      for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+        if (i_push[k]) begin
+          fault_r[slot] <= 1'b0;
+          slot = slot + SPTR_W'(1'b1);
+        end
+      end
+    end
+  end
+
+  // an AXI store error reaches the fault record a cycle after risky clears, and fault_r a cycle
+  // after that, so its store is held for one more cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      risky_held_r <= '0;
+    end else begin
+      risky_held_r <= risky;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
       head_r  <= '0;
       count_r <= '0;
+      for (int unsigned k = 0; k < AGU_SLOTS; k++) head_at_r[k] <= SPTR_W'(k);
     end else begin
       head_r  <= head_r + SPTR_W'(pop_count);
+      for (int unsigned k = 0; k < AGU_SLOTS; k++) head_at_r[k] <= head_at_r[k] + SPTR_W'(pop_count);
       count_r <= count_r + push_count - pop_count;
     end
   end
@@ -486,10 +554,10 @@ module aly_stu
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) push_count <= o_free);
   store_barrier_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    axi_release |-> i_mem_clear[sdq_r[head_r].tag]);
+    axi_release |-> i_mem_clear[head_entry[0].tag]);
   tcm_barrier_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    release_push[0].valid |-> i_mem_clear[sdq_r[head_r].tag]);
+    release_push[0].valid |-> i_mem_clear[head_entry[0].tag]);
   burst_page_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     axi_release && axi_aw.len != '0 |-> ({1'b0, axi_aw.addr[11:4]} + 9'(axi_aw.len)) < 9'd256);
@@ -497,10 +565,13 @@ module aly_stu
   merge_same_word_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     release_push[0].valid && release_push[0].req.meta.joined != '0 |->
-    joins[1] && sdq_r[head_r+SPTR_W'(1)].req.word == release_push[0].req.word);
+    joins[1] && head_entry[1].req.word == release_push[0].req.word);
   axi_after_tcm_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     axi_release |-> tcm_open_r == '0);
+  head_index_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    head_at_r[0] == head_r && head_at_r[AGU_SLOTS-1] == head_r + SPTR_W'(AGU_SLOTS - 1));
   open_bounded_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     tcm_answered <= tcm_open_r);
