@@ -67,6 +67,7 @@ include $(wildcard dv/unit/*/unit.mk)
 -include mk/model.mk
 -include mk/formal.mk
 -include mk/regress.mk
+-include mk/stream.mk
 include tools/tools.mk
 include mk/coverage.mk
 

@@ -23,6 +23,8 @@ REDUCTION_SPANS = {
     9: "vfwredusum SEW 32 LMUL 8 vl 128", 10: "vfwredosum SEW 32 LMUL 8 vl 128", 11: "baseline span, SEW 32",
 }
 MARKER_SPARSE = 0x5350
+MARKER_STREAM = 0x5354
+STREAM_SPANS = {1: ("eight unit-stride stores of 16 EGs", 128), 2: ("copy loop, eight loads and stores of 16 EGs", 128)}
 SPARSE_SPANS = {
     0: "baseline span", 1: "vlse8 SEW 8 LMUL 8 vl 512", 2: "vsse8 SEW 8 LMUL 8 vl 512", 3: "vle8 SEW 8 LMUL 8 vl 512",
     4: "vse8 SEW 8 LMUL 8 vl 512", 5: "vluxei8 SEW 8 LMUL 8 vl 512", 6: "vsuxei8 SEW 8 LMUL 8 vl 512",
@@ -322,6 +324,18 @@ def reduction_cycles(output):
     return lines
 
 
+def stream_cycles(output):
+    """Cycles per EG of back-to-back stores and of a copy loop, as store_stream_cycles reports them."""
+    lines = []
+    for match in re.finditer(r"program marker (\d+)", output):
+        value = int(match.group(1))
+        if value >> 48 == MARKER_STREAM and (value >> 32) & 0xFFFF in STREAM_SPANS:
+            label, egs = STREAM_SPANS[(value >> 32) & 0xFFFF]
+            cycles = value & 0xFFFFFFFF
+            lines.append(f"{label}: {cycles} cycles, {cycles / egs:.2f} cycles per EG")
+    return lines
+
+
 def sparse_cycles(output):
     """Cycles of masked accesses with only their last element active, as masked_sparse_cycles reports them."""
     lines = []
@@ -397,10 +411,10 @@ def execute(test, args):
     cycles = re.search(r"^cycles (\d+),", output, re.M)
     summary[-1:] = [f"{line} ({cycles.group(1) + ' cycles, ' if cycles else ''}{seconds:.0f} s)" for line in summary[-1:]]
     utilization = fma_utilization(output)
-    reductions = reduction_cycles(output) or sparse_cycles(output)
+    reductions = reduction_cycles(output) or sparse_cycles(output) or stream_cycles(output)
     if reductions:
         summary = reductions + summary
-    elif test.name in ("fred_cycles", "masked_sparse_cycles"):
+    elif test.name in ("fred_cycles", "masked_sparse_cycles", "store_stream_cycles"):
         passed = False
         summary.insert(0, "no cycle counts reported")
     if utilization:
