@@ -64,7 +64,10 @@ to the word is still to be reported, and a later subordinate write replaces the
 base as for any held word. A full word is written without that wait, so a partial
 word behind a full one reads the SRAM after the write as before. A store element is performed when
 the bank takes its write, and a store is checked when all its elements are
-performed.
+performed. The hold answers a write in the cycle the bank takes it. When the bank
+returns a response in that cycle, or an earlier write of the bank is still to be
+answered, the answer waits for the write's own response two cycles later, so a
+bank gives at most one answer a cycle and answers its writes in order.
 
 AXI elements of a store go one transaction at a time in precise mode. An AXI
 element is released only when every earlier TCM word of the store is written, and

@@ -75,6 +75,7 @@ module aly_bank_queue
   logic                         abort_wait_r;
   logic                         abort_cut_r;
   logic [BANKS-1:0]             ded_r;
+  logic [BANKS-1:0]             answer_busy;
   logic [BANKS-1:0][SEQ_W-1:0]  ded_end_r;
   logic                         store_stall;
   logic [BANKS-1:0]             unres_valid;
@@ -407,6 +408,8 @@ module aly_bank_queue
         .o_fault_end     (ded_end[b]),
         .i_rsp           (i_tcm_rsp[b]),
         .o_store_rsp     (hold_rsp),
+        .o_answer_busy   (answer_busy[b]),
+        .i_answer_busy   (|answer_busy),
         .o_empty         (hold_empty[b])
     );
 

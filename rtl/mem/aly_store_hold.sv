@@ -55,6 +55,8 @@ module aly_store_hold
     input  tcm_rsp_t   i_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
     output store_rsp_t o_store_rsp,
+    output logic       o_answer_busy,
+    input  logic       i_answer_busy,
     output logic       o_empty
 );
 
@@ -109,6 +111,7 @@ module aly_store_hold
   logic              head_ready;
   logic              pop;
   logic              emit;
+  logic              early;
   logic              fill;
   logic              fill_err;
   logic  [IDX_W-1:0] fill_idx;
@@ -203,6 +206,13 @@ module aly_store_hold
   assign fill_err = fill && i_rsp.err;
   // a write granted before a flush finishes unseen, like a read
   assign done     = i_rsp.valid && i_rsp.id[7:6] == 2'b11 && commit_valid_r[TCM_RSP_LAT-1];
+  // A write is performed when the bank takes it, so it is answered in its grant cycle. The answer
+  // waits for the write's own response slot when the bank returns a response in that cycle, or
+  // when an earlier write still waits for its own, so the answers keep the order of the writes.
+  // An ordered word looks at every bank, so an ordered store is answered in element order.
+  assign o_answer_busy = i_rsp.valid || commit_valid_r != '0;
+  assign early         = o_commit_valid && i_commit_gnt && !o_answer_busy &&
+      !(head.ord && i_answer_busy);
   assign o_fault  = fill_err;
   assign o_fault_end = hold_r[fill_idx].last + SEQ_W'(1);
 
@@ -212,7 +222,7 @@ module aly_store_hold
     if (!i_rst_n || i_flush) begin
       commit_valid_r <= '0;
     end else begin
-      commit_valid_r <= {commit_valid_r[TCM_RSP_LAT-2:0], o_commit_valid && i_commit_gnt};
+      commit_valid_r <= {commit_valid_r[TCM_RSP_LAT-2:0], o_commit_valid && i_commit_gnt && !early};
     end
   end
 
@@ -229,6 +239,9 @@ module aly_store_hold
       o_store_rsp.valid = 1'b1;
       o_store_rsp.err   = 1'b1;
       o_store_rsp.meta  = hold_r[fill_idx].meta;
+    end else if (early) begin
+      o_store_rsp.valid = 1'b1;
+      o_store_rsp.meta  = head.meta;
     end else if (emit) begin
       o_store_rsp.valid   = 1'b1;
       o_store_rsp.err     = 1'b1;
@@ -312,6 +325,9 @@ module aly_store_hold
   commit_rsp_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !commit_valid_r[TCM_RSP_LAT-1] || (i_rsp.valid && i_rsp.id[7:6] == 2'b11));
+  one_answer_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    {2'b0, done} + {2'b0, fill_err} + {2'b0, early} + {2'b0, emit} <= 3'd1);
   span_matches_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     !(count_r != '0) || (SEQ_W'(head.span) == head.last - head.first + SEQ_W'(1)));

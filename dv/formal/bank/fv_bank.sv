@@ -261,7 +261,7 @@ module fv_bank
         if (marked_gnt[b]) begin
           assert (pending_r && !dropped_r && track_bank_r == TCM_BANK_W'(b));
         end
-        if (marked_rsp[b]) assert (granted_r && !answered_r && !dead_r);
+        if (marked_rsp[b]) assert ((granted_r || (|marked_gnt)) && !answered_r && !dead_r);
         if (marked_drop[b]) assert (dropped_r && pending_r);
         if (marked_cut[b]) assert (track_we_r && pending_r);
       end

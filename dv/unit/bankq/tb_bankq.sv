@@ -57,6 +57,8 @@ module tb_bankq;
     logic [7:0]  strb;
   } elem_t;
 
+  event granted_e;
+
   // a write of a held word, checked when its response names its elements
   typedef struct {
     int unsigned word;
@@ -166,6 +168,7 @@ module tb_bankq;
       end
       pipe_r  <= next;
       snoop_r <= snoop;
+      -> granted_e;
       for (int unsigned b = 0; b < BANKS; b++) begin
         tcm_rsp_t rsp;
         rsp           = pipe_r[b];
@@ -177,8 +180,10 @@ module tb_bankq;
     end
   end
 
-  // store responses: every element answered exactly once, written ones checked byte by byte
-  always @(posedge clk) begin
+  // store responses: every element answered exactly once, written ones checked byte by byte.
+  // A write is answered in its grant cycle, so the responses are checked after the bank model
+  // has taken that cycle's requests
+  always @(granted_e) begin
     if (rst_n) begin
       // ordered words written in one cycle are a run that starts after the last one written
       int prior_ordered;
