@@ -90,6 +90,7 @@ module aly_stu
   // A pushed entry starts clear, because the record it would see may be its slot's last owner's.
   logic [SDQ_DEPTH-1:0] fault_r;
   logic [ IQ_DEPTH-1:0] risky_held_r;
+  logic [          1:0] open_held_r;
 
   logic [  SPTR_W-1:0] head_r;
 
@@ -351,7 +352,7 @@ module aly_stu
       slot_go[k] = SCNT_W'(k) < count_r &&
           (slot_follows[k] || slot_drop[k] ||
            (i_mem_clear[entry.tag] && !risky_any[entry.req.meta.iq] && !entry.axi &&
-            taken < i_bank_free[entry.bank] && !(i_posted && axi_open)));
+            taken < i_bank_free[entry.bank] && !(i_posted && (axi_open || open_held_r != '0))));
     end
   end
 
@@ -371,8 +372,11 @@ module aly_stu
       tcm_released          = tcm_released + OPEN_W'(all_go && !slot_drop[k]);
     end
 
-    // an AXI write is performed only once every TCM word before it is written
+    // an AXI write is performed only once every TCM word before it is written. It also checks the
+    // fault record of this cycle, because posted writes have no risky hold after an error
     head_axi = count_r != '0 && head_entry[0].axi && !slot_drop[0] &&
+        !at_fault(head_entry[0].req.meta.iq, head_entry[0].req.meta.elem,
+                  head_entry[0].req.meta.field) &&
         i_mem_clear[head_entry[0].tag] && !risky_any[head_entry[0].req.meta.iq];
     axi_release = head_axi && axi_room && tcm_open_r == '0 && !i_flush;
     if (axi_release) pop_count = SCNT_W'(run);
@@ -527,12 +531,15 @@ module aly_stu
   end
 
   // an AXI store error reaches the fault record a cycle after risky clears, and fault_r a cycle
-  // after that, so its store is held for one more cycle
+  // after that, so its store is held for one more cycle. With posted writes the last response
+  // closes the write in the cycle it is answered, so TCM elements wait two more cycles
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       risky_held_r <= '0;
+      open_held_r  <= '0;
     end else begin
       risky_held_r <= risky;
+      open_held_r  <= {open_held_r[0], axi_open};
     end
   end
 
