@@ -64,7 +64,10 @@ to the word is still to be reported, and a later subordinate write replaces the
 base as for any held word. A full word is written without that wait, so a partial
 word behind a full one reads the SRAM after the write as before. A store element is performed when
 the bank takes its write, and a store is checked when all its elements are
-performed.
+performed. The hold answers a write in the cycle the bank takes it. When the bank
+returns a response in that cycle, or an earlier write of the bank is still to be
+answered, the answer waits for the write's own response two cycles later, so a
+bank gives at most one answer a cycle and answers its writes in order.
 
 AXI elements of a store go one transaction at a time in precise mode. An AXI
 element is released only when every earlier TCM word of the store is written, and
@@ -141,6 +144,17 @@ the store data queue drops the rest. Earlier held words are written. Each droppe
 word is answered as a fault at its own element, so the instruction reports the
 lowest element that ended unperformed, and the window then flushes (rule M2). The
 base values of dropped words stay in memory as they are.
+
+The store data queue compares its entries with the fault records of the cycle
+before, so its release starts from registers. A word of the failing store can
+therefore still enter its bank queue in the cycle after the fault is recorded.
+That word lies after the cut and is dropped there like any other. A store whose
+AXI write failed is held for one more cycle after its response, so no later TCM
+element of it passes before its record is seen. With posted writes a TCM element
+waits two cycles after the last open AXI write closes, and an AXI element checks
+the record of its own cycle. A newly queued entry starts
+without a fault, so it never sees the record left by the instruction that held its
+issue-queue slot before.
 
 From the cycle after a watchdog abort, the store's words are frozen for three
 cycles, and the store is cut at the commit point of that frozen state. Held words before the cut are
