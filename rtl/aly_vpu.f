@@ -65,6 +65,7 @@ rtl/mem/aly_axi.sv
 rtl/mem/aly_store_hold.sv
 rtl/mem/aly_bank_queue.sv
 rtl/mem/aly_csr.sv
+rtl/mem/aly_ldu_axi.sv
 rtl/mem/aly_ldu.sv
 rtl/mem/aly_lsu_wdog.sv
 rtl/mem/aly_lsu_iq.sv

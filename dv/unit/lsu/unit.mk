@@ -16,6 +16,7 @@ LSU_RTL := \
 	rtl/mem/aly_agu.sv \
 	rtl/mem/aly_store_hold.sv \
 	rtl/mem/aly_bank_queue.sv \
+	rtl/mem/aly_ldu_axi.sv \
 	rtl/mem/aly_ldu.sv \
 	rtl/mem/aly_stu_axi.sv \
 	rtl/mem/aly_stu.sv \
