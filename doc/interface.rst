@@ -303,19 +303,62 @@ A 128-bit AXI4 manager carries every vector access outside the TCM.
 
 Every read uses ID 0 and every write uses ID 0, so responses return in order.
 Bursts are INCR. AxCACHE is 0000 (device, non-bufferable), AxPROT is 010, AxLOCK
-and AxQOS are 0. Unit-stride accesses move whole 8-byte words with byte strobes:
-the words of one element group become one INCR burst of 128-bit beats that never
-crosses a 4 KiB boundary. The other forms become single transfers of the element
-size. At most
-8 reads and 8 writes are in flight. An AXI access is issued only when no older
-memory instruction can still fault, because targets may have read side effects.
+and AxQOS are 0. Strided, indexed and segment accesses become single transfers of
+the element size (a segment load word is read as the smallest aligned transfer that
+holds its bytes). At most 8 reads and 8 writes are in flight. An AXI access is
+issued only when no older memory instruction can still fault, because targets may
+have read side effects.
 
-RRESP is checked on every beat, so a load error is precise at the element. Writes
-are precise by default, with one write transaction in flight per store
-instruction. A failing strided or indexed element faults with vstart at that
-element, and a failing burst faults at its first element. With CTRL.POSTED_WRITES
-set, up to 8 writes are in flight, and a write error can leave up to 7 later
-transactions performed. The fault log then counts those elements in FLOG_WRITTEN.
+Unit-stride accesses, whole-register and mask accesses included, move 8-byte words.
+A word of the access is sent only when it holds a byte of an active element. The
+words of one instruction that follow each other at consecutive addresses form a
+run, and a run ends at a word that is not sent (a masked-off stretch of one word or
+more, or a word in the TCM), at a 4 KiB boundary and at the last word of the
+instruction. Each run is cut into INCR bursts of 128-bit beats (AxSIZE 4) from its
+first word on, every burst but the last of a run covering exactly 8 beats, so a
+burst never crosses a 4 KiB boundary. A burst's first beat holds one word when the
+burst starts at an odd word. A run of a single word is a single 8-byte transfer
+(AxSIZE 3). Bursts are never split for any other reason, and the number of cycles
+between the words of a run does not change them.
+
+Bytes of inactive elements (below vstart, masked off, or in the tail) are never
+written: WSTRB is set exactly for the bytes of active elements. A read always
+covers whole 4-byte halves of a word. A word whose active bytes lie in both of its
+halves is read whole within its burst, and the bytes of inactive elements in it are
+read and discarded. A word whose active bytes all lie in one half is read on its own
+as a 4-byte transfer of that half (ARSIZE 2), which also ends the run before it and
+starts a new one after it. The PMP check of a word covers the bytes from its first
+to its last active byte, and regions are aligned to 4 bytes, so every byte that is
+read lies in a half that the PMP granted, and a word holding only masked-off
+elements is never checked, read or written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access (every element active unless stated)
+     - Transactions
+   * - vle64.v at 0x8000_0000, vl = 64 (512 bytes)
+     - 4 reads at 0x8000_0000 + 128 i, ARLEN 7, ARSIZE 4
+   * - vle32.v at 0x8000_0FF0, vl = 16
+     - 0x8000_0FF0 ARLEN 0, then 0x8000_1000 ARLEN 2, both ARSIZE 4
+   * - vle64.v at 0x8000_0008, vl = 16
+     - 0x8000_0008 ARLEN 7 (15 words), then 0x8000_0080 ARSIZE 3
+   * - vle64.v at 0x8000_0000, vl = 48, mask 0x0000_FFFF_00FF_00FF
+     - 0x8000_0000 ARLEN 3, 0x8000_0080 ARLEN 3, 0x8000_0100 ARLEN 7
+   * - vle16.v at 0x8000_0006, vl = 8
+     - 0x8000_0004 ARSIZE 2, then 0x8000_0008 ARLEN 1, ARSIZE 4
+   * - vse8.v at 0x8000_0000, vl = 256
+     - 2 writes at 0x8000_0000 + 128 i, AWLEN 7, AWSIZE 4, every strobe set
+
+RRESP is checked on every beat, so a load error is precise at the element: the
+elements of earlier beats are written, the load faults at the first active element
+of the failing beat, and vstart is that element. A resumed load starts a new run at
+vstart. Writes are precise by default, with one write transaction in flight per
+store instruction. A failing strided or indexed element faults with vstart at that
+element, and a failing burst faults at its first active element. With
+CTRL.POSTED_WRITES set, up to 8 writes are in flight, and a write error can leave up
+to 7 later transactions of the store performed. The fault log then counts the
+active elements of those transactions in FLOG_WRITTEN.
 
 Every transaction has a response timeout (AXI_TIMEOUT cycles). On a timeout the
 transaction ends as an access fault and the port enters quarantine. In quarantine
