@@ -1745,23 +1745,31 @@ module tb_axi;
     end_test();
   endtask
 
-  // four-beat burst, the target takes AW and two beats and then holds WREADY low
-  task automatic test_wready_stuck();
+  // the target takes AW and some beats of a burst and then holds WREADY low, until the
+  // response timeout or a watchdog abort ends the transaction
+  task automatic test_wready_stuck(string name, int seed, int len, int taken, bit abort);
     bus_write burst;
-    begin_test("write_stuck_wready", 52);
-    set_timeout(64);
+    begin_test(name, seed);
+    set_timeout(abort ? 5000 : 64);
     normal_traffic(4);
     w_ready_pct = 100;
     aw_ready_pct = 100;
     pipe_w_pct = 100;
-    w_stuck_after = 2;
-    write_queue.push_back(make_request(4'h2, 3, 4));
-    wait_timeout(400);
-    step(10);
-    check_timeout_delay("write", last_write_gap);
+    w_stuck_after = taken;
+    write_queue.push_back(make_request(4'h2, len, 4));
+    if (abort) begin
+      step(40);
+      abort_request = 1;
+      step(30);
+    end else begin
+      wait_timeout(400);
+      step(10);
+      check_timeout_delay("write", last_write_gap);
+    end
     if (writes.size() > 0) expect_write_timeout(writes[writes.size()-1]);
-    if (!o_quarantine) fail("no quarantine after a write timeout");
-    if (!w_pending) fail("WVALID of the third beat not held after the timeout");
+    if (!o_quarantine) fail("no quarantine after the write was abandoned");
+    if (!w_pending) fail($sformatf("WVALID of beat %0d not held after the write was abandoned",
+                                   taken + 1));
     quarantine_requests();
     step(100);
     w_stuck = 0;
@@ -1769,8 +1777,9 @@ module tb_axi;
     wait_quarantine_exit(60);
     if (bus_writes.size() > 0) begin
       burst = bus_writes[bus_writes.size()-1];
-      if (burst.beats != 4)
-        fail($sformatf("stuck burst completed with %0d beats, expected 4", burst.beats));
+      if (burst.beats != len + 1)
+        fail($sformatf("stuck burst completed with %0d beats, expected %0d", burst.beats,
+                       len + 1));
     end
     normal_traffic(8);
     end_test();
@@ -2036,7 +2045,10 @@ module tb_axi;
     if (wanted("read_timeout")) test_read_timeout(0);
     if (wanted("read_timeout_mid_burst")) test_read_timeout(1);
     if (wanted("write_timeout_b")) test_write_b_timeout();
-    if (wanted("write_stuck_wready")) test_wready_stuck();
+    if (wanted("write_stuck_wready")) test_wready_stuck("write_stuck_wready", 52, 3, 2, 0);
+    if (wanted("write_stuck_wready_long"))
+      test_wready_stuck("write_stuck_wready_long", 53, 7, 3, 0);
+    if (wanted("abort_long_write")) test_wready_stuck("abort_long_write", 72, 7, 5, 1);
     if (wanted("arready_stuck")) test_ready_stuck(0);
     if (wanted("awready_stuck")) test_ready_stuck(1);
     if (wanted("abort")) test_abort();
