@@ -1,7 +1,7 @@
 module fv_axi
   import aly_pkg::*;
 #(
-    parameter int unsigned LEN_W = 2
+    parameter int unsigned LEN_W = 3
 ) (
     input logic                   i_clk,
     input logic                   i_rst_n,
@@ -202,7 +202,7 @@ module fv_axi
     assume (i_w.strb[MAXI_DATA_W/8-1:2] == '0);
     assume (i_ar.addr[PA_WIDTH-1:2] == '0);
     assume (i_aw.addr[PA_WIDTH-1:2] == '0);
-    // bursts of up to four beats keep the depth short; the beat counters stay eight bits wide
+    // bursts of up to eight beats, the longest the pipe sends; the beat counters stay eight bits wide
     assume (i_ar.len <= 8'((1 << LEN_W) - 1));
     assume (i_aw.len <= 8'((1 << LEN_W) - 1));
     assume (i_maxi_rdata[MAXI_DATA_W-1:2] == '0);
