@@ -14,6 +14,7 @@ module aly_ldu_axi
     input  logic      [          AGU_SLOTS-1:0] i_alq_push,
     input  logic      [              TAG_W-1:0] i_alq_tag,
     input  mem_meta_t [          AGU_SLOTS-1:0] i_alq_meta,
+    input  logic                                i_alq_end,
     output logic      [$clog2(ALQ_DEPTH+1)-1:0] o_alq_free,
 
     // AXI read channels
@@ -29,162 +30,330 @@ module aly_ldu_axi
     output fault_src_e       o_rsp_src
 );
 
-  typedef struct packed {
-    logic      epoch;
-    logic      last;
-    mem_meta_t meta;
-  } flight_t;
+  // every AXI load word holds a hold-buffer entry, so the queue covers the hold buffer
+  localparam int unsigned QDEPTH = 32;
+  localparam int unsigned QIDX_W = $clog2(QDEPTH);
+  localparam int unsigned QPTR_W = QIDX_W + 1;
+  localparam int unsigned POS_W = $clog2(MAXI_BURST_BEATS);
+  localparam int unsigned TXN_W = $clog2(MAXI_OUTSTANDING + 1);
+  localparam int unsigned WADDR_W = PA_WIDTH - 3;
 
+  // a queued word and its place in its burst, fixed when it is queued
   typedef struct packed {
     logic [TAG_W-1:0] tag;
+    logic             epoch;
+    logic             start;  // first word of a transfer
+    logic             joins;  // shares the beat of the word before it
+    logic [POS_W-1:0] pos;    // beat of the word in its burst
+    logic             half;   // active bytes in one 4-byte half, read alone
     mem_meta_t        meta;
-  } alq_t;
+  } entry_t;
 
-  // read queue and reads in flight
-  localparam int unsigned FLIGHT_DEPTH = MAXI_OUTSTANDING * AGU_SLOTS;
-  localparam int unsigned TXN_W = $clog2(MAXI_OUTSTANDING + 1);
+  entry_t [ QDEPTH-1:0] queue_r;
+  logic   [ QDEPTH-1:0] dead_r;
+  logic   [ QDEPTH-1:0] burst_last_r;
+  logic   [ QPTR_W-1:0] head_r;
+  logic   [ QPTR_W-1:0] issue_r;
+  logic   [ QPTR_W-1:0] form_r;
+  logic   [ QPTR_W-1:0] tail_r;
+  logic                 epoch_r;
+  logic   [  TXN_W-1:0] txn_r;
 
-  logic    [             AGU_SLOTS-1:0][   $bits(alq_t)-1:0] alq_in;
-  alq_t    [             AGU_SLOTS-1:0]                      alq_head;
-  logic    [             AGU_SLOTS-1:0]                      alq_valid;
-  logic    [   $clog2(ALQ_DEPTH+1)-1:0]                      alq_count;
-  logic    [   $clog2(AGU_SLOTS+1)-1:0]                      alq_pop;
-  logic    [   $clog2(AGU_SLOTS+1)-1:0]                      group;
-  logic                                                      ar_fire;
-  logic    [             AGU_SLOTS-1:0]                      flight_push;
-  logic    [             AGU_SLOTS-1:0][$bits(flight_t)-1:0] flight_in;
-  flight_t [                       1:0]                      flight_head;
-  logic    [                       1:0]                      flight_valid;
-  logic    [$clog2(FLIGHT_DEPTH+1)-1:0]                      flight_count;
-  logic    [$clog2(FLIGHT_DEPTH+1)-1:0]                      flight_free;
-  logic    [                       1:0]                      flight_pop;
-  logic                                                      beat_pair;
-  logic    [                 TXN_W-1:0]                      txn_r;
-  logic                                                      epoch_r;
-  logic                                                      alq_drop;
+  // the word queued last, which the next word may continue
+  logic   [WADDR_W-1:0] last_waddr_r;
+  logic   [  TAG_W-1:0] last_tag_r;
+  logic   [  POS_W-1:0] last_pos_r;
+  logic                 last_open_r;
+
+  logic   [ QPTR_W-1:0] used;
+  logic   [ QPTR_W-1:0] flight;
+  logic   [ QPTR_W-1:0] waiting;
+
+  assign used    = tail_r - head_r;
+  assign flight  = issue_r - head_r;
+  assign waiting = tail_r - form_r;
 
   always_comb begin
-    for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
-      alq_in[k] = {i_alq_tag, i_alq_meta[k]};
+    o_alq_free = ($clog2(ALQ_DEPTH + 1))'(ALQ_DEPTH);
+    if (QPTR_W'(QDEPTH) - used < QPTR_W'(ALQ_DEPTH)) begin
+      o_alq_free = ($clog2(ALQ_DEPTH + 1))'(QPTR_W'(QDEPTH) - used);
     end
   end
 
-  aly_fifo #(
-      .WIDTH ($bits(alq_t)),
-      .DEPTH (ALQ_DEPTH),
-      .PUSH_N(AGU_SLOTS),
-      .POP_N (AGU_SLOTS)
-  ) u_alq (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(i_flush),
-      .i_push (i_alq_push),
-      .i_data (alq_in),
-      .i_pop_n(alq_pop),
-      .o_valid(alq_valid),
-      .o_data (alq_head),
-      .o_count(alq_count),
-      .o_free (o_alq_free)
-  );
+  // burst places of the pushed words, each from the word queued before it
+  entry_t [AGU_SLOTS-1:0]             push_entry;
+  logic   [AGU_SLOTS-1:0][QIDX_W-1:0] push_index;
+  logic   [   QPTR_W-1:0]             push_count;
+  logic   [  WADDR_W-1:0]             chain_waddr;
+  logic   [    TAG_W-1:0]             chain_tag;
+  logic   [    POS_W-1:0]             chain_pos;
+  logic                               chain_open;
 
-  // consecutive words of a unit-stride run share one INCR burst inside a 4 KiB page
   always_comb begin
-    logic joined;
-    group  = 1;
-    joined = alq_head[0].meta.word;
-    for (int unsigned k = 1; k < AGU_SLOTS; k++) begin
-      joined = joined && alq_valid[k] && alq_head[k].meta.word &&
-          alq_head[k].tag == alq_head[0].tag &&
-          alq_head[k].meta.addr[PA_WIDTH-1:12] == alq_head[k-1].meta.addr[PA_WIDTH-1:12] &&
-          {1'b0, alq_head[k].meta.addr[11:3]} == {1'b0, alq_head[k-1].meta.addr[11:3]} + 10'd1;
-      if (joined) group = group + 1'b1;
+    logic [WADDR_W-1:0] waddr;
+    logic [WADDR_W-1:0] prev_waddr;
+    logic [  TAG_W-1:0] prev_tag;
+    logic [  POS_W-1:0] prev_pos;
+    logic               prev_open;
+    logic               same;
+    logic               next;
+    logic               wrap;
+    prev_waddr = last_waddr_r;
+    prev_tag   = last_tag_r;
+    prev_pos   = last_pos_r;
+    prev_open  = last_open_r;
+    push_count = '0;
+    for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+      waddr = i_alq_meta[k].addr[PA_WIDTH-1:3];
+      push_entry[k].tag = i_alq_tag;
+      push_entry[k].epoch = epoch_r;
+      push_entry[k].meta = i_alq_meta[k];
+      push_entry[k].half = i_alq_meta[k].word && i_alq_meta[k].size < 3'd3;
+      push_index[k] = QIDX_W'(tail_r + push_count);
+
+      // the repeated word of an unaligned group rides the beat of its first copy
+      same = prev_open && prev_tag == i_alq_tag && i_alq_meta[k].word && waddr == prev_waddr;
+      next = prev_open && prev_tag == i_alq_tag && i_alq_meta[k].word &&
+          !push_entry[k].half && waddr == prev_waddr + WADDR_W'(1) && waddr[8:0] != '0;
+      wrap = next && !waddr[0] && prev_pos == POS_W'(MAXI_BURST_BEATS - 1);
+      push_entry[k].start = 1'b1;
+      push_entry[k].joins = 1'b0;
+      push_entry[k].pos = '0;
+      if (same) begin
+        push_entry[k].start = 1'b0;
+        push_entry[k].joins = 1'b1;
+        push_entry[k].pos   = prev_pos;
+      end else if (next && !wrap) begin
+        push_entry[k].start = 1'b0;
+        push_entry[k].joins = waddr[0];
+        push_entry[k].pos   = prev_pos + POS_W'(!waddr[0]);
+      end
+
+      if (i_alq_push[k]) begin
+        push_count = push_count + QPTR_W'(1'b1);
+        prev_waddr = waddr;
+        prev_tag   = i_alq_tag;
+        prev_pos   = push_entry[k].pos;
+        prev_open  = same || (i_alq_meta[k].word && !push_entry[k].half);
+      end
+    end
+    chain_waddr = prev_waddr;
+    chain_tag   = prev_tag;
+    chain_pos   = prev_pos;
+    chain_open  = prev_open;
+  end
+
+  // both ends of the burst are read, each for part of its record
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t                 form_first;
+  entry_t                 form_final;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [QPTR_W-1:0] form_count;
+  logic                   form_closed;
+  logic                   form_ready;
+  logic                   form_drop;
+  axi_areq_t              form_ar;
+
+  assign form_first = queue_r[form_r[QIDX_W-1:0]];
+  assign form_final = queue_r[QIDX_W'(form_r+form_count-QPTR_W'(1'b1))];
+
+  // the burst at the form pointer is closed once the next transfer starts or the run ends
+  always_comb begin
+    logic found;
+    found       = 1'b0;
+    form_count  = waiting;
+    form_closed = !last_open_r;
+    for (int unsigned i = 1; i < QDEPTH; i++) begin
+      if (!found && QPTR_W'(i) < waiting && queue_r[QIDX_W'(form_r+QPTR_W'(i))].start) begin
+        found       = 1'b1;
+        form_count  = QPTR_W'(i);
+        form_closed = 1'b1;
+      end
     end
   end
 
   // reads of an aborted instruction never reach the bus, they return as dropped
-  assign alq_drop   = alq_valid[0] && i_aborting && alq_head[0].meta.iq == i_abort_iq &&
-      !(i_r_valid && flight_valid[0]);
-  assign o_ar_valid = alq_valid[0] && i_mem_clear[alq_head[0].tag] &&
-      txn_r != TXN_W'(MAXI_OUTSTANDING) && flight_free >= ($clog2(
-      FLIGHT_DEPTH + 1
-  ))'(group) && !(i_aborting && alq_head[0].meta.iq == i_abort_iq);
-  assign ar_fire = o_ar_valid && i_ar_ready;
-  assign alq_pop = ar_fire ? group : ($clog2(AGU_SLOTS + 1))'(alq_drop);
-  assign o_r_ready = i_rst_n;
+  assign form_drop = waiting != '0 && i_aborting && form_first.meta.iq == i_abort_iq;
+  assign form_ready = waiting != '0 && form_closed && i_mem_clear[form_first.tag] &&
+      !form_drop && txn_r != TXN_W'(MAXI_OUTSTANDING);
 
   always_comb begin
-    logic [3:0] blocks;
-    blocks = ({3'd0, alq_head[0].meta.addr[3]} + 4'(group) + 4'd1) >> 1;
+    form_ar = '0;
     // a segment word is read as the aligned container of its bytes
-    o_ar.addr = {
-      alq_head[0].meta.addr[PA_WIDTH-1:3],
-      alq_head[0].meta.addr[2:0] & ~3'((4'd1 << alq_head[0].meta.size) - 4'd1)
+    form_ar.addr = {
+      form_first.meta.addr[PA_WIDTH-1:3],
+      form_first.meta.addr[2:0] & ~3'((4'd1 << form_first.meta.size) - 4'd1)
     };
-    o_ar.len = 8'd0;
-    o_ar.size = alq_head[0].meta.size;
-    if (alq_head[0].meta.word) begin
-      o_ar.addr = {alq_head[0].meta.addr[PA_WIDTH-1:3], 3'd0};
-      o_ar.size = group == 1 ? 3'd3 : 3'd4;
-      if (group != 1) o_ar.len = 8'(blocks - 4'd1);
-    end
-    for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
-      flight_push[k] = ar_fire && k < group;
-      flight_in[k]   = {epoch_r, k + 1 == 32'(group), alq_head[k].meta};
+    form_ar.size = form_first.meta.size;
+    if (form_first.meta.word) begin
+      form_ar.addr = {form_first.meta.addr[PA_WIDTH-1:3], 3'd0};
+      form_ar.size = 3'd3;
+      if (form_first.half) begin
+        form_ar.addr = {form_first.meta.addr[PA_WIDTH-1:2], 2'd0};
+        form_ar.size = 3'd2;
+      end else if (form_final.pos != '0 || form_final.meta.addr[3] != form_first.meta.addr[3]) begin
+        form_ar.size = 3'd4;
+        form_ar.len  = 8'(form_final.pos);
+      end
     end
   end
 
-  // reads of flushed instructions keep their place so responses stay matched
-  aly_fifo #(
-      .WIDTH ($bits(flight_t)),
-      .DEPTH (FLIGHT_DEPTH),
-      .PUSH_N(AGU_SLOTS),
-      .POP_N (2)
-  ) u_flight (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(1'b0),
-      .i_push (flight_push),
-      .i_data (flight_in),
-      .i_pop_n(flight_pop),
-      .o_valid(flight_valid),
-      .o_data (flight_head),
-      .o_count(flight_count),
-      .o_free (flight_free)
-  );
+  // address register toward the manager
+  logic                     ar_valid_r;
+  axi_areq_t                ar_r;
+  logic      [  QPTR_W-1:0] ar_count_r;
+  logic      [IQ_IDX_W-1:0] ar_iq_r;
+  logic      [   TAG_W-1:0] ar_tag_r;
+  logic                     ar_fire;
+  logic                     ar_withdraw;
+  logic                     ar_load;
 
-  // a beat carries the head word, and the next one when both halves belong to the burst
-  assign beat_pair  = flight_valid[1] && !flight_head[0].last && flight_head[0].meta.word &&
-      !flight_head[0].meta.addr[3];
-  assign flight_pop = i_r_valid && flight_valid[0] ? (beat_pair ? 2'd2 : 2'd1) : 2'd0;
+  assign ar_withdraw = ar_valid_r && i_aborting && ar_iq_r == i_abort_iq;
+  assign o_ar_valid  = ar_valid_r && !ar_withdraw;
+  assign o_ar        = ar_r;
+  assign ar_fire     = o_ar_valid && i_ar_ready;
+  assign ar_load     = form_ready && (!ar_valid_r || ar_fire) && !i_flush;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      txn_r <= '0;
-    end else begin
-      txn_r <= txn_r + TXN_W'(ar_fire) - TXN_W'(i_r_valid && flight_valid[0] && i_r.last);
+  // words at the head answered from the beat on the bus, or dropped without one
+  entry_t [2:0] head_entry;
+  logic   [2:0] head_live;
+  logic         head_dead;
+  logic         take_second;
+  logic         beat_held;
+  logic         beat_taken;
+  logic   [1:0] answered;
+  logic   [1:0] drop_count;
+
+  always_comb begin
+    for (int unsigned k = 0; k < 3; k++) begin
+      head_entry[k] = queue_r[QIDX_W'(head_r+QPTR_W'(k))];
+      head_live[k]  = QPTR_W'(k) < flight;
+    end
+  end
+
+  assign head_dead   = head_live[0] && dead_r[head_r[QIDX_W-1:0]];
+  assign take_second = head_live[1] && head_entry[1].joins;
+  // a third word on one beat, the repeated word of an unaligned group, waits a cycle
+  assign beat_held   = take_second && head_live[2] && head_entry[2].joins;
+  assign o_r_ready   = i_rst_n && head_live[0] && !head_dead && !beat_held;
+  assign beat_taken  = i_r_valid && o_r_ready;
+
+  always_comb begin
+    answered = '0;
+    if (head_dead) begin
+      answered = head_live[1] && dead_r[QIDX_W'(head_r+QPTR_W'(1))] ? 2'd2 : 2'd1;
+    end else if (i_r_valid && head_live[0]) begin
+      answered = take_second ? 2'd2 : 2'd1;
     end
   end
 
   always_comb begin
-    o_rsp          = '0;
-    o_rsp[0].valid = i_r_valid && flight_valid[0] && flight_head[0].epoch == epoch_r;
-    o_rsp[0].err   = i_r.err != AXR_OKAY;
-    o_rsp[0].data  = flight_head[0].meta.addr[3] ? i_r.data[127:64] : i_r.data[63:0];
-    o_rsp[0].meta  = flight_head[0].meta;
-    o_rsp[1].valid = i_r_valid && beat_pair && flight_head[1].epoch == epoch_r;
-    o_rsp[1].err   = i_r.err != AXR_OKAY;
-    o_rsp[1].data  = i_r.data[127:64];
-    o_rsp[1].meta  = flight_head[1].meta;
-    o_rsp_src      = FSRC_TIMEOUT;
+    o_rsp = '0;
+    o_rsp[0].meta = head_entry[0].meta;
+    o_rsp[1].meta = head_entry[1].meta;
+    o_rsp_src = FSRC_TIMEOUT;
     if (i_r.err == AXR_SLVERR) o_rsp_src = FSRC_SLVERR;
     if (i_r.err == AXR_DECERR) o_rsp_src = FSRC_DECERR;
     if (i_r.refused) o_rsp_src = FSRC_QUARANTINE;
-    if (alq_drop) begin
-      o_rsp[0].valid   = 1'b1;
-      o_rsp[0].err     = 1'b1;
-      o_rsp[0].dropped = 1'b1;
-      o_rsp[0].meta    = alq_head[0].meta;
-      o_rsp_src        = FSRC_WATCHDOG;
+    for (int unsigned p = 0; p < 2; p++) begin
+      o_rsp[p].valid = answered > 2'(p) && head_entry[p].epoch == epoch_r;
+      o_rsp[p].err = head_dead || i_r.err != AXR_OKAY;
+      o_rsp[p].data = head_entry[p].meta.addr[3] ? i_r.data[127:64] : i_r.data[63:0];
+      o_rsp[p].dropped = head_dead;
+    end
+    if (head_dead) o_rsp_src = FSRC_WATCHDOG;
+  end
+
+  // unissued words of an aborted instruction are marked at the form pointer, two a cycle
+  always_comb begin
+    drop_count = '0;
+    if (form_drop && !ar_valid_r) begin
+      drop_count = 2'd1;
+      if (waiting > QPTR_W'(1) && queue_r[QIDX_W'(form_r+QPTR_W'(1))].meta.iq == i_abort_iq) begin
+        drop_count = 2'd2;
+      end
+    end
+  end
+
+  // queue and pointers
+  always_ff @(posedge i_clk) begin
+    for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+      if (i_alq_push[k] && !i_flush) queue_r[push_index[k]] <= push_entry[k];
+    end
+    if (ar_load) begin
+      burst_last_r[QIDX_W'(form_r+form_count-QPTR_W'(1'b1))] <= 1'b1;
+    end
+    for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+      if (i_alq_push[k] && !i_flush) begin
+        burst_last_r[push_index[k]] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dead_r <= '0;
+    end else begin
+      for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+        if (i_alq_push[k] && !i_flush) dead_r[push_index[k]] <= 1'b0;
+      end
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (drop_count > 2'(k)) dead_r[QIDX_W'(form_r+QPTR_W'(k))] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r       <= '0;
+      issue_r      <= '0;
+      form_r       <= '0;
+      tail_r       <= '0;
+      ar_valid_r   <= 1'b0;
+      txn_r        <= '0;
+      last_open_r  <= 1'b0;
+      last_waddr_r <= '0;
+      last_tag_r   <= '0;
+      last_pos_r   <= '0;
+    end else begin
+      logic [QPTR_W-1:0] issue;
+      logic [QPTR_W-1:0] form;
+      logic [ TXN_W-1:0] txn;
+      issue = issue_r + (ar_fire ? ar_count_r : '0) + QPTR_W'(drop_count);
+      form  = form_r + (ar_load ? form_count : '0) + QPTR_W'(drop_count);
+      txn   = txn_r + TXN_W'(ar_load) - TXN_W'(beat_taken && i_r.last) - TXN_W'(ar_withdraw);
+      head_r <= head_r + QPTR_W'(answered);
+      if (ar_load) begin
+        ar_valid_r <= 1'b1;
+      end else if (ar_fire || ar_withdraw) begin
+        ar_valid_r <= 1'b0;
+      end
+      if (ar_withdraw) form = issue;
+      last_waddr_r <= chain_waddr;
+      last_tag_r   <= chain_tag;
+      last_pos_r   <= chain_pos;
+      last_open_r  <= chain_open && !i_alq_end && drop_count == '0;
+      tail_r       <= tail_r + push_count;
+      // a flush drops every word the manager has not taken, taken reads return unmatched
+      if (i_flush) begin
+        ar_valid_r <= 1'b0;
+        form = issue;
+        tail_r      <= issue;
+        last_open_r <= 1'b0;
+        if (ar_valid_r && !ar_fire && !ar_withdraw) txn = txn - TXN_W'(1'b1);
+      end
+      issue_r <= issue;
+      form_r  <= form;
+      txn_r   <= txn;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_load) begin
+      ar_r       <= form_ar;
+      ar_count_r <= form_count;
+      ar_iq_r    <= form_first.meta.iq;
+      ar_tag_r   <= form_first.tag;
     end
   end
 
@@ -198,22 +367,30 @@ module aly_ldu_axi
   end
 
   axi_barrier_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ar_valid |-> i_mem_clear[alq_head[0].tag]);
-  queues_bounded_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) alq_count <= ($clog2(
-      ALQ_DEPTH + 1
-  ))'(ALQ_DEPTH) && txn_r <= TXN_W'(MAXI_OUTSTANDING) && flight_count <= ($clog2(
-      FLIGHT_DEPTH + 1
-  ))'(FLIGHT_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ar_valid |-> i_mem_clear[ar_tag_r]);
+  queue_bounded_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    used <= QPTR_W'(QDEPTH) && flight <= used && waiting <= used &&
+      txn_r <= TXN_W'(MAXI_OUTSTANDING));
+  queue_room_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_count <= QPTR_W'(o_alq_free));
   rsp_expected_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_valid |-> flight_valid[0]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_valid |-> flight != '0);
   burst_end_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_r_valid |-> i_r.last == (beat_pair ? flight_head[1].last : flight_head[0].last));
+    beat_taken |-> i_r.last == burst_last_r[QIDX_W'(head_r+QPTR_W'(answered)-QPTR_W'(1'b1))]);
+  burst_start_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ar_load |-> form_first.start || !form_first.meta.word);
   burst_page_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ar_valid && o_ar.len != '0 |->
-      ({1'b0, o_ar.addr[11:4]} + 9'(o_ar.len)) < 9'd256);
-
+      ({1'b0, o_ar.addr[11:4]} + 9'(o_ar.len)) < 9'd256 &&
+      o_ar.len < 8'(MAXI_BURST_BEATS));
+  ar_held_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_ar_valid && !i_ar_ready && !i_aborting |=> o_ar_valid && $stable(
+      o_ar
+  ));
 
 endmodule

@@ -192,7 +192,7 @@ module aly_lsu
       slot_meta[k].word       = beat.unit || (beat.seg_word && beat.store);
       slot_meta[k].seg        = beat.seg_word;
       slot_meta[k].joined     = '0;
-      slot_meta[k].size       = seg_load ? seg_size[k] : {1'b0, beat.eew};
+      slot_meta[k].size       = seg_load || (beat.unit && !beat.store) ? seg_size[k] : {1'b0, beat.eew};
       slot_meta[k].field_last = beat.slot[k].field_last;
       slot_meta[k].elem       = beat.slot[k].elem;
       slot_meta[k].field      = beat.slot[k].field;
@@ -249,6 +249,16 @@ module aly_lsu
   logic       [RSP_PORTS-1:0][IQ_IDX_W-1:0] load_fault_iq;
   store_rsp_t [TCM_BANKS-1:0]               store_rsp;
 
+  // an AXI run ends at any accepted beat without an AXI load word or whose last word is in TCM
+  logic run_break;
+
+  always_comb begin
+    run_break = beat.store || check.go_axi == '0;
+    for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+      if (go[k]) run_break = beat.store || check.go_tcm[k];
+    end
+  end
+
   aly_ldu u_ldu (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -288,6 +298,7 @@ module aly_lsu
       .i_alq_push       (fire && !beat.store ? check.go_axi : '0),
       .i_alq_tag        (beat.tag),
       .i_alq_meta       (slot_meta),
+      .i_alq_end        (fire && (run_break || (beat.beat_last && beat.op_last) || stop)),
       .o_alq_free       (alq_free),
       .o_ar_valid       (o_ar_valid),
       .i_ar_ready       (i_ar_ready),

@@ -49,6 +49,7 @@ package aly_pkg;
   localparam int unsigned MAXI_DATA_W = 128;
   localparam int unsigned MAXI_ID_W = 4;
   localparam int unsigned MAXI_OUTSTANDING = 8;
+  localparam int unsigned MAXI_BURST_BEATS = 8;
   localparam int unsigned SAXI_DATA_W = 64;
   localparam int unsigned SAXI_ID_W = 8;
   localparam int unsigned APB_ADDR_W = 12;

@@ -932,18 +932,21 @@ module tb_lsu;
         fail($sformatf("%0d writes in flight", wq.size() + aw_hold.size()));
       if (!ctrl.posted_writes && wq.size() + aw_hold.size() > 1)
         fail("a second write in flight without posted writes");
-      r_valid <= 1'b0;
-      if (rq.size() != 0 && (rq[0].lost || (!axi_hang && rq[0].due <= cycle))) begin
-        longint unsigned block;
-        block = (longint'(rq[0].req.addr) & ~64'hf) + 16 * rq[0].beats;
-        r_valid <= 1'b1;
-        r.err   <= rq[0].lost ? AXR_TIMEOUT : axi_status(block);
-        r.last  <= rq[0].beats == int'(rq[0].req.len);
-        for (int k = 0; k < 16; k++) begin
-          r.data[k*8+:8] <= in_axi(block + k) ? axi_mem[block+k-AXI_BASE] : 8'h00;
+      // a beat not taken is held
+      if (!r_valid || r_ready) begin
+        r_valid <= 1'b0;
+        if (rq.size() != 0 && (rq[0].lost || (!axi_hang && rq[0].due <= cycle))) begin
+          longint unsigned block;
+          block = (longint'(rq[0].req.addr) & ~64'hf) + 16 * rq[0].beats;
+          r_valid <= 1'b1;
+          r.err   <= rq[0].lost ? AXR_TIMEOUT : axi_status(block);
+          r.last  <= rq[0].beats == int'(rq[0].req.len);
+          for (int k = 0; k < 16; k++) begin
+            r.data[k*8+:8] <= in_axi(block + k) ? axi_mem[block+k-AXI_BASE] : 8'h00;
+          end
+          rq[0].beats++;
+          if (rq[0].beats > int'(rq[0].req.len)) void'(rq.pop_front());
         end
-        rq[0].beats++;
-        if (rq[0].beats > int'(rq[0].req.len)) void'(rq.pop_front());
       end
       b_valid <= 1'b0;
       if (wq.size() != 0 && (wq[0].lost || (!axi_hang && wq[0].due <= cycle))) begin
