@@ -353,12 +353,14 @@ elements is never checked, read or written.
 RRESP is checked on every beat, so a load error is precise at the element: the
 elements of earlier beats are written, the load faults at the first active element
 of the failing beat, and vstart is that element. A resumed load starts a new run at
-vstart. Writes are precise by default, with one write transaction in flight per
-store instruction. A failing strided or indexed element faults with vstart at that
-element, and a failing burst faults at its first active element. With
-CTRL.POSTED_WRITES set, up to 8 writes are in flight, and a write error can leave up
-to 7 later transactions of the store performed. The fault log then counts the
-active elements of those transactions in FLOG_WRITTEN.
+vstart. The reported tval is the address of the first active byte of the faulting
+element, for a failing write burst that of its first active element. Writes are
+precise by default, with one write transaction in flight per store instruction. A
+failing strided or indexed element faults with vstart at that element, and a failing
+burst faults at its first active element. With CTRL.POSTED_WRITES set, up to 8
+writes are in flight, and a write error can leave up to 7 later transactions of the
+store performed. The fault log then counts the active elements of those transactions
+in FLOG_WRITTEN.
 
 Every transaction has a response timeout (AXI_TIMEOUT cycles). On a timeout the
 transaction ends as an access fault and the port enters quarantine. In quarantine
