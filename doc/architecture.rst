@@ -313,18 +313,21 @@ before it in the same segment are performed, and vstart is the segment index. On
 a load word is read as the smallest aligned transfer that holds its bytes, which can
 include bytes of the word outside the segment.
 
-AXI loads enter a read queue of 32 words in the load unit (``aly_ldu_axi``). Every
-queued word already holds its hold-buffer entry, so the queue needs no credits of
-its own. When a word enters the queue, its burst, its beat in that burst and whether
-it shares a beat with the word before it are fixed from the word queued before it,
-so the burst logic at the head only looks for the next burst start. A burst is sent
-once it is closed, which is when the first word of the next burst is queued or the
-instruction has sent its last word, and it then waits in the address register ahead
-of the manager. The response side answers up to two words a cycle from the beat at
-the head. The repeated word of an unaligned access shares a beat with two others,
-and that beat is then held for a second cycle. A store burst is formed at the head
-of the store data queue by the same rules and is released to the manager with all
-its beats.
+AXI loads enter a read queue in the load unit (``aly_ldu_axi``) with four words for
+each hold-buffer entry (32 words). Every queued word already holds its hold-buffer
+entry, and a load beat is taken only when the queue has room for its AXI words. When
+a word enters the queue, its burst, its beat in that burst and whether it shares a
+beat with the word before it are fixed from the word queued before it, and the
+burst's word count, last beat and width are kept at its first word, so the head of
+the queue reads the next burst from one entry. A burst is sent once it is closed,
+which is when a word beyond it is queued, its last beat or the end of its page is
+complete, or the run has ended. A run ends at the instruction's last beat, at a
+fault, and at any accepted beat whose last word is not an AXI load word. The burst
+then waits in the address register ahead of the manager. The response side answers
+up to two words a cycle from the beat at the head. The repeated word of an unaligned
+access shares a beat with two others, and that beat is then held for a second cycle.
+Store bursts still cover one element group (up to four words in up to three beats)
+and are formed at the head of the store data queue.
 
 Stores read their data through the normal port allocation and hold checked
 element writes in the store data queue until the store may write memory.

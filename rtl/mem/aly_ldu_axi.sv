@@ -31,7 +31,7 @@ module aly_ldu_axi
 );
 
   // every AXI load word holds a hold-buffer entry, so the queue covers the hold buffer
-  localparam int unsigned QDEPTH = 32;
+  localparam int unsigned QDEPTH = AGU_SLOTS * HOLD_DEPTH;
   localparam int unsigned QIDX_W = $clog2(QDEPTH);
   localparam int unsigned QPTR_W = QIDX_W + 1;
   localparam int unsigned POS_W = $clog2(MAXI_BURST_BEATS);
@@ -49,25 +49,34 @@ module aly_ldu_axi
     mem_meta_t        meta;
   } entry_t;
 
-  entry_t [ QDEPTH-1:0] queue_r;
-  logic   [ QDEPTH-1:0] dead_r;
-  logic   [ QDEPTH-1:0] burst_last_r;
-  logic   [ QPTR_W-1:0] head_r;
-  logic   [ QPTR_W-1:0] issue_r;
-  logic   [ QPTR_W-1:0] form_r;
-  logic   [ QPTR_W-1:0] tail_r;
-  logic                 epoch_r;
-  logic   [  TXN_W-1:0] txn_r;
+  entry_t [ QDEPTH-1:0]             queue_r;
+  logic   [ QDEPTH-1:0]             dead_r;
+  logic   [ QDEPTH-1:0]             burst_last_r;
+  logic   [ QPTR_W-1:0]             head_r;
+  logic   [ QPTR_W-1:0]             issue_r;
+  logic   [ QPTR_W-1:0]             form_r;
+  logic   [ QPTR_W-1:0]             tail_r;
+  logic                             epoch_r;
+  logic   [  TXN_W-1:0]             txn_r;
 
   // the word queued last, which the next word may continue
-  logic   [WADDR_W-1:0] last_waddr_r;
-  logic   [  TAG_W-1:0] last_tag_r;
-  logic   [  POS_W-1:0] last_pos_r;
-  logic                 last_open_r;
+  logic   [WADDR_W-1:0]             last_waddr_r;
+  logic   [  TAG_W-1:0]             last_tag_r;
+  logic   [  POS_W-1:0]             last_pos_r;
+  logic                             last_open_r;
+  logic   [ QIDX_W-1:0]             last_first_r;
+  logic   [ QPTR_W-1:0]             last_count_r;
+  logic                             last_multi_r;
+  logic                             last_full_r;
 
-  logic   [ QPTR_W-1:0] used;
-  logic   [ QPTR_W-1:0] flight;
-  logic   [ QPTR_W-1:0] waiting;
+  // each burst's record, kept at its first word: words, last beat, more than one word
+  logic   [ QDEPTH-1:0][QPTR_W-1:0] burst_count_r;
+  logic   [ QDEPTH-1:0][ POS_W-1:0] burst_len_r;
+  logic   [ QDEPTH-1:0]             burst_multi_r;
+
+  logic   [ QPTR_W-1:0]             used;
+  logic   [ QPTR_W-1:0]             flight;
+  logic   [ QPTR_W-1:0]             waiting;
 
   assign used    = tail_r - head_r;
   assign flight  = issue_r - head_r;
@@ -88,6 +97,13 @@ module aly_ldu_axi
   logic   [    TAG_W-1:0]             chain_tag;
   logic   [    POS_W-1:0]             chain_pos;
   logic                               chain_open;
+  logic   [AGU_SLOTS-1:0][QIDX_W-1:0] record_first;
+  logic   [AGU_SLOTS-1:0][QPTR_W-1:0] record_count;
+  logic   [AGU_SLOTS-1:0]             record_multi;
+  logic   [   QIDX_W-1:0]             chain_first;
+  logic   [   QPTR_W-1:0]             chain_count;
+  logic                               chain_multi;
+  logic                               chain_full;
 
   always_comb begin
     logic [WADDR_W-1:0] waddr;
@@ -95,6 +111,10 @@ module aly_ldu_axi
     logic [  TAG_W-1:0] prev_tag;
     logic [  POS_W-1:0] prev_pos;
     logic               prev_open;
+    logic [ QIDX_W-1:0] prev_first;
+    logic [ QPTR_W-1:0] prev_count;
+    logic               prev_multi;
+    logic               prev_full;
     logic               same;
     logic               next;
     logic               wrap;
@@ -102,6 +122,10 @@ module aly_ldu_axi
     prev_tag   = last_tag_r;
     prev_pos   = last_pos_r;
     prev_open  = last_open_r;
+    prev_first = last_first_r;
+    prev_count = last_count_r;
+    prev_multi = last_multi_r;
+    prev_full  = last_full_r;
     push_count = '0;
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
       waddr = i_alq_meta[k].addr[PA_WIDTH-1:3];
@@ -119,34 +143,52 @@ module aly_ldu_axi
       push_entry[k].start = 1'b1;
       push_entry[k].joins = 1'b0;
       push_entry[k].pos = '0;
+      record_first[k] = push_index[k];
+      record_count[k] = QPTR_W'(1'b1);
+      record_multi[k] = 1'b0;
       if (same) begin
         push_entry[k].start = 1'b0;
         push_entry[k].joins = 1'b1;
         push_entry[k].pos   = prev_pos;
+        record_first[k]     = prev_first;
+        record_count[k]     = prev_count + QPTR_W'(1'b1);
+        record_multi[k]     = prev_multi;
       end else if (next && !wrap) begin
         push_entry[k].start = 1'b0;
         push_entry[k].joins = waddr[0];
         push_entry[k].pos   = prev_pos + POS_W'(!waddr[0]);
+        record_first[k]     = prev_first;
+        record_count[k]     = prev_count + QPTR_W'(1'b1);
+        record_multi[k]     = 1'b1;
       end
 
       if (i_alq_push[k]) begin
         push_count = push_count + QPTR_W'(1'b1);
         prev_waddr = waddr;
-        prev_tag   = i_alq_tag;
-        prev_pos   = push_entry[k].pos;
-        prev_open  = same || (i_alq_meta[k].word && !push_entry[k].half);
+        prev_tag = i_alq_tag;
+        prev_pos = push_entry[k].pos;
+        prev_open = same || (i_alq_meta[k].word && !push_entry[k].half);
+        prev_first = record_first[k];
+        prev_count = record_count[k];
+        prev_multi = record_multi[k];
+        // a burst ends early at its last beat or page end unless the word's repeat is still to come
+        prev_full  = (same || i_alq_meta[k].shift <= 6'd32) && waddr[0] &&
+            (push_entry[k].pos == POS_W'(MAXI_BURST_BEATS - 1) || waddr[8:0] == '1);
       end
     end
+    chain_full  = prev_full;
+    chain_first = prev_first;
+    chain_count = prev_count;
+    chain_multi = prev_multi;
     chain_waddr = prev_waddr;
     chain_tag   = prev_tag;
     chain_pos   = prev_pos;
     chain_open  = prev_open;
   end
 
-  // both ends of the burst are read, each for part of its record
+  // the tag, the route and the first address of the burst are read from its first word
   /* verilator lint_off UNUSEDSIGNAL */
   entry_t                 form_first;
-  entry_t                 form_final;
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [QPTR_W-1:0] form_count;
   logic                   form_closed;
@@ -155,22 +197,9 @@ module aly_ldu_axi
   axi_areq_t              form_ar;
 
   assign form_first = queue_r[form_r[QIDX_W-1:0]];
-  assign form_final = queue_r[QIDX_W'(form_r+form_count-QPTR_W'(1'b1))];
-
-  // the burst at the form pointer is closed once the next transfer starts or the run ends
-  always_comb begin
-    logic found;
-    found       = 1'b0;
-    form_count  = waiting;
-    form_closed = !last_open_r;
-    for (int unsigned i = 1; i < QDEPTH; i++) begin
-      if (!found && QPTR_W'(i) < waiting && queue_r[QIDX_W'(form_r+QPTR_W'(i))].start) begin
-        found       = 1'b1;
-        form_count  = QPTR_W'(i);
-        form_closed = 1'b1;
-      end
-    end
-  end
+  // the burst at the form pointer is closed once a word beyond it is queued or the run ends
+  assign form_count = burst_count_r[form_r[QIDX_W-1:0]];
+  assign form_closed = form_count < waiting || !last_open_r || last_full_r;
 
   // reads of an aborted instruction never reach the bus, they return as dropped
   assign form_drop = waiting != '0 && i_aborting && form_first.meta.iq == i_abort_iq;
@@ -191,9 +220,9 @@ module aly_ldu_axi
       if (form_first.half) begin
         form_ar.addr = {form_first.meta.addr[PA_WIDTH-1:2], 2'd0};
         form_ar.size = 3'd2;
-      end else if (form_final.pos != '0 || form_final.meta.addr[3] != form_first.meta.addr[3]) begin
+      end else if (burst_multi_r[form_r[QIDX_W-1:0]]) begin
         form_ar.size = 3'd4;
-        form_ar.len  = 8'(form_final.pos);
+        form_ar.len  = 8'(burst_len_r[form_r[QIDX_W-1:0]]);
       end
     end
   end
@@ -278,7 +307,12 @@ module aly_ldu_axi
   // queue and pointers
   always_ff @(posedge i_clk) begin
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
-      if (i_alq_push[k] && !i_flush) queue_r[push_index[k]] <= push_entry[k];
+      if (i_alq_push[k] && !i_flush) begin
+        queue_r[push_index[k]]         <= push_entry[k];
+        burst_count_r[record_first[k]] <= record_count[k];
+        burst_len_r[record_first[k]]   <= push_entry[k].pos;
+        burst_multi_r[record_first[k]] <= record_multi[k];
+      end
     end
     if (ar_load) begin
       burst_last_r[QIDX_W'(form_r+form_count-QPTR_W'(1'b1))] <= 1'b1;
@@ -315,6 +349,10 @@ module aly_ldu_axi
       last_waddr_r <= '0;
       last_tag_r   <= '0;
       last_pos_r   <= '0;
+      last_first_r <= '0;
+      last_count_r <= '0;
+      last_multi_r <= 1'b0;
+      last_full_r  <= 1'b0;
     end else begin
       logic [QPTR_W-1:0] issue;
       logic [QPTR_W-1:0] form;
@@ -332,6 +370,10 @@ module aly_ldu_axi
       last_waddr_r <= chain_waddr;
       last_tag_r   <= chain_tag;
       last_pos_r   <= chain_pos;
+      last_first_r <= chain_first;
+      last_count_r <= chain_count;
+      last_multi_r <= chain_multi;
+      last_full_r  <= chain_full;
       last_open_r  <= chain_open && !i_alq_end && drop_count == '0;
       tail_r       <= tail_r + push_count;
       // a flush drops every word the manager has not taken, taken reads return unmatched
