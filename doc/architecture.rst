@@ -326,8 +326,6 @@ fault, and at any accepted beat whose last word is not an AXI load word. The bur
 then waits in the address register ahead of the manager. The response side answers
 up to two words a cycle from the beat at the head. The repeated word of an unaligned
 access shares a beat with two others, and that beat is then held for a second cycle.
-Store bursts still cover one element group (up to four words in up to three beats)
-and are formed at the head of the store data queue.
 
 Stores read their data through the normal port allocation and hold checked
 element writes in the store data queue until the store may write memory.
