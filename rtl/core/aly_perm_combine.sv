@@ -1,8 +1,11 @@
 module aly_perm_combine
   import aly_perm_pkg::*;
 #(
-    parameter int unsigned COUNT = 2,
-    parameter int unsigned BITS  = 64
+    parameter int unsigned COUNT    = 2,
+    parameter int unsigned BITS     = 64,
+    // elements of a minimum or maximum arrive as order keys, and the result leaves as one
+    parameter bit          KEYS_IN  = 1'b0,
+    parameter bit          KEYS_OUT = 1'b0
 ) (
     input  red_kind_t                       i_kind,
     input  logic      [COUNT-1:0][BITS-1:0] i_elems,
@@ -64,17 +67,21 @@ module aly_perm_combine
   always_comb begin
     for (int unsigned i = 0; i < COUNT; i++) begin
       key[i] = i_elems[i];
-      if (i_kind.fp) begin
+      if (KEYS_IN) begin
+        nan[i] = 1'b0;
+      end else if (i_kind.fp) begin
         key[i] = i_elems[i][BITS-1] ? ~i_elems[i] : (i_elems[i] | TOP);
       end else if (i_kind.signed_key) begin
         key[i] = i_elems[i] ^ TOP;
       end
-      if (i_kind.take_max) begin
-        key[i] = ~key[i];
-      end
-      nan[i] = i_kind.fp && fp_nan(63'(i_elems[i]));
-      if (nan[i]) begin
-        key[i] = '1;
+      if (!KEYS_IN) begin
+        if (i_kind.take_max) begin
+          key[i] = ~key[i];
+        end
+        nan[i] = i_kind.fp && fp_nan(63'(i_elems[i]));
+        if (nan[i]) begin
+          key[i] = '1;
+        end
       end
     end
   end
@@ -92,15 +99,16 @@ module aly_perm_combine
     end
   end
 
-  // the one element that wins against every other; all NaN gives the canonical NaN
+  // The one element that wins against every other; all NaN gives the canonical NaN. A key
+  // result of all NaN is all ones, which is what the NaN keys hold already.
   always_comb begin
     picked = '0;
     for (int unsigned i = 0; i < COUNT; i++) begin
       if (&wins[i]) begin
-        picked = picked | i_elems[i];
+        picked = picked | (KEYS_OUT ? key[i] : i_elems[i]);
       end
     end
-    if (i_kind.fp && (&nan)) begin
+    if (!KEYS_OUT && i_kind.fp && (&nan)) begin
       picked = CANONICAL_NAN;
     end
   end

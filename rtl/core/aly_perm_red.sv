@@ -22,10 +22,17 @@ module aly_perm_red
   localparam red_kind_t SUM = '0;
 
   typedef struct packed {
+    logic take_max;
+    logic signed_key;
+    logic fp;
+  } order_t;
+
+  typedef struct packed {
     logic [TAG_W-1:0]    tag;
     red_kind_t           kind;
     sew_e                width;
     logic [EG_IDX_W-1:0] base;
+    logic [63:0]         start_value;
     logic [63:0]         start;
   } ctrl_t;
 
@@ -52,6 +59,8 @@ module aly_perm_red
   logic      [LANES-1:0][63:0]       words_wide_result;
   logic      [LANES-1:0][63:0]       partial;
   logic      [     63:0]             start;
+  logic      [     63:0]             start_key;
+  order_t                            order;
   logic                              signaling;
 
   // accumulate stage
@@ -81,6 +90,8 @@ module aly_perm_red
   logic      [     31:0]             fold_word;
   logic      [     63:0]             fold_double;
   logic      [     63:0]             result;
+  order_t                            fold_order;
+  logic      [     63:0]             folded;
   logic      [      4:0]             result_flags;
 
   function automatic red_kind_t red_kind(logic [7:0] func);
@@ -127,12 +138,68 @@ module aly_perm_red
     return (sew == SEW64) ? double_nan : single_nan;
   endfunction
 
+  function automatic logic fp_nan(logic [62:0] x, sew_e sew);
+    logic double_nan;
+    logic single_nan;
+    double_nan = (x[62:52] == '1) && (x[51:0] != '0);
+    single_nan = (x[30:23] == '1) && (x[22:0] != '0);
+    return (sew == SEW64) ? double_nan : single_nan;
+  endfunction
+
+  function automatic logic [63:0] width_ones(sew_e sew);
+    return (sew == SEW64) ? '1 : ((64'd1 << (8 << sew)) - 64'd1);
+  endfunction
+
+  // Order key of a minimum or maximum, as aly_perm_combine forms it: the wanted end lowest,
+  // a NaN all ones. Minima and maxima run on keys past the operand stage, so that the loop
+  // through the accumulator is a plain unsigned compare.
+  function automatic logic [63:0] order_key(logic [63:0] x, order_t op, sew_e sew);
+    logic [63:0] ones;
+    logic [63:0] top;
+    logic [63:0] key;
+    ones = width_ones(sew);
+    top  = 64'd1 << ((8 << sew) - 1);
+    key  = x & ones;
+    if (op.fp) begin
+      key = ((x & top) != '0) ? (~x & ones) : (key | top);
+    end else if (op.signed_key) begin
+      key = key ^ top;
+    end
+    if (op.take_max) begin
+      key = ~key & ones;
+    end
+    if (op.fp && fp_nan(x[62:0], sew)) begin
+      key = ones;
+    end
+    return key;
+  endfunction
+
+  // the value of a key; a NaN key gives the canonical NaN
+  function automatic logic [63:0] key_value(logic [63:0] key, order_t op, sew_e sew);
+    logic [63:0] ones;
+    logic [63:0] top;
+    logic [63:0] value;
+    ones  = width_ones(sew);
+    top   = 64'd1 << ((8 << sew) - 1);
+    value = op.take_max ? (~key & ones) : (key & ones);
+    if (op.fp) begin
+      value = ((value & top) != '0) ? (value & ~top) : (~value & ones);
+    end else if (op.signed_key) begin
+      value = value ^ top;
+    end
+    if (op.fp && ((key & ones) == ones)) begin
+      value = (sew == SEW64) ? 64'h7FF8_0000_0000_0000 : 64'h7FC0_0000;
+    end
+    return value;
+  endfunction
+
   // operand stage: the active elements of each lane of the EG reduced to one element of the
   // result width, widening sums extending every element to twice its width first
   assign kind = red_kind(i_op.func);
   assign wide = (i_op.func == 8'(PERM_WREDSUMU)) || (i_op.func == 8'(PERM_WREDSUM));
   assign signed_wide = i_op.func == 8'(PERM_WREDSUM);
   assign width = wide ? sew_e'(2'(i_op.sew) + 2'd1) : i_op.sew;
+  assign order = '{take_max: kind.take_max, signed_key: kind.signed_key, fp: kind.fp};
 
   // one neutral element per width, so that none waits for the SEW decode
   assign neutral_byte = 8'(identity(kind, SEW8));
@@ -162,8 +229,9 @@ module aly_perm_red
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     aly_perm_combine #(
-        .COUNT(8),
-        .BITS (8)
+        .COUNT   (8),
+        .BITS    (8),
+        .KEYS_OUT(1'b1)
     ) u_bytes (
         .i_kind  (kind),
         .i_elems (bytes[l]),
@@ -180,8 +248,9 @@ module aly_perm_red
     );
 
     aly_perm_combine #(
-        .COUNT(4),
-        .BITS (16)
+        .COUNT   (4),
+        .BITS    (16),
+        .KEYS_OUT(1'b1)
     ) u_halves (
         .i_kind  (kind),
         .i_elems (halves[l]),
@@ -198,8 +267,9 @@ module aly_perm_red
     );
 
     aly_perm_combine #(
-        .COUNT(2),
-        .BITS (32)
+        .COUNT   (2),
+        .BITS    (32),
+        .KEYS_OUT(1'b1)
     ) u_words (
         .i_kind  (kind),
         .i_elems (words[l]),
@@ -222,7 +292,14 @@ module aly_perm_red
         SEW8: partial[l] = wide ? 64'(bytes_wide_result[l]) : 64'(bytes_result[l]);
         SEW16: partial[l] = wide ? 64'(halves_wide_result[l]) : 64'(halves_result[l]);
         SEW32: partial[l] = wide ? words_wide_result[l] : 64'(words_result[l]);
-        default: partial[l] = i_op.elem_en[l] ? i_opa[l*LANE_W+:LANE_W] : neutral_double;
+        default: begin
+          if (!i_op.elem_en[l]) begin
+            partial[l] = kind.minmax ? '1 : neutral_double;
+          end else begin
+            partial[l] = kind.minmax ? order_key(i_opa[l*LANE_W+:LANE_W], order, SEW64) :
+                i_opa[l*LANE_W+:LANE_W];
+          end
+        end
       endcase
     end
   end
@@ -247,6 +324,7 @@ module aly_perm_red
       SEW32: start = 64'(i_opb[31:0]);
       default: start = i_opb[63:0];
     endcase
+    start_key = kind.minmax ? order_key(start, order, width) : start;
   end
 
   always_ff @(posedge i_clk) begin
@@ -271,7 +349,8 @@ module aly_perm_red
       s1_any_r <= kind.fp && (i_op.elem_en != '0);
       s1_invalid_r <= kind.fp && signaling;
       if (i_op.first) begin
-        s1_ctrl_r.start <= start;
+        s1_ctrl_r.start_value <= start;
+        s1_ctrl_r.start <= start_key;
       end
     end
   end
@@ -288,8 +367,9 @@ module aly_perm_red
 
   for (genvar l = 0; l < LANES; l++) begin : g_acc
     aly_perm_combine #(
-        .COUNT(2),
-        .BITS (8)
+        .COUNT  (2),
+        .BITS   (8),
+        .KEYS_IN(1'b1)
     ) u_bytes (
         .i_kind  (s1_ctrl_r.kind),
         .i_elems ({s1_partial_r[l][7:0], acc_in[l][7:0]}),
@@ -297,8 +377,9 @@ module aly_perm_red
     );
 
     aly_perm_combine #(
-        .COUNT(2),
-        .BITS (16)
+        .COUNT  (2),
+        .BITS   (16),
+        .KEYS_IN(1'b1)
     ) u_halves (
         .i_kind  (s1_ctrl_r.kind),
         .i_elems ({s1_partial_r[l][15:0], acc_in[l][15:0]}),
@@ -306,8 +387,9 @@ module aly_perm_red
     );
 
     aly_perm_combine #(
-        .COUNT(2),
-        .BITS (32)
+        .COUNT  (2),
+        .BITS   (32),
+        .KEYS_IN(1'b1)
     ) u_words (
         .i_kind  (s1_ctrl_r.kind),
         .i_elems ({s1_partial_r[l][31:0], acc_in[l][31:0]}),
@@ -315,8 +397,9 @@ module aly_perm_red
     );
 
     aly_perm_combine #(
-        .COUNT(2),
-        .BITS (64)
+        .COUNT  (2),
+        .BITS   (64),
+        .KEYS_IN(1'b1)
     ) u_doubles (
         .i_kind  (s1_ctrl_r.kind),
         .i_elems ({s1_partial_r[l], acc_in[l]}),
@@ -352,8 +435,9 @@ module aly_perm_red
   // The accumulator and the control are read in place, because issue skips the cycle after a
   // reduction's last op, so the next op reaches the accumulate stage a cycle later.
   aly_perm_combine #(
-      .COUNT(LANES),
-      .BITS (8)
+      .COUNT  (LANES),
+      .BITS   (8),
+      .KEYS_IN(1'b1)
   ) u_fold_byte (
       .i_kind  (s1_ctrl_r.kind),
       .i_elems ({acc_r[3][7:0], acc_r[2][7:0], acc_r[1][7:0], acc_r[0][7:0]}),
@@ -361,8 +445,9 @@ module aly_perm_red
   );
 
   aly_perm_combine #(
-      .COUNT(LANES),
-      .BITS (16)
+      .COUNT  (LANES),
+      .BITS   (16),
+      .KEYS_IN(1'b1)
   ) u_fold_half (
       .i_kind  (s1_ctrl_r.kind),
       .i_elems ({acc_r[3][15:0], acc_r[2][15:0], acc_r[1][15:0], acc_r[0][15:0]}),
@@ -370,8 +455,9 @@ module aly_perm_red
   );
 
   aly_perm_combine #(
-      .COUNT(LANES),
-      .BITS (32)
+      .COUNT  (LANES),
+      .BITS   (32),
+      .KEYS_IN(1'b1)
   ) u_fold_word (
       .i_kind  (s1_ctrl_r.kind),
       .i_elems ({acc_r[3][31:0], acc_r[2][31:0], acc_r[1][31:0], acc_r[0][31:0]}),
@@ -379,29 +465,37 @@ module aly_perm_red
   );
 
   aly_perm_combine #(
-      .COUNT(LANES),
-      .BITS (64)
+      .COUNT  (LANES),
+      .BITS   (64),
+      .KEYS_IN(1'b1)
   ) u_fold_double (
       .i_kind  (s1_ctrl_r.kind),
       .i_elems (acc_r),
       .o_result(fold_double)
   );
 
+  assign fold_order = '{
+          take_max: s1_ctrl_r.kind.take_max,
+          signed_key: s1_ctrl_r.kind.signed_key,
+          fp: s1_ctrl_r.kind.fp
+      };
+
   always_comb begin
     case (s1_ctrl_r.width)
-      SEW8: result = 64'(fold_byte);
-      SEW16: result = 64'(fold_half);
-      SEW32: result = 64'(fold_word);
-      default: result = fold_double;
+      SEW8: folded = 64'(fold_byte);
+      SEW16: folded = 64'(fold_half);
+      SEW32: folded = 64'(fold_word);
+      default: folded = fold_double;
     endcase
+    result = s1_ctrl_r.kind.minmax ? key_value(folded, fold_order, s1_ctrl_r.width) : folded;
     result_flags = '0;
     if (s1_ctrl_r.kind.fp) begin
       // an FP minimum or maximum with no active element returns the start value as it is
       if (!any_r) begin
-        result = s1_ctrl_r.start;
+        result = s1_ctrl_r.start_value;
       end
       result_flags[FFLAG_NV] = any_r &&
-          (invalid_r || fp_signaling(63'(s1_ctrl_r.start), s1_ctrl_r.width));
+          (invalid_r || fp_signaling(63'(s1_ctrl_r.start_value), s1_ctrl_r.width));
     end
   end
 
