@@ -73,7 +73,7 @@ module aly_perm_fsum
   logic         [          1:0]   inflight_r;
   logic                           drained_r;
   logic                           issue;
-  logic         [         63:0]   element;
+  logic         [         63:0]   element_r;
   logic                           final_ready;
 
   // result
@@ -116,10 +116,11 @@ module aly_perm_fsum
     next = EG_ELEM_W'(lane_first(LANE_W'(remaining)));
   end
 
-  // The position of the next element is registered, to keep the search apart from the element
-  // select and the conversion. It is a cycle old, so an add waits one cycle after an add or a
-  // pop. Adds are LAT_FRED cycles apart anyway, so only an EG without active elements costs
-  // a cycle. An EG that arrives in an empty buffer takes its position from the op itself.
+  // The position of the next element and the element itself are registered, to keep the
+  // search and the select apart from the conversion. They are a cycle old, so an add waits one
+  // cycle after an add or a pop. Adds are LAT_FRED cycles apart anyway, so only an EG without
+  // active elements costs a cycle. An EG that arrives in an empty buffer takes its position
+  // and its element from the op itself.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       stale_r <= 1'b1;
@@ -131,13 +132,12 @@ module aly_perm_fsum
   always_ff @(posedge i_clk) begin
     if (head_valid) begin
       next_r <= next;
+      element_r <= eg_elem(head.data, sew_r, next);
     end else begin
       next_r <= EG_ELEM_W'(lane_first(LANE_W'(i_op.elem_en)));
+      element_r <= eg_elem(i_opa, i_op.sew, EG_ELEM_W'(lane_first(LANE_W'(i_op.elem_en))));
     end
   end
-
-  // the widening sums convert each element here, off the adder's loop
-  assign element = eg_elem(head.data, sew_r, next_r);
 
   // one add every LAT_FRED cycles, each taking the previous result inside the adder
   assign issue = found && (wait_r == '0) && !stale_r;
@@ -206,7 +206,8 @@ module aly_perm_fsum
       o_fp_req.fp64 <= fp64_r;
       o_fp_req.frm <= frm_r;
       o_fp_req.a <= start_r;
-      o_fp_req.b <= wide_r ? fp32_to_fp64(element[31:0]) : element;
+      // the widening sums convert each element here, off the adder's loop
+      o_fp_req.b <= wide_r ? fp32_to_fp64(element_r[31:0]) : element_r;
     end
   end
 
@@ -285,6 +286,11 @@ module aly_perm_fsum
     final_ready |-> ##[0:OUT_DEPTH] o_push);
   a_position_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) issue |-> next_r == next);
+  a_element_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    issue |-> element_r == eg_elem(
+      head.data, sew_r, next_r
+  ));
   a_pop_all_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     pop |-> (head.en & ~done_r) == '0);

@@ -72,10 +72,7 @@ module aly_perm_red
   logic                              s1_any_r;
   logic                              s1_invalid_r;
   logic      [LANES-1:0][63:0]       acc_in;
-  logic      [LANES-1:0][ 7:0]       acc_bytes;
-  logic      [LANES-1:0][15:0]       acc_halves;
-  logic      [LANES-1:0][31:0]       acc_words;
-  logic      [LANES-1:0][63:0]       acc_doubles;
+  logic      [LANES-1:0][63:0]       acc_lane;
   logic      [LANES-1:0][63:0]       acc_nxt;
   logic      [LANES-1:0][63:0]       acc_r;
   logic                              any_nxt;
@@ -357,7 +354,9 @@ module aly_perm_red
 
   // Accumulate stage: lane by lane across the EGs of the group. The first op combines lane 0
   // with the start value and takes the other lanes as they are, so that no neutral element
-  // has to be formed ahead of the compare.
+  // has to be formed ahead of the compare. Every width accumulates at 64 bits: keys are
+  // zero-extended, so their unsigned order is the order at their width, and a sum keeps its
+  // low bits right, which is all the fold reads.
   always_comb begin
     acc_in = acc_r;
     if (s1_first_r) begin
@@ -368,53 +367,18 @@ module aly_perm_red
   for (genvar l = 0; l < LANES; l++) begin : g_acc
     aly_perm_combine #(
         .COUNT  (2),
-        .BITS   (8),
-        .KEYS_IN(1'b1)
-    ) u_bytes (
-        .i_kind  (s1_ctrl_r.kind),
-        .i_elems ({s1_partial_r[l][7:0], acc_in[l][7:0]}),
-        .o_result(acc_bytes[l])
-    );
-
-    aly_perm_combine #(
-        .COUNT  (2),
-        .BITS   (16),
-        .KEYS_IN(1'b1)
-    ) u_halves (
-        .i_kind  (s1_ctrl_r.kind),
-        .i_elems ({s1_partial_r[l][15:0], acc_in[l][15:0]}),
-        .o_result(acc_halves[l])
-    );
-
-    aly_perm_combine #(
-        .COUNT  (2),
-        .BITS   (32),
-        .KEYS_IN(1'b1)
-    ) u_words (
-        .i_kind  (s1_ctrl_r.kind),
-        .i_elems ({s1_partial_r[l][31:0], acc_in[l][31:0]}),
-        .o_result(acc_words[l])
-    );
-
-    aly_perm_combine #(
-        .COUNT  (2),
         .BITS   (64),
         .KEYS_IN(1'b1)
-    ) u_doubles (
+    ) u_lane (
         .i_kind  (s1_ctrl_r.kind),
         .i_elems ({s1_partial_r[l], acc_in[l]}),
-        .o_result(acc_doubles[l])
+        .o_result(acc_lane[l])
     );
   end
 
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
-      case (s1_ctrl_r.width)
-        SEW8: acc_nxt[l] = 64'(acc_bytes[l]);
-        SEW16: acc_nxt[l] = 64'(acc_halves[l]);
-        SEW32: acc_nxt[l] = 64'(acc_words[l]);
-        default: acc_nxt[l] = acc_doubles[l];
-      endcase
+      acc_nxt[l] = acc_lane[l];
       if (s1_first_r && (l != 0)) begin
         acc_nxt[l] = s1_partial_r[l];
       end

@@ -27,6 +27,7 @@ module aly_perm_xbar
   logic      [    SRC_EG_W-1:0]                               emit_eg;
   logic      [      ELEM_W-1:0]                               elem_base;
   logic      [  ELEM_IDX_W-1:0]                               vlmax;
+  logic      [    ELEM_IDX_W:0]                               beyond_vlmax;
   logic      [  ELEM_IDX_W-1:0]                               offset;
   logic                                                       offset_big;
   logic      [MAX_ELEMS_EG-1:0][             ELEM_W-1:0]      elem_src;
@@ -72,6 +73,8 @@ module aly_perm_xbar
   assign emit_eg = single ? SRC_EG_W'(i_op.idx) : SRC_EG_W'(i_op.idx - OPI_W'(lmul_egs(i_op.lmul)));
   assign elem_base = ELEM_W'(emit_eg) << elems_log2(i_op.sew);
   assign vlmax = ELEM_IDX_W'(1'b1) << vlmax_log2(i_op.sew, i_op.lmul);
+  // VLMAX is a power of two, so an element at or past it has a bit set under this mask
+  assign beyond_vlmax = ~((ELEM_IDX_W + 1)'(vlmax) - (ELEM_IDX_W + 1)'(1'b1));
   assign offset = i_op.scalar[ELEM_IDX_W-1:0];
   assign offset_big = |i_op.scalar[63:ELEM_IDX_W];
 
@@ -108,7 +111,7 @@ module aly_perm_xbar
           elem_src[k]  = ELEM_W'(elem - offset);
         end
         8'(PERM_SLIDEDOWN): begin
-          elem_zero[k] = offset_big || (sum >= (ELEM_IDX_W + 1)'(vlmax));
+          elem_zero[k] = offset_big || ((sum & beyond_vlmax) != '0);
           elem_src[k]  = ELEM_W'(sum);
         end
         8'(PERM_SLIDE1UP), 8'(PERM_FSLIDE1UP): begin
@@ -120,7 +123,8 @@ module aly_perm_xbar
           elem_src[k] = ELEM_W'(elem + ELEM_IDX_W'(1'b1));
         end
         default: begin
-          elem_zero[k] = (|index[63:ELEM_IDX_W]) || (index[ELEM_IDX_W-1:0] >= vlmax);
+          elem_zero[k] = (|index[63:ELEM_IDX_W]) ||
+              ((index[ELEM_IDX_W-1:0] & beyond_vlmax[ELEM_IDX_W-1:0]) != '0);
           elem_src[k]  = index[ELEM_W-1:0];
         end
       endcase
