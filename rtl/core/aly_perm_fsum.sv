@@ -32,11 +32,20 @@ module aly_perm_fsum
   localparam logic [63:0] CANONICAL_NAN_D = 64'h7FF8_0000_0000_0000;
   localparam logic [63:0] CANONICAL_NAN_S = 64'h0000_0000_7FC0_0000;
 
+  // FP sums run at SEW 32 and 64, so an EG holds at most eight of their elements
+  localparam int unsigned SUM_ELEMS = EG_W / 32;
+  localparam int unsigned SUM_ELEM_W = $clog2(SUM_ELEMS);
+
   typedef struct packed {
     logic [EG_W-1:0]         data;
-    logic [MAX_ELEMS_EG-1:0] en;
+    logic [SUM_ELEMS-1:0]    en;
     logic                    last;
   } src_t;
+
+  function automatic logic [63:0] sum_elem(logic [EG_W-1:0] data, sew_e sew,
+                                           logic [SUM_ELEM_W-1:0] k);
+    return (sew == SEW64) ? data[{k[SUM_ELEM_W-2:0], 6'd0}+:64] : 64'(data[{k, 5'd0}+:32]);
+  endfunction
 
   // source buffer
   src_t                           src_in;
@@ -61,11 +70,11 @@ module aly_perm_fsum
   logic         [         63:0]   start_r;
 
   // element sequencing
-  logic         [MAX_ELEMS_EG-1:0] done_r;
-  logic         [MAX_ELEMS_EG-1:0] remaining;
+  logic         [SUM_ELEMS-1:0]   done_r;
+  logic         [SUM_ELEMS-1:0]   remaining;
   logic                           found;
-  logic         [EG_ELEM_W-1:0]   next;
-  logic         [EG_ELEM_W-1:0]   next_r;
+  logic         [SUM_ELEM_W-1:0]  next;
+  logic         [SUM_ELEM_W-1:0]  next_r;
   logic                           stale_r;
   logic         [LAT_FRED_W-1:0]  wait_r;
   logic                           chain_r;
@@ -84,7 +93,7 @@ module aly_perm_fsum
   logic         [         63:0]   result;
   logic         [          4:0]   result_flags;
 
-  assign src_in = '{data: i_opa, en: i_op.elem_en, last: i_op.last};
+  assign src_in = '{data: i_opa, en: i_op.elem_en[SUM_ELEMS-1:0], last: i_op.last};
 
   // the widening sums add FP32 elements into an FP64 sum
   always_comb begin
@@ -113,7 +122,7 @@ module aly_perm_fsum
   always_comb begin
     remaining = head_valid ? (head.en & ~done_r) : '0;
     found = |remaining;
-    next = EG_ELEM_W'(lane_first(LANE_W'(remaining)));
+    next = SUM_ELEM_W'(lane_first(LANE_W'(remaining)));
   end
 
   // The position of the next element and the element itself are registered, to keep the
@@ -132,10 +141,10 @@ module aly_perm_fsum
   always_ff @(posedge i_clk) begin
     if (head_valid) begin
       next_r <= next;
-      element_r <= eg_elem(head.data, sew_r, next);
+      element_r <= sum_elem(head.data, sew_r, next);
     end else begin
-      next_r <= EG_ELEM_W'(lane_first(LANE_W'(i_op.elem_en)));
-      element_r <= eg_elem(i_opa, i_op.sew, EG_ELEM_W'(lane_first(LANE_W'(i_op.elem_en))));
+      next_r <= SUM_ELEM_W'(lane_first(LANE_W'(src_in.en)));
+      element_r <= sum_elem(i_opa, i_op.sew, SUM_ELEM_W'(lane_first(LANE_W'(src_in.en))));
     end
   end
 
@@ -165,7 +174,7 @@ module aly_perm_fsum
       if (pop) begin
         done_r <= '0;
       end else if (issue) begin
-        done_r <= done_r | (MAX_ELEMS_EG'(1'b1) << next_r);
+        done_r <= done_r | (SUM_ELEMS'(1'b1) << next_r);
       end
       if (issue) begin
         wait_r <= LAT_FRED_W'(LAT_FRED - 1);
@@ -264,6 +273,9 @@ module aly_perm_fsum
   a_fp_width :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> (i_op.sew == SEW32) || (i_op.sew == SEW64));
+  a_sum_elements :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> i_op.elem_en[MAX_ELEMS_EG-1:SUM_ELEMS] == '0);
   a_one_add_per_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     issue |=> !issue [*(LAT_FRED - 1)]);
@@ -288,7 +300,7 @@ module aly_perm_fsum
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) issue |-> next_r == next);
   a_element_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    issue |-> element_r == eg_elem(
+    issue |-> element_r == sum_elem(
       head.data, sew_r, next_r
   ));
   a_pop_all_issued :

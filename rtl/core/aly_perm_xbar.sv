@@ -28,6 +28,8 @@ module aly_perm_xbar
   logic      [      ELEM_W-1:0]                               elem_base;
   logic      [  ELEM_IDX_W-1:0]                               vlmax;
   logic      [    ELEM_IDX_W:0]                               beyond_vlmax;
+  logic      [    ELEM_IDX_W:0]                               up_base;
+  logic      [    ELEM_IDX_W:0]                               down_base;
   logic      [  ELEM_IDX_W-1:0]                               offset;
   logic                                                       offset_big;
   logic      [MAX_ELEMS_EG-1:0][             ELEM_W-1:0]      elem_src;
@@ -78,14 +80,21 @@ module aly_perm_xbar
   assign offset = i_op.scalar[ELEM_IDX_W-1:0];
   assign offset_big = |i_op.scalar[63:ELEM_IDX_W];
 
+  // The offset is applied once to the EG's first element, so that each element only adds its
+  // own position. An element of a slide up lies below the offset when its source is negative.
+  assign up_base = (ELEM_IDX_W + 1)'(elem_base) - (ELEM_IDX_W + 1)'(offset);
+  assign down_base = (ELEM_IDX_W + 1)'(elem_base) + (ELEM_IDX_W + 1)'(offset);
+
   always_comb begin
     for (int unsigned k = 0; k < MAX_ELEMS_EG; k++) begin
       logic [ELEM_IDX_W-1:0] elem;
-      logic [  ELEM_IDX_W:0] sum;
+      logic [  ELEM_IDX_W:0] up;
+      logic [  ELEM_IDX_W:0] down;
       logic [          63:0] index;
 
       elem = ELEM_IDX_W'(elem_base) + ELEM_IDX_W'(k);
-      sum = (ELEM_IDX_W + 1)'(elem) + (ELEM_IDX_W + 1)'(offset);
+      up = up_base + (ELEM_IDX_W + 1)'(k);
+      down = down_base + (ELEM_IDX_W + 1)'(k);
       elem_src[k] = '0;
       elem_zero[k] = 1'b0;
       elem_scalar[k] = 1'b0;
@@ -107,12 +116,12 @@ module aly_perm_xbar
 
       case (i_op.func)
         8'(PERM_SLIDEUP): begin
-          elem_skip[k] = offset_big || (elem < offset);
-          elem_src[k]  = ELEM_W'(elem - offset);
+          elem_skip[k] = offset_big || up[ELEM_IDX_W];
+          elem_src[k]  = ELEM_W'(up);
         end
         8'(PERM_SLIDEDOWN): begin
-          elem_zero[k] = offset_big || ((sum & beyond_vlmax) != '0);
-          elem_src[k]  = ELEM_W'(sum);
+          elem_zero[k] = offset_big || ((down & beyond_vlmax) != '0);
+          elem_src[k]  = ELEM_W'(down);
         end
         8'(PERM_SLIDE1UP), 8'(PERM_FSLIDE1UP): begin
           elem_scalar[k] = elem == '0;
