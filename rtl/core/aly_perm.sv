@@ -25,6 +25,7 @@ module aly_perm
   // operand stage
   logic                          op_valid_r;
   eg_op_t                        op_r;
+  red_kind_t                     red_kind_r;
   logic        [       EG_W-1:0] opa;
   logic        [       EG_W-1:0] opb;
   logic        [       EG_W-1:0] opc;
@@ -99,9 +100,11 @@ module aly_perm
     end
   end
 
+  // the reduction's operation is decoded here, because it steers the whole operand stage
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       op_r <= i_op;
+      red_kind_r <= red_kind(i_op.func);
     end
   end
 
@@ -166,6 +169,7 @@ module aly_perm
       .i_flush(i_flush),
       .i_valid(op_valid_r && red_op),
       .i_op   (op_r),
+      .i_kind (red_kind_r),
       .i_opa  (opa),
       .i_opb  (opb),
       .o_push (red_push),

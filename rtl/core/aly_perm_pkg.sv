@@ -43,6 +43,21 @@ package aly_perm_pkg;
     logic fp;
   } red_kind_t;
 
+  // reduction operation of a permutation function
+  function automatic red_kind_t red_kind(logic [7:0] func);
+    red_kind_t decoded;
+    decoded.and_op = func == 8'(PERM_REDAND);
+    decoded.or_op = func == 8'(PERM_REDOR);
+    decoded.xor_op = func == 8'(PERM_REDXOR);
+    decoded.fp = (func == 8'(PERM_FREDMIN)) || (func == 8'(PERM_FREDMAX));
+    decoded.signed_key = (func == 8'(PERM_REDMIN)) || (func == 8'(PERM_REDMAX));
+    decoded.take_max = (func == 8'(PERM_REDMAXU)) || (func == 8'(PERM_REDMAX)) ||
+        (func == 8'(PERM_FREDMAX));
+    decoded.minmax = decoded.fp || decoded.signed_key || decoded.take_max ||
+        (func == 8'(PERM_REDMINU));
+    return decoded;
+  endfunction
+
   // source EGs buffered ahead of the FP sum sequencer
   localparam int unsigned FSUM_EGS = 2;
   localparam int unsigned FSUM_CNT_W = $clog2(FSUM_EGS + 1);

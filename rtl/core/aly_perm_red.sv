@@ -10,6 +10,8 @@ module aly_perm_red
     /* verilator lint_off UNUSEDSIGNAL */
     input  eg_op_t               i_op,
     /* verilator lint_on UNUSEDSIGNAL */
+    // decoded from the op ahead of the operand stage
+    input  red_kind_t            i_kind,
     input  logic      [EG_W-1:0] i_opa,
     // only element 0 of vs1 starts the reduction
     /* verilator lint_off UNUSEDSIGNAL */
@@ -90,20 +92,6 @@ module aly_perm_red
   order_t                            fold_order;
   logic      [     63:0]             folded;
   logic      [      4:0]             result_flags;
-
-  function automatic red_kind_t red_kind(logic [7:0] func);
-    red_kind_t decoded;
-    decoded.and_op = func == 8'(PERM_REDAND);
-    decoded.or_op = func == 8'(PERM_REDOR);
-    decoded.xor_op = func == 8'(PERM_REDXOR);
-    decoded.fp = (func == 8'(PERM_FREDMIN)) || (func == 8'(PERM_FREDMAX));
-    decoded.signed_key = (func == 8'(PERM_REDMIN)) || (func == 8'(PERM_REDMAX));
-    decoded.take_max = (func == 8'(PERM_REDMAXU)) || (func == 8'(PERM_REDMAX)) ||
-        (func == 8'(PERM_FREDMAX));
-    decoded.minmax = decoded.fp || decoded.signed_key || decoded.take_max ||
-        (func == 8'(PERM_REDMINU));
-    return decoded;
-  endfunction
 
   // neutral element for masked-off elements; FP minimum and maximum take the canonical NaN,
   // which they drop
@@ -192,7 +180,7 @@ module aly_perm_red
 
   // operand stage: the active elements of each lane of the EG reduced to one element of the
   // result width, widening sums extending every element to twice its width first
-  assign kind = red_kind(i_op.func);
+  assign kind = i_kind;
   assign wide = (i_op.func == 8'(PERM_WREDSUMU)) || (i_op.func == 8'(PERM_WREDSUM));
   assign signed_wide = i_op.func == 8'(PERM_WREDSUM);
   assign width = wide ? sew_e'(2'(i_op.sew) + 2'd1) : i_op.sew;

@@ -28,8 +28,7 @@ module aly_perm_xbar
   logic      [      ELEM_W-1:0]                               elem_base;
   logic      [  ELEM_IDX_W-1:0]                               vlmax;
   logic      [    ELEM_IDX_W:0]                               beyond_vlmax;
-  logic      [    ELEM_IDX_W:0]                               up_base;
-  logic      [    ELEM_IDX_W:0]                               down_base;
+  logic      [  ELEM_IDX_W-1:0]                               position_mask;
   logic      [  ELEM_IDX_W-1:0]                               offset;
   logic                                                       offset_big;
   logic      [MAX_ELEMS_EG-1:0][             ELEM_W-1:0]      elem_src;
@@ -80,10 +79,10 @@ module aly_perm_xbar
   assign offset = i_op.scalar[ELEM_IDX_W-1:0];
   assign offset_big = |i_op.scalar[63:ELEM_IDX_W];
 
-  // The offset is applied once to the EG's first element, so that each element only adds its
-  // own position. An element of a slide up lies below the offset when its source is negative.
-  assign up_base = (ELEM_IDX_W + 1)'(elem_base) - (ELEM_IDX_W + 1)'(offset);
-  assign down_base = (ELEM_IDX_W + 1)'(elem_base) + (ELEM_IDX_W + 1)'(offset);
+  // The EG's first element has its low bits clear, so an element's number is formed without
+  // a carry and each element has a single add, with the offset. Elements past the EG's
+  // element count are never read.
+  assign position_mask = ELEM_IDX_W'((MAX_ELEMS_EG >> i_op.sew) - 1);
 
   always_comb begin
     for (int unsigned k = 0; k < MAX_ELEMS_EG; k++) begin
@@ -92,9 +91,10 @@ module aly_perm_xbar
       logic [  ELEM_IDX_W:0] down;
       logic [          63:0] index;
 
-      elem = ELEM_IDX_W'(elem_base) + ELEM_IDX_W'(k);
-      up = up_base + (ELEM_IDX_W + 1)'(k);
-      down = down_base + (ELEM_IDX_W + 1)'(k);
+      elem = ELEM_IDX_W'(elem_base) | (ELEM_IDX_W'(k) & position_mask);
+      // a slide up leaves an element below the offset, whose source is negative
+      up = (ELEM_IDX_W + 1)'(elem) - (ELEM_IDX_W + 1)'(offset);
+      down = (ELEM_IDX_W + 1)'(elem) + (ELEM_IDX_W + 1)'(offset);
       elem_src[k] = '0;
       elem_zero[k] = 1'b0;
       elem_scalar[k] = 1'b0;
