@@ -22,8 +22,9 @@ export GDS_ALLOW_EMPTY = fake.*
 export DIE_AREA = 0 0 100 185
 export CORE_AREA = 4 4 96 181
 else ifeq ($(UNIT),aly_perm)
-# the crossbar is wires more than cells: at 50% the global routes overflowed by 17,000
-export CORE_UTILIZATION = 25
+# the crossbar is wires more than cells: at 50% detailed routing started from 88,000
+# violations, at 35% it starts from about 32,000 and clears them
+export CORE_UTILIZATION = 35
 else
 export CORE_UTILIZATION = 50
 endif
@@ -31,7 +32,7 @@ endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 ifeq ($(UNIT),aly_perm)
-export PLACE_DENSITY = 0.35
+export PLACE_DENSITY = 0.45
 else
 export PLACE_DENSITY = 0.60
 endif
