@@ -182,7 +182,10 @@ before its one carry-propagate add, and a minimum or maximum compares every pair
 its inputs at once and selects the element that wins against all the others, the
 lower index on a tie. A masked-off element enters as the neutral element, which is
 the canonical NaN for FP minimum and maximum, so an empty lane never passes an
-infinity. The result and flags of vfredmin and vfredmax do not depend on the order,
+infinity. From the operand stage on, a minimum or maximum is carried as an
+order key, an unsigned number that puts the wanted end lowest and a NaN highest, so the
+accumulate and fold stages compare keys and the fold stage turns the winner back into
+its value. The result and flags of vfredmin and vfredmax do not depend on the order,
 and the engine takes one EG per cycle. Issue skips the cycle after the last op of a
 reduction, because the fold stage reads the accumulator and its control in place.
 
