@@ -16,7 +16,6 @@ module aly_perm_compress
     output perm_out_t            o_out
 );
 
-  localparam int unsigned SHIFT_STAGES = EG_ELEM_W;
   localparam int unsigned EG_BYTE_W = $clog2(EG_BYTES);
 
   typedef struct packed {
@@ -114,15 +113,16 @@ module aly_perm_compress
     end
   end
 
-  // every selected element moves down by the count of unselected elements below it, one
-  // binary digit per stage from the lowest, and two selected elements never meet in a stage
+  // Every selected element moves down by the count of unselected elements below it, one
+  // binary digit per stage from the lowest, and two selected elements never meet in a stage.
+  // The stages move bytes, by the count in bytes, so that only the counts depend on SEW.
   always_comb begin
     logic [    EG_BYTES-1:0][           7:0] data;
     logic [    EG_BYTES-1:0]                 live;
-    logic [    EG_BYTES-1:0][ EG_ELEM_W-1:0] gap;
+    logic [    EG_BYTES-1:0][ EG_BYTE_W-1:0] gap;
     logic [    EG_BYTES-1:0][           7:0] data_nxt;
     logic [    EG_BYTES-1:0]                 live_nxt;
-    logic [    EG_BYTES-1:0][ EG_ELEM_W-1:0] gap_nxt;
+    logic [    EG_BYTES-1:0][ EG_BYTE_W-1:0] gap_nxt;
     logic [MAX_ELEMS_EG-1:0][EG_COUNT_W-1:0] below;
     logic [MAX_ELEMS_EG-1:0][EG_COUNT_W-1:0] selected;
 
@@ -136,15 +136,15 @@ module aly_perm_compress
       k = EG_ELEM_W'(o >> s1_ctrl_r.sew);
       data[o] = s1_data_r[o*8+:8];
       live[o] = s1_select_r[k];
-      gap[o] = EG_ELEM_W'(below[k]);
+      gap[o] = EG_BYTE_W'(below[k]) << s1_ctrl_r.sew;
     end
 
-    for (int unsigned m = 0; m < SHIFT_STAGES; m++) begin
+    for (int unsigned m = 0; m < EG_BYTE_W; m++) begin
       for (int unsigned o = 0; o < EG_BYTES; o++) begin
         int unsigned                 distance;
         logic                        from_above;
         logic        [EG_BYTE_W-1:0] above;
-        distance   = (1 << m) << s1_ctrl_r.sew;
+        distance   = 1 << m;
         above      = EG_BYTE_W'(o + distance);
         from_above = ((o + distance) < EG_BYTES) && live[above] && gap[above][m];
         if (from_above) begin
