@@ -27,6 +27,8 @@ module aly_perm_xbar
   logic      [    SRC_EG_W-1:0]                               emit_eg;
   logic      [      ELEM_W-1:0]                               elem_base;
   logic      [  ELEM_IDX_W-1:0]                               vlmax;
+  logic      [    ELEM_IDX_W:0]                               beyond_vlmax;
+  logic      [  ELEM_IDX_W-1:0]                               position_mask;
   logic      [  ELEM_IDX_W-1:0]                               offset;
   logic                                                       offset_big;
   logic      [MAX_ELEMS_EG-1:0][             ELEM_W-1:0]      elem_src;
@@ -72,17 +74,27 @@ module aly_perm_xbar
   assign emit_eg = single ? SRC_EG_W'(i_op.idx) : SRC_EG_W'(i_op.idx - OPI_W'(lmul_egs(i_op.lmul)));
   assign elem_base = ELEM_W'(emit_eg) << elems_log2(i_op.sew);
   assign vlmax = ELEM_IDX_W'(1'b1) << vlmax_log2(i_op.sew, i_op.lmul);
+  // VLMAX is a power of two, so an element at or past it has a bit set under this mask
+  assign beyond_vlmax = ~((ELEM_IDX_W + 1)'(vlmax) - (ELEM_IDX_W + 1)'(1'b1));
   assign offset = i_op.scalar[ELEM_IDX_W-1:0];
   assign offset_big = |i_op.scalar[63:ELEM_IDX_W];
+
+  // The EG's first element has its low bits clear, so an element's number is formed without
+  // a carry and each element has a single add, with the offset. Elements past the EG's
+  // element count are never read.
+  assign position_mask = ELEM_IDX_W'((MAX_ELEMS_EG >> i_op.sew) - 1);
 
   always_comb begin
     for (int unsigned k = 0; k < MAX_ELEMS_EG; k++) begin
       logic [ELEM_IDX_W-1:0] elem;
-      logic [  ELEM_IDX_W:0] sum;
+      logic [  ELEM_IDX_W:0] up;
+      logic [  ELEM_IDX_W:0] down;
       logic [          63:0] index;
 
-      elem = ELEM_IDX_W'(elem_base) + ELEM_IDX_W'(k);
-      sum = (ELEM_IDX_W + 1)'(elem) + (ELEM_IDX_W + 1)'(offset);
+      elem = ELEM_IDX_W'(elem_base) | (ELEM_IDX_W'(k) & position_mask);
+      // a slide up leaves an element below the offset, whose source is negative
+      up = (ELEM_IDX_W + 1)'(elem) - (ELEM_IDX_W + 1)'(offset);
+      down = (ELEM_IDX_W + 1)'(elem) + (ELEM_IDX_W + 1)'(offset);
       elem_src[k] = '0;
       elem_zero[k] = 1'b0;
       elem_scalar[k] = 1'b0;
@@ -104,12 +116,12 @@ module aly_perm_xbar
 
       case (i_op.func)
         8'(PERM_SLIDEUP): begin
-          elem_skip[k] = offset_big || (elem < offset);
-          elem_src[k]  = ELEM_W'(elem - offset);
+          elem_skip[k] = offset_big || up[ELEM_IDX_W];
+          elem_src[k]  = ELEM_W'(up);
         end
         8'(PERM_SLIDEDOWN): begin
-          elem_zero[k] = offset_big || (sum >= (ELEM_IDX_W + 1)'(vlmax));
-          elem_src[k]  = ELEM_W'(sum);
+          elem_zero[k] = offset_big || ((down & beyond_vlmax) != '0);
+          elem_src[k]  = ELEM_W'(down);
         end
         8'(PERM_SLIDE1UP), 8'(PERM_FSLIDE1UP): begin
           elem_scalar[k] = elem == '0;
@@ -120,7 +132,8 @@ module aly_perm_xbar
           elem_src[k] = ELEM_W'(elem + ELEM_IDX_W'(1'b1));
         end
         default: begin
-          elem_zero[k] = (|index[63:ELEM_IDX_W]) || (index[ELEM_IDX_W-1:0] >= vlmax);
+          elem_zero[k] = (|index[63:ELEM_IDX_W]) ||
+              ((index[ELEM_IDX_W-1:0] & beyond_vlmax[ELEM_IDX_W-1:0]) != '0);
           elem_src[k]  = index[ELEM_W-1:0];
         end
       endcase
