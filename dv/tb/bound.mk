@@ -1,5 +1,5 @@
 # indexed-access bound harness on the simulator's build: make test-bound runs every class once at its largest n,
-# make test-bound-full the whole sweep of masks and group sizes (part of make regress)
+# make test-bound-full the whole sweep of masks and group sizes (part of make regress-all)
 
 BOUND_BUILD := $(TB_BUILD)/bound
 BOUND_SEED ?= 1
@@ -20,5 +20,3 @@ test-bound: $(BOUND_RESULTS)
 
 test-bound-full: $(TB_TOP_BIN)
 	python3 dv/gen/aly_bound.py --bin $(TB_TOP_BIN) $(BOUND_ARGS) --build $(BOUND_BUILD)/full
-
-regress: test-bound-full
