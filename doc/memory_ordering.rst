@@ -296,13 +296,16 @@ graphs are acyclic, so this also shows that every run completes.
      - 36 to 129 s
    * - ``bank_pipeline.m``, cycle level
      - One bank, 2 words of 2 halves, 3 vector and 2 subordinate requests, bank
-       queue of 2, hold buffer of 2, subordinate slot every 4 cycles
-     - One SRAM access per cycle, no lost or stale data through the merge register
-       and the bypass, hold-buffer credits, the subordinate served within two
-       slots, vector stalls only for the subordinate slot or its own write-back,
-       deadlock
-     - 2,543,014
-     - 7 to 20 s
+       queue of 2, hold buffer of 2, 2 held store words, subordinate slot every 4
+       cycles
+     - One SRAM access per cycle, no lost or stale data through the merge
+       register, the bypass and the held store words (every held word is written
+       over the latest value of its other bytes, one that took the written value
+       of its word included), hold-buffer credits, the subordinate served within
+       two slots, vector stalls only for the subordinate slot or its own
+       write-back, deadlock
+     - 2,962,342
+     - 47 to 60 s
 
    * - ``store_commit.m``, step level
      - One store of 3 elements over 2 banks of 2 words of 2 halves, bank queues of
@@ -317,7 +320,10 @@ graphs are acyclic, so this also shows that every run completes.
      - 51 s on 2 threads
 
 Times are for the checker runs alone, measured on an 8-core machine shared with
-other builds (load average about 35), so they vary from run to run.
+other builds (load average about 35), so they vary from run to run. ``make model``
+runs each checker on two threads (``MURPHI_THREADS``). On two threads at a load
+average of about 29 the three models took 279, 58 and 51 s, so the message model
+is the one nearest the 300-second limit.
 
 The message model leaves out masks, segments, more than two instructions and more
 than one subordinate access. Its AXI part is one store burst on its own, so AXI
@@ -328,9 +334,15 @@ choices are symmetric. Younger arithmetic instructions are left out because the
 write barrier holds them at issue. A double-bit error, a PMP denial and a watchdog
 abort are injected at most once per run, so every resume completes. The cycle model
 runs the subordinate slot every 4 cycles instead of 8, which keeps every
-interleaving of one read-modify-write with a slot, and it releases a vector write
-as soon as its data is merged, since the release across banks is covered by the
-message model.
+interleaving of one read-modify-write with a slot. Its vector store words enter the
+held words as in the design (a partial word with a read, a full word without, and a
+partial word held only by the partial head with that head's written value), and a
+held word is written as soon as it is ready, since the commit point across banks
+is covered by the step model. It leaves out the merging of the next element into a
+held word and the bank's write register, so a vector write that meets the slot
+waits instead. The model fails when a full head passes its written value on, or
+when a partial head is written within two cycles of a subordinate write to its
+word, which is why only a partial head does so.
 
 Tests derived from the models
 -----------------------------

@@ -4,6 +4,8 @@ MURPHI_DIR := dv/formal/murphi
 MURPHI_BUILD := build/model
 MURPHI_MODELS := memory_order bank_pipeline store_commit
 MURPHI_SECONDS ?= 300
+# checker threads; the machine is shared
+MURPHI_THREADS ?= 2
 RUMUR ?= rumur
 MURPHI_CC ?= cc
 
@@ -23,7 +25,7 @@ model: $(MURPHI_MODELS:%=$(MURPHI_BUILD)/%.verifier)
 	for m in $(MURPHI_MODELS); do \
 	  log=$(MURPHI_BUILD)/$$m.log; \
 	  start=$$(date +%s); \
-	  timeout $(MURPHI_SECONDS) $(MURPHI_BUILD)/$$m.verifier >$$log 2>&1; \
+	  timeout $(MURPHI_SECONDS) $(MURPHI_BUILD)/$$m.verifier --threads $(MURPHI_THREADS) >$$log 2>&1; \
 	  rc=$$?; \
 	  took=$$(( $$(date +%s) - start )); \
 	  states=$$(grep -o '[0-9]* states, [0-9]* rules fired' $$log | tail -1); \

@@ -6,6 +6,7 @@ const
   CREDITS: 2;
   WORDS: 2;
   HALVES: 2;
+  HOLD: 2;
 
 type
   word_t: 0..WORDS-1;
@@ -19,6 +20,8 @@ type
   qindex_t: 0..QDEPTH-1;
   credit_t: 0..CREDITS;
   value_t: 0..VREQS+SREQS;
+  hindex_t: 0..HOLD-1;
+  hcount_t: 0..HOLD;
 
   kind_t: enum { R_READ, R_PART, R_FULL };
   source_t: enum { FROM_VECTOR, FROM_SUB };
@@ -34,10 +37,30 @@ type
   -- P_BYPASS: a read that matched a held word whose own read had not returned
   stage_kind_t: enum { P_READ, P_BYPASS, P_RMW };
 
+  -- fill: the read of a partial store word into the store hold
   stage_r: record
     valid: boolean;
     source: source_t;
     kind: stage_kind_t;
+    fill: boolean;
+    word: word_t;
+    data: word_data_t;
+  end;
+
+  hold_state_t: enum { H_READ, H_READY };
+
+  -- a store word held on the vector side: memory's base apart from the pending bytes
+  hold_r: record
+    state: hold_state_t;
+    word: word_t;
+    base: word_data_t;
+    pend: array [half_t] of boolean;
+    data: word_data_t;
+  end;
+
+  -- a subordinate write to the SRAM, reported to the vector side two cycles later
+  report_r: record
+    valid: boolean;
     word: word_t;
     data: word_data_t;
   end;
@@ -68,6 +91,11 @@ var
   pipe: array [0..1] of stage_r;
   merge: merge_r;
   mem: array [word_t] of word_data_t;
+  hold: array [hindex_t] of hold_r;
+  hcount: hcount_t;
+  report: array [0..1] of report_r;
+  -- the subordinate's write to the SRAM in this cycle, reported from the next
+  written: report_r;
 
   -- ghost: the word as linearized at each grant
   truth: array [word_t] of word_data_t;
@@ -87,18 +115,35 @@ begin
   return merge.valid & merge.word = w;
 end;
 
--- a request can use this cycle, leaving aside who owns the cycle
+-- a subordinate request can use this cycle, leaving aside who owns the cycle
 function servable(r: request_r): boolean;
 begin
   return r.kind != R_PART | !merge.valid | merge.word = r.word;
 end;
 
--- a subordinate partial write that has missed its slot keeps the vector side
--- from starting another read-modify-write
-function vector_servable(r: request_r): boolean;
+function partial(n: hindex_t): boolean;
 begin
-  return servable(r) &
-    !(r.kind = R_PART & !holds(r.word) & spending & sub_wait = 1);
+  return !(hold[n].pend[0] & hold[n].pend[1]);
+end;
+
+-- a store word of the vector side holds word w
+function in_hold(w: word_t): boolean;
+begin
+  return exists n: hindex_t do n < hcount & hold[n].word = w end;
+end;
+
+-- a subordinate write to w is in the SRAM and not yet in the held bases
+function reported(w: word_t): boolean;
+begin
+  return exists d: 0..1 do report[d].valid & report[d].word = w end;
+end;
+
+-- the head of the hold may be written: a partial word waits while the subordinate
+-- holds its word or has written it in the two cycles before
+function head_writable(): boolean;
+begin
+  return hcount > 0 & hold[0].state = H_READY &
+    !(partial(0) & (holds(hold[0].word) | reported(hold[0].word)));
 end;
 
 procedure clear_stage(n: 0..1);
@@ -106,8 +151,16 @@ begin
   pipe[n].valid := false;
   undefine pipe[n].source;
   undefine pipe[n].kind;
+  undefine pipe[n].fill;
   undefine pipe[n].word;
   undefine pipe[n].data;
+end;
+
+procedure clear_report(var r: report_r);
+begin
+  r.valid := false;
+  undefine r.word;
+  undefine r.data;
 end;
 
 procedure free_merge();
@@ -123,6 +176,17 @@ begin
   endfor;
 end;
 
+procedure sram_write(w: word_t; src: source_t);
+begin
+  mem[w] := truth[w];
+  if src = FROM_SUB then
+    assert !written.valid "two subordinate writes in one cycle";
+    written.valid := true;
+    written.word := w;
+    written.data := truth[w];
+  endif;
+end;
+
 procedure write_half(w: word_t; h: half_t; v: value_t);
 begin
   truth[w][h] := v;
@@ -132,8 +196,8 @@ begin
   endif;
 end;
 
--- one grant on the bank, SRAM access in stage 0
-procedure serve(r: request_r; src: source_t; v: value_t);
+-- one grant on the bank, SRAM access in stage 0; vector requests here are reads
+procedure serve(r: request_r; src: source_t; v: value_t; fill: boolean);
 var
   w: word_t;
 begin
@@ -142,6 +206,7 @@ begin
   case R_READ:
     pipe[0].valid := true;
     pipe[0].source := src;
+    pipe[0].fill := fill;
     pipe[0].word := w;
     if holds(w) & !merge.ready then
       pipe[0].kind := P_BYPASS;
@@ -161,10 +226,7 @@ begin
       write_half(w, h, v);
     endfor;
     if !holds(w) then
-      mem[w] := truth[w];
-    endif;
-    if src = FROM_VECTOR & holds(w) then
-      merge.vector := true;
+      sram_write(w, src);
     endif;
   case R_PART:
     if !holds(w) then
@@ -175,14 +237,68 @@ begin
       pipe[0].valid := true;
       pipe[0].source := src;
       pipe[0].kind := P_RMW;
+      pipe[0].fill := false;
       pipe[0].word := w;
       pipe[0].data := mem[w];
     endif;
     write_half(w, r.half, v);
-    if src = FROM_VECTOR then
-      merge.vector := true;
-    endif;
   endswitch;
+end;
+
+-- the head of the hold is written whole, its base under its pending bytes
+procedure write_head(var value: word_data_t);
+var
+  w: word_t;
+begin
+  w := hold[0].word;
+  for h: half_t do
+    if hold[0].pend[h] then
+      value[h] := hold[0].data[h];
+    else
+      assert hold[0].base[h] = truth[w][h] "held word written over a newer value";
+      value[h] := hold[0].base[h];
+    endif;
+  endfor;
+  for h: half_t do
+    write_half(w, h, value[h]);
+  endfor;
+  if holds(w) then
+    merge.vector := true;
+  else
+    sram_write(w, FROM_VECTOR);
+  endif;
+  for n: hindex_t do
+    if n + 1 < hcount then
+      hold[n] := hold[n + 1];
+    endif;
+  endfor;
+  hcount := hcount - 1;
+  undefine hold[hcount];
+end;
+
+procedure add_held(w: word_t; s: hold_state_t; full: boolean; v: value_t);
+begin
+  hold[hcount].state := s;
+  hold[hcount].word := w;
+  for h: half_t do
+    hold[hcount].pend[h] := full | h = 0;
+  endfor;
+  hold[hcount].data[0] := v;
+  if full then
+    hold[hcount].data[1] := v;
+  endif;
+  hcount := hcount + 1;
+end;
+
+procedure pop_queue();
+begin
+  for n: qindex_t do
+    if n + 1 < qcount then
+      queue[n] := queue[n + 1];
+    endif;
+  endfor;
+  qcount := qcount - 1;
+  undefine queue[qcount];
 end;
 
 startstate "reset"
@@ -201,6 +317,11 @@ startstate "reset"
   clear_stage(0);
   clear_stage(1);
   free_merge();
+  undefine hold;
+  hcount := 0;
+  clear_report(report[0]);
+  clear_report(report[1]);
+  clear_report(written);
   for w: word_t do
     for h: half_t do
       mem[w][h] := 0;
@@ -209,7 +330,8 @@ startstate "reset"
   endfor;
 end;
 
--- traffic: vector partial writes use the low half, subordinate ones the high half
+-- traffic: vector requests are loads and store words, partial ones in the low half;
+-- subordinate partial writes use the high half
 
 ruleset k: kind_t; w: word_t do
   rule "vector request"
@@ -249,9 +371,20 @@ ruleset varrive: boolean; sarrive: boolean; release: boolean do
   var
     used: boolean;
     sub_used: boolean;
-    head_ready: boolean;
     own_writeback: boolean;
     k: vid_t;
+    r: request_r;
+    room: boolean;
+    conflict: boolean;
+    want_read: boolean;
+    write_ok: boolean;
+    load_ok: boolean;
+    forward_ok: boolean;
+    vector_want: boolean;
+    taken: boolean;
+    forwarded: boolean;
+    value: word_data_t;
+    found: boolean;
   begin
     -- response stage
     if pipe[1].valid then
@@ -268,9 +401,21 @@ ruleset varrive: boolean; sarrive: boolean; release: boolean do
       case P_BYPASS:
         assert holds(pipe[1].word) & merge.ready "read served from a held word that has gone";
         assert merge.data = truth[pipe[1].word] "bypassed read returns a stale word";
+        pipe[1].data := merge.data;
       else
       endswitch;
-      if pipe[1].kind != P_RMW & pipe[1].source = FROM_VECTOR then
+      if pipe[1].kind != P_RMW & pipe[1].fill then
+        found := false;
+        for n: hindex_t do
+          if n < hcount & hold[n].state = H_READ & hold[n].word = pipe[1].word then
+            assert !found "two held words wait for one read";
+            found := true;
+            hold[n].state := H_READY;
+            hold[n].base := pipe[1].data;
+          endif;
+        endfor;
+        assert found "store read returns to no held word";
+      elsif pipe[1].kind != P_RMW & pipe[1].source = FROM_VECTOR then
         assert held < CREDITS "load data finds no hold-buffer space";
         held := held + 1;
       endif;
@@ -286,12 +431,32 @@ ruleset varrive: boolean; sarrive: boolean; release: boolean do
 
     used := false;
     sub_used := false;
-    head_ready := qcount > 0 & vector_servable(vscript[queue[0]]);
+    taken := false;
+    forwarded := false;
+
+    -- what the vector side can do: read a partial store word into the hold, write the
+    -- head of the hold, or read for a load; a request for a held word waits
+    room := hcount < HOLD;
+    want_read := false;
+    load_ok := false;
+    forward_ok := false;
+    if qcount > 0 then
+      r := vscript[queue[0]];
+      conflict := in_hold(r.word);
+      want_read := r.kind = R_PART & !conflict & room;
+      load_ok := r.kind = R_READ & !conflict;
+      -- a partial word held only by the partial head takes the head's written value
+      forward_ok := r.kind = R_PART & hcount > 0 & hold[0].state = H_READY & partial(0) &
+        hold[0].word = r.word &
+        !(exists n: hindex_t do n > 0 & n < hcount & hold[n].word = r.word end);
+    endif;
+    write_ok := head_writable();
+    vector_want := want_read | write_ok | load_ok;
 
     -- subordinate slot
     if cycle = 0 & spending then
       if servable(sscript[snext - 1]) then
-        serve(sscript[snext - 1], FROM_SUB, sub_value(snext - 1));
+        serve(sscript[snext - 1], FROM_SUB, sub_value(snext - 1), false);
         spending := false;
         sub_wait := 0;
         used := true;
@@ -302,38 +467,76 @@ ruleset varrive: boolean; sarrive: boolean; release: boolean do
       endif;
     endif;
 
-    -- write-back of the held word, one cycle after its read data is merged
+    -- write-back of the subordinate's held word, one cycle after its read data is merged
     own_writeback := false;
     if !used & merge.valid & merge.ready then
       if merge.age = 0 then
         merge.age := 1;
-      elsif merge.vector | cycle = 0 | !head_ready then
+      elsif merge.vector | cycle = 0 | !vector_want then
         assert merge.data = truth[merge.word] "write-back loses a merged write";
-        mem[merge.word] := merge.data;
         own_writeback := merge.vector;
-        sub_used := !merge.vector;
+        sram_write(merge.word, FROM_SUB);
+        sub_used := !own_writeback;
         free_merge();
         used := true;
       endif;
     endif;
 
-    -- vector side, oldest request first
-    if !used & head_ready then
+    -- vector side: a store word's read goes before a write of the hold, a load comes last
+    if !used & want_read then
       k := queue[0];
-      serve(vscript[k], FROM_VECTOR, vector_value(k));
-      for n: qindex_t do
-        if n + 1 < qcount then
-          queue[n] := queue[n + 1];
-        endif;
-      endfor;
-      qcount := qcount - 1;
-      undefine queue[qcount];
+      r.kind := R_READ;
+      serve(r, FROM_VECTOR, vector_value(k), true);
+      add_held(r.word, H_READ, false, vector_value(k));
+      pop_queue();
+      taken := true;
+      used := true;
+    elsif !used & head_writable() then
+      write_head(value);
+      used := true;
+      if forward_ok then
+        k := queue[0];
+        add_held(r.word, H_READY, false, vector_value(k));
+        hold[hcount - 1].base := value;
+        pop_queue();
+        taken := true;
+        forwarded := true;
+        cover "a partial word takes the written value of its word" forwarded;
+      endif;
+    elsif !used & load_ok then
+      k := queue[0];
+      serve(r, FROM_VECTOR, vector_value(k), false);
+      pop_queue();
+      taken := true;
       used := true;
     endif;
 
+    -- a full store word enters behind any held copy, without a bank cycle
+    if !taken & qcount > 0 & room then
+      if vscript[queue[0]].kind = R_FULL then
+        k := queue[0];
+        add_held(vscript[k].word, H_READY, true, vector_value(k));
+        pop_queue();
+      endif;
+    endif;
+
     -- the vector side loses the bank only to the slot owner or its own write-back
-    assert !head_ready | !sub_used | cycle = 0 "subordinate traffic takes a vector cycle";
-    assert !head_ready | used "vector request stalls with the bank idle";
+    assert !vector_want | !sub_used | cycle = 0 "subordinate traffic takes a vector cycle";
+    assert !vector_want | used "vector request stalls with the bank idle";
+
+    -- subordinate writes reach the held bases two cycles after the SRAM; the base of a
+    -- full word is never used, and a forwarded word already has the latest value
+    if report[1].valid then
+      for n: hindex_t do
+        if n < hcount & hold[n].state = H_READY & hold[n].word = report[1].word & partial(n) &
+           !(forwarded & n = hcount - 1) then
+          hold[n].base := report[1].data;
+        endif;
+      endfor;
+    endif;
+    report[1] := report[0];
+    report[0] := written;
+    clear_report(written);
 
     -- arrivals
     if varrive then
@@ -355,17 +558,18 @@ end;
 
 rule "traffic complete"
   configured & vnext = VREQS & qcount = 0 & snext = SREQS & !spending &
-  !pipe[0].valid & !pipe[1].valid & !merge.valid & held = 0
+  !pipe[0].valid & !pipe[1].valid & !merge.valid & held = 0 & hcount = 0
 ==>
 begin
 end;
 
 invariant "credits account for every load"
   !configured | credits + held +
-    (pipe[0].valid & pipe[0].kind != P_RMW & pipe[0].source = FROM_VECTOR ? 1 : 0) +
-    (pipe[1].valid & pipe[1].kind != P_RMW & pipe[1].source = FROM_VECTOR ? 1 : 0) +
+    (pipe[0].valid & pipe[0].kind != P_RMW & pipe[0].source = FROM_VECTOR & !pipe[0].fill ? 1 : 0) +
+    (pipe[1].valid & pipe[1].kind != P_RMW & pipe[1].source = FROM_VECTOR & !pipe[1].fill ? 1 : 0) +
     (qcount > 0 & vscript[queue[0]].kind = R_READ ? 1 : 0) +
     (qcount > 1 & vscript[queue[1]].kind = R_READ ? 1 : 0) = CREDITS;
 
 invariant "memory equals the linearized contents when no word is held"
   merge.valid | forall w: word_t do mem[w] = truth[w] end;
+
