@@ -5,7 +5,8 @@ FORMAL_PROOFS ?= axi/bmc bank/bmc store/bmc window/bmc window/cover
 FORMAL_SECONDS ?= 1800
 FORMAL_JOBS ?= 4
 
-# unbounded proofs of the bank queues at the harness's reduced size, outside CI
+# unbounded proofs of the bank queues at the harness's reduced size with a subordinate slot every
+# second cycle, outside CI; each property is decided on its own and the undecided ones are listed
 FORMAL_PROVE_PROOFS ?= bank/order bank/bound
 FORMAL_PROVE_SECONDS ?= 3600
 

@@ -32,9 +32,23 @@ one() {
     > "$log" 2>&1
   rc=$?
   took=$(($(date +%s) - start))
-  local engine depth
+  local engine depth mode
   engine=$(sed -n 's/.*summary: engine_0 (\(.*\)) returned.*/\1/p' "$log" | head -1)
   depth=$(awk -v t="$task" '($1 == t ":" && $2 == "depth") {print $3} ($1 == "depth") {print $2}' "$file" | head -1)
+  mode=$(awk -v t="$task" '($1 == t ":" && $2 == "mode") {print $3} ($1 == "mode") {print $2}' "$file" | head -1)
+
+  # an unbounded task lists each property it left undecided or failed, also after a time-out
+  if [ "$mode" = prove ]; then
+    local states total proved
+    states=$(sby --status "$out/${dir}_$task" 2>/dev/null | awk 'NF >= 2 {print $NF, $(NF-1)}')
+    total=$(printf '%s\n' "$states" | grep -c -E '^(PASS|FAIL|UNKNOWN) ')
+    proved=$(printf '%s\n' "$states" | grep -c '^PASS ')
+    echo "formal $proof: $proved of $total properties proved"
+    printf '%s\n' "$states" | awk -v p="$proof" '$1 != "PASS" && NF == 2 {print "formal " p ": " ($1 == "FAIL" ? "failed " : "undecided ") $2}'
+    if [ $rc -eq 0 ] && { [ "$total" -eq 0 ] || [ "$proved" -ne "$total" ]; }; then
+      rc=1
+    fi
+  fi
   if [ $rc -eq 0 ] && grep -q 'DONE (PASS' "$log"; then
     if [ -n "$depth" ]; then
       echo "formal $proof: pass, $engine, bounded at depth $depth, $took s"

@@ -186,12 +186,15 @@ module fv_bank
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_rst_n) begin
-      for (int unsigned b = 0; b < BANKS; b++) begin
-        if (!MERGE && ord_gnt[b]) assert (ord_off[b] < ord_gnt_count);
-        for (int unsigned c = 0; c < b; c++) begin
-          if (!MERGE && ord_gnt[b] && ord_gnt[c]) assert (ord_off[b] != ord_off[c]);
+  for (genvar b = 0; b < BANKS; b++) begin : g_ordered
+    always_ff @(posedge i_clk) begin
+      if (i_rst_n && !MERGE && ord_gnt[b]) ordered_in_order_a : assert (ord_off[b] < ord_gnt_count);
+    end
+
+    for (genvar c = 0; c < b; c++) begin : g_pair
+      always_ff @(posedge i_clk) begin
+        if (i_rst_n && !MERGE && ord_gnt[b] && ord_gnt[c]) begin
+          ordered_distinct_a : assert (ord_off[b] != ord_off[c]);
         end
       end
     end
@@ -255,18 +258,21 @@ module fv_bank
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_rst_n) begin
-      for (int unsigned b = 0; b < BANKS; b++) begin
-        if (marked_gnt[b]) begin
-          assert (pending_r && !dropped_r && track_bank_r == TCM_BANK_W'(b));
-        end
-        if (marked_rsp[b]) assert (granted_r && !answered_r && !dead_r);
-        if (marked_drop[b]) assert (dropped_r && pending_r);
-        if (marked_cut[b]) assert (track_we_r && pending_r);
+  for (genvar b = 0; b < BANKS; b++) begin : g_marked
+    always_ff @(posedge i_clk) begin
+      if (i_rst_n && marked_gnt[b]) begin
+        granted_once_a : assert (pending_r && !dropped_r && track_bank_r == TCM_BANK_W'(b));
       end
-      if (BOUND && pending_r) assert (age_r < 8'(MAX_AGE));
-      if (BOUND && granted_r && !answered_r && !dead_r) assert (age_r < 8'(MAX_AGE));
+      if (i_rst_n && marked_rsp[b]) answered_once_a : assert (granted_r && !answered_r && !dead_r);
+      if (i_rst_n && marked_drop[b]) dropped_once_a : assert (dropped_r && pending_r);
+      if (i_rst_n && marked_cut[b]) cut_once_a : assert (track_we_r && pending_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && BOUND && pending_r) grant_bound_a : assert (age_r < 8'(MAX_AGE));
+    if (i_rst_n && BOUND && granted_r && !answered_r && !dead_r) begin
+      answer_bound_a : assert (age_r < 8'(MAX_AGE));
     end
   end
 
