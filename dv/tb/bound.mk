@@ -1,6 +1,6 @@
 # indexed-access bound harness on the simulator's build: make test-bound runs the CI set (every class
 # at its largest n, at every n up to 16 and at its worst case in the last full sweep), make
-# test-bound-full adds sparse masks and last-element masks (part of make regress)
+# test-bound-full adds sparse masks and last-element masks (part of make regress-all)
 
 BOUND_BUILD := $(TB_BUILD)/bound
 BOUND_SEED ?= 1
@@ -22,5 +22,3 @@ test-bound: $(BOUND_RESULTS)
 
 test-bound-full: $(TB_TOP_BIN)
 	python3 dv/gen/aly_bound.py --bin $(TB_TOP_BIN) $(BOUND_ARGS) --build $(BOUND_BUILD)/full --mode full
-
-regress: test-bound-full
