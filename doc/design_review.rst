@@ -5,8 +5,11 @@ The plan was worked through concrete cases before design work started, and again
 later by a second pass over the same plan. Each row gives a case that failed
 against the plan as it then stood, its severity, the fix or the reason for none,
 and the test or run that covers it. Rows 1 to 12 come from the first pass, rows
-13 to 18 from the second, and rows 19 to 24 from the review of the pipelined
-store writes, same-word merging and the FP reduction order. Sections named here are those of the Alytus-VPU
+13 to 18 from the second, rows 19 to 24 from the review of the pipelined
+store writes, same-word merging and the FP reduction order, and rows 25 to 34 from
+the review of the registered chunk summary, the sixteen-entry load hold buffer, the
+long AXI read bursts, the address generator's kill rule and a store sequence that
+spans consecutive stores. Sections named here are those of the Alytus-VPU
 architecture, the Alytus-VPU interface specification and the Memory ordering
 specification. A test marked planned does not exist yet.
 
@@ -274,3 +277,92 @@ specification. A test marked planned does not exist yet.
        reduce as a tree.
      - ``dv/tests/cases/fred_order.S``, compared with Spike by ``make spike-check``;
        ``dv/tests/cases/fred_edges.S`` and ``fred_cycles.S`` (``make test-fred``).
+   * - 25
+     - A masked access whose mask becomes final while it is already the memory
+       candidate (vlm.v v0 followed at once by a masked vsuxei8). With the chunk summary
+       registered from the v0 shadow, the first op issues one cycle later than from raw
+       v0, so every masked class of the bound harness gets one cycle longer and a
+       one-element scatter at 22 cycles goes over.
+     - High
+     - The summary is formed from v0 after the cycle's writes and counts once the mask is
+       final in that cycle, so it serves in the cycle raw v0 did.
+     - ``make test-bound`` (figures unchanged by the summary), window testbench cycle
+       counts unchanged on its eight seeds.
+   * - 26
+     - The registered summary stays valid for a cycle after the candidate's last op
+       issues with the memory queue empty.
+     - Low
+     - The summary is cleared on a last issue and on a drop without a load.
+     - ``a_chunks_current`` in ``make test-window`` and in the window proof (``make formal``).
+   * - 27
+     - vluxseg8ei64 with two groups of eight fields in the sixteen-entry hold buffer and
+       a double-bit error on the first word of the second group. Seven entries of the
+       first group are written and eight of the second skipped one a cycle, so the
+       result message comes about 18 cycles after detection against 16.
+     - High
+     - A load that traps reports done at its first skipped EG and the later EGs are
+       skipped by a flag, so the queue completes it once its reads are back (6 cycles
+       from the error to done). When every field EG of the second group holds an
+       earlier segment, all 16 are still written: 16 cycles from the fault record and
+       18 from the SRAM response, listed among the known issues.
+     - ``dv/tests/cases/seg_dbe_two_groups.S`` (``make test-top``).
+   * - 28
+     - A watchdog abort of an eight-field segment load with two groups in the hold
+       buffer has up to eight more EGs to drain, against a watchdog margin of 3 cycles
+       measured before the change.
+     - Medium
+     - No change beyond the early done of row 27. The worst abort measured over the
+       top-level programs stays at 29 cycles over budget (limit 32).
+     - Planned: a directed abort of a two-group segment load.
+   * - 29
+     - vle64 vl 64 at an address whose first element group is outside TCM and the rest
+       inside it: the AXI read burst of the first group never closes, because no later
+       AXI word of the run arrives, and the load waits for its watchdog.
+     - High
+     - A run also ends at an accepted beat that has no AXI load word, at a store beat and
+       at a beat whose last word is in TCM.
+     - ``dv/tests/cases/axi_run_tcm_edge.S``.
+   * - 30
+     - vle32 vl 128 at an address 4 bytes past a word boundary with an L2 latency of
+       100 cycles: eight unaligned element groups of five words do not fit the 32-word
+       read queue.
+     - High
+     - No fault: an address generator beat is taken only when the queue has room for its
+       words, so the queue limits the AXI load words in flight to 32.
+     - ``queue_room_a`` in every run, ``dv/tests/cases/axi_run_tcm_edge.S``.
+   * - 31
+     - The AXI manager proof at depth 20 covers one padded eight-beat burst and part of
+       the next transaction, not two whole eight-beat bursts.
+     - Low
+     - None. The depth is stated with the proof.
+     - ``make formal`` (AXI manager, depth 20, bursts of up to eight beats).
+   * - 32
+     - A watchdog abort reaches the address generator after the aborted instruction's
+       last op has left stage 1 and the instruction completes without a trap. The kill
+       state, cleared only by that last op, stays set and the next instruction on the
+       same window tag loses its ops.
+     - High
+     - Ops already queued are marked at the kill, later ops as they are captured while the
+       instruction is the oldest, and the kill ends when the instruction retires or is
+       flushed.
+     - ``tb_agu_kill`` (``make test-lsu``), ``dv/tests/cases/wdog_kill_tcm_tag_reuse.S``
+       and ``wdog_kill_axi_tag_reuse.S``.
+   * - 33
+     - A store sequence that spans consecutive stores S1 and S2: a watchdog abort of S1
+       after its last word is held, with the first read of S2 in flight, puts the abort
+       cut inside S2. The cut never ends while S2's words are held, so S2 ends with a
+       watchdog fault of its own. A double-bit error in S2 under S1's cut has the same
+       gap.
+     - High
+     - The spanning sequence is not built: a store's words still enter the bank queues
+       only after the store before it has completed. The sequence needs the aborted
+       instruction kept with the cut, the cut ended when none of its words is left, and
+       a double-bit error cut that replaces it.
+     - Planned: both cases as top-level programs.
+   * - 34
+     - The same change checked against the bank pipeline model, which has no commit
+       point, instead of the store commit model.
+     - Medium
+     - The store commit model gets a second store (2 + 2 elements) before the spanning
+       sequence is built.
+     - Planned: ``make model``.
