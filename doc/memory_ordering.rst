@@ -151,7 +151,8 @@ reaches it later, until the instruction retires or is flushed, so a later instru
 on the same window tag loses none of its own. Granted reads
 finish, and AXI transactions still open are abandoned as for a timeout. The
 instruction faults at the first element not performed. If no element is left, it
-completes without an exception and the cut ends with it. The abort is counted and
+completes without an exception, but only after the freeze has passed and the cut has
+ended, so the cut never meets a word of a later store. The abort is counted and
 sets the watchdog status as usual (rule M3). Nothing is retried, and no element
 before the cut is written twice on the resume from vstart.
 

@@ -15,6 +15,7 @@ module aly_bank_queue
     input  logic                                 i_flush,
     input  logic                                 i_drop,
     input  logic       [IQ_IDX_W-1:0]            i_drop_iq,
+    output logic                                 o_drop_busy,
     input  bank_push_t [  PUSH_N-1:0]            i_push,
     input  logic       [  PUSH_N-1:0]            i_push_ordered,
     input  logic                                 i_push_go,
@@ -92,6 +93,10 @@ module aly_bank_queue
   // point of the frozen state, which reaches resolved_r two cycles later; the abort itself
   // arrives late in its cycle, so it stops nothing in that cycle
   assign store_stall = abort_hold_r || abort_wait_r || abort_cut_r;
+
+  // The aborted instruction completes only after its freeze and cut have ended. A later store
+  // pushes its words once the aborted one completed, and a cut still open would drop them.
+  assign o_drop_busy = store_stall || cut_abort_r;
 
   // the cut from registered inputs: failed words, the abort, the cut so far, reduced by a tree
   // of comparisons in the store's window of the sequence

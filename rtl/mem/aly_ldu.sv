@@ -44,6 +44,9 @@ module aly_ldu
     input logic                  i_abort_close,
     input logic [HOLD_IDX_W-1:0] i_abort_hold,
 
+    // abort freeze or cut in the bank queues
+    output logic o_abort_busy,
+
     // AXI reads
     input  logic      [          AGU_SLOTS-1:0] i_alq_push,
     input  logic      [              TAG_W-1:0] i_alq_tag,
@@ -146,6 +149,7 @@ module aly_ldu
       .i_flush       (i_flush),
       .i_drop        (i_abort),
       .i_drop_iq     (i_abort_iq),
+      .o_drop_busy   (o_abort_busy),
       .i_push        (push),
       .i_push_ordered(push_ordered),
       .i_push_go     (store_any || i_ld_fire),
@@ -594,6 +598,8 @@ module aly_ldu
     hold_valid_r[hold_head_r[HOLD_IDX_W-1:0]] |-> head.pending >= returned[hold_head_r[HOLD_IDX_W-1:0]]);
   store_push_predicted_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) store_any |-> i_st_maybe);
+  abort_no_store_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_abort_busy |-> !store_any);
   load_push_granted_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_ld_fire && (i_ld_push[0].valid || i_ld_push[1].valid || i_ld_push[2].valid ||

@@ -86,6 +86,7 @@ module aly_lsu
   logic       [ VL_W-1:0] abort_vstart;
   logic                   agu_kill;
   logic                   abort_close;
+  logic                   abort_busy;
   logic                   stu_abort_valid;
   logic       [ VL_W-1:0] stu_abort_elem;
   logic       [      2:0] stu_abort_field;
@@ -290,6 +291,7 @@ module aly_lsu
       .i_abort_iq       (iq_head),
       .i_abort_close    (abort_close),
       .i_abort_hold     (cur_hold),
+      .o_abort_busy     (abort_busy),
       .i_alq_push       (fire && !beat.store ? check.go_axi : '0),
       .i_alq_tag        (beat.tag),
       .i_alq_meta       (slot_meta),
@@ -439,6 +441,7 @@ module aly_lsu
       .i_abort_tag    (abort_tag),
       .i_abort_store  (abort_store),
       .i_abort_vstart (abort_vstart),
+      .i_abort_busy   (abort_busy),
       .i_ordered      (tag_ordered),
       .o_ordered      (iq_ordered),
       .o_entries      (iq_entries),

@@ -48,6 +48,7 @@ module aly_lsu_iq
     input logic [TAG_W-1:0] i_abort_tag,
     input logic             i_abort_store,
     input logic [ VL_W-1:0] i_abort_vstart,
+    input logic             i_abort_busy,
 
     // ordered scatters by tag
     input  logic [  WINDOW-1:0] i_ordered,
@@ -143,7 +144,8 @@ module aly_lsu_iq
   assign o_head          = iq_r[o_head_idx];
   assign o_head_valid    = iq_valid_r[o_head_idx];
   assign o_head_complete = o_head_valid && o_head.agu_done &&
-      (o_head.store ? drained[o_head_idx] : o_head.load_done && reads_idle[o_head_idx]);
+      (o_head.store ? drained[o_head_idx] : o_head.load_done && reads_idle[o_head_idx]) &&
+      !(o_head.aborted && i_abort_busy);
 
   // reads in flight per load, and the responses of this cycle
   logic [IQ_DEPTH-1:0][READS_W-1:0] returned;

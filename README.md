@@ -291,12 +291,5 @@ Weaknesses found while building:
   which an assertion in `aly_perm_fsum` checks.
 - The FP reduction figures of `make test-fred` move by about 5 cycles with the
   harness core's commit timing.
-- The address generator's watchdog kill state (kill_r, kill_tag_r) still clears only
-  when the killed instruction's last op passes stage 1. By reasoning, an aborted
-  instruction that completes because every element was performed may have sent its
-  last op already, and a later instruction on the same window tag would then lose its
-  ops; no test shows it. The dead-op state after a fault had this fault
-  (`fof_trim_tag_reuse.S`) and now clears at every first op, a rule that cannot be
-  copied for a kill, which can arrive before the killed instruction's first op.
 - The address generator's registered op copies cost about 12% of its area, mostly in
   four wide read ports on its op queue; the 256-bit index need not be copied.
