@@ -240,6 +240,28 @@ module tb_agu_kill;
     expect_taken("kill at capture", 9, 2, TCM_BASE + 64'h3838);
   endtask
 
+  // killed ops queued between two live instructions, stalled until the one behind them is
+  // queued too, so the queue advances from a live op onto a killed one and back
+  task automatic test_kill_between();
+    clear_counts();
+    set_oldest(1'b1, 5);
+    #1 accept = 1'b0;
+    send(10, TCM_BASE + 64'h4800, 3);
+    send(5, TCM_BASE + 64'h5000, 2);
+    wait_sent();
+    repeat (2) @(posedge clk);
+    pulse_kill(5);
+    set_oldest(1'b1, 6);
+    send(6, TCM_BASE + 64'h5800, 2);
+    wait_sent();
+    repeat (2) @(posedge clk);
+    if (u_dut.u_opq.o_used < 5) fail("kill between: the killed ops did not wait in the queue");
+    drain();
+    expect_taken("live ops ahead of a kill", 10, 3, TCM_BASE + 64'h4858);
+    expect_taken("killed ops between live ones", 5, 0, 0);
+    expect_taken("live ops behind a kill", 6, 2, TCM_BASE + 64'h5838);
+  endtask
+
   // every tag with a kill after its last op, each tag reused at once
   task automatic test_every_tag();
     for (int unsigned t = 0; t < WINDOW; t++) begin
@@ -275,6 +297,7 @@ module tb_agu_kill;
     test_kill_after_last_op();
     test_kill_queued();
     test_kill_at_capture();
+    test_kill_between();
     test_every_tag();
     $display("tb_agu_kill: %0d checks, %0d errors: %s", checks, errors,
              errors == 0 ? "PASS" : "FAIL");
