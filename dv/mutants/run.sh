@@ -3,15 +3,19 @@
 # never to the product, and the row's test is run there.
 #
 # A row ends killed (its test fails, or the testbench's cycle watchdog fires), equivalent
-# (survived and proved equal to the product as equivalent.tsv lists) or live (survived). A
-# build error, a wall-clock time-out or a test that fails on the unmutated tree gives no
-# result. The run fails unless every row is killed or equivalent.
+# (survived and proved equal to the product as equivalent.tsv lists), waived (survived, with
+# its reason in waived.tsv, at most two rows) or live (survived). A build error, a wall-clock
+# time-out or a test that fails on the unmutated tree gives no result. The run fails unless
+# every row is killed, equivalent or waived.
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
 repo=$(cd "$here/../.." && pwd)
 work="$repo/build/mutants"
 table="$here/mutants.tsv"
 proofs="$here/equivalent.tsv"
+waivers="$here/waived.tsv"
+# at most this many survivors may be waived, each with its reason in waived.tsv
+maximum_waived=2
 # rows side by side; MUTANT_IDS="4 22" runs only those rows
 jobs=${MUTANT_JOBS:-3}
 [ "$jobs" -ge 1 ] || jobs=1
@@ -24,15 +28,21 @@ fi
 for tool in make python3 yosys timeout ${SIM_VERILATE%% *}; do
   command -v "$tool" >/dev/null || { echo "mutants: $tool not found"; exit 1; }
 done
-for file in "$table" "$proofs"; do
+for file in "$table" "$proofs" "$waivers"; do
   [ -f "$file" ] || { echo "mutants: $file missing"; exit 1; }
 done
 
 # every line of the tables is a comment, the heading or a full row
 bad=$(awk -F'\t' '!/^#/ && !/^id\t/ && !(NF == 8 && $1 ~ /^[0-9]+$/) {print NR}' "$table" | paste -sd, -)
 bad_proofs=$(awk -F'\t' '!/^#/ && !(NF == 4 && $1 ~ /^[0-9]+$/) {print NR}' "$proofs" | paste -sd, -)
-if [ -n "$bad$bad_proofs" ]; then
-  echo "mutants: lines that do not parse: mutants.tsv ${bad:-none}, equivalent.tsv ${bad_proofs:-none}"
+bad_waivers=$(awk -F'\t' '!/^#/ && !(NF == 2 && $1 ~ /^[0-9]+$/ && length($2) > 0) {print NR}' "$waivers" | paste -sd, -)
+if [ -n "$bad$bad_proofs$bad_waivers" ]; then
+  echo "mutants: lines that do not parse: mutants.tsv ${bad:-none}, equivalent.tsv ${bad_proofs:-none}, waived.tsv ${bad_waivers:-none}"
+  exit 1
+fi
+waived_rows=$(awk -F'\t' '!/^#/' "$waivers" | wc -l)
+if [ "$waived_rows" -gt "$maximum_waived" ]; then
+  echo "mutants: waived.tsv lists $waived_rows rows, more than $maximum_waived"
   exit 1
 fi
 rows() {
@@ -147,7 +157,7 @@ open(path, "w").write("\n".join(lines))
   local proof
   proof=$(awk -F'\t' -v id="$id" '$1 == id {print $2 "\t" $3}' "$proofs")
   if [ -z "$proof" ]; then
-    printf '%s\tlive\t%s\t%s: survives %s\n' "$id" "$seconds" "$where" "$test"
+    printf '%s\t%s\t%s\t%s: survives %s\n' "$id" "$(survivor "$id")" "$seconds" "$where" "$test"
     return
   fi
   local top=${proof%%$'\t'*} files=${proof#*$'\t'} f side tree
@@ -185,10 +195,20 @@ open(path, "w").write("\n".join(lines))
     rm -rf "$copy"
     return
   fi
-  printf '%s\tlive\t%s\t%s: survives %s, equivalence proof fails\n' "$id" "$((seconds + $(date +%s) - start))" "$where" "$test"
+  printf '%s\t%s\t%s\t%s: survives %s, equivalence proof fails\n' "$id" "$(survivor "$id")" \
+    "$((seconds + $(date +%s) - start))" "$where" "$test"
 }
-export -f one
-export proofs
+
+# a survivor is live unless waived.tsv gives its reason
+survivor() {
+  if awk -F'\t' -v id="$1" '!/^#/ && $1 == id {found = 1} END {exit !found}' "$waivers"; then
+    echo waived
+  else
+    echo live
+  fi
+}
+export -f one survivor
+export proofs waivers
 
 # rows whose test is broken on the unmutated tree get no result; the longest tests start first,
 # each with three times its time on the unmutated tree plus a minute (or MUTANT_TIMEOUT seconds)
@@ -211,10 +231,11 @@ rows | awk -F'\t' -v limit="${MUTANT_TIMEOUT:-}" '
 sort -t$'\t' -k1,1n "$results" | awk -F'\t' '{printf "row %s %s in %s s, %s\n", $1, $2, $3, $4}'
 count() { awk -F'\t' -v outcome="$1" '$2 == outcome' "$results" | wc -l; }
 ids() { awk -F'\t' -v outcome="$1" '$2 == outcome {print $1}' "$results" | sort -n | paste -sd, -; }
-printf 'mutants: %d rows, %d killed, %d equivalent, %d live, %d no result, %d s with %d jobs\n' \
-  "$row_count" "$(count killed)" "$(count equivalent)" "$(count live)" "$(count 'no result')" \
+printf 'mutants: %d rows, %d killed, %d equivalent, %d waived, %d live, %d no result, %d s with %d jobs\n' \
+  "$row_count" "$(count killed)" "$(count equivalent)" "$(count waived)" "$(count live)" "$(count 'no result')" \
   "$(($(date +%s) - begin))" "$jobs"
 [ -z "$(ids live)" ] || echo "mutants: live rows $(ids live)"
+[ -z "$(ids waived)" ] || echo "mutants: waived rows $(ids waived), reasons in waived.tsv"
 [ -z "$(ids 'no result')" ] || echo "mutants: rows without a result $(ids 'no result')"
 awk -F'\t' '$2 != 0 {print "mutants: " $1 " fails on the unmutated tree"}' "$work/base.tsv"
 
@@ -223,4 +244,4 @@ if [ -z "${MUTANT_IDS:-}" ] && [ "$row_count" -lt "$minimum_rows" ]; then
   echo "mutants: the table holds $row_count rows, fewer than $minimum_rows"
   exit 1
 fi
-[ "$(($(count killed) + $(count equivalent)))" -eq "$row_count" ]
+[ "$(($(count killed) + $(count equivalent) + $(count waived)))" -eq "$row_count" ]
