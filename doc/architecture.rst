@@ -355,6 +355,16 @@ the same word leave the store data queue as one write, the later element's bytes
 winning. AXI elements are never merged, so a device register sees one access per
 active element.
 
+AXI store words leave the head of the store data queue, up to four a cycle, into the
+open burst of ``aly_stu_axi``, each into its half of its beat in the W buffer. The
+buffer holds 16 beats, so a burst of 8 beats fills while the one before it drains.
+The burst closes once its last word is known: the queue head holds a word that does
+not continue it, its 8th beat or its page is full, or its store's last beat has
+gone. Its address and beats are offered to the manager only then. A precise store
+opens its next burst only after the previous one is answered, and its TCM elements
+wait while its burst is open. A strided, indexed or segment element is a burst of
+its own, closed when it enters.
+
 Partial-word writes are pipelined. Each bank holds up to four words of the store
 being written (``aly_store_hold``): the base, which is memory's value and which
 subordinate writes keep current, and the store's pending bytes with their strobes.

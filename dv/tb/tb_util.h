@@ -77,7 +77,7 @@ constexpr uint64_t DUMP_SIZE = 0x800ull;
 
 constexpr unsigned MAXI_OUTSTANDING = 8;
 // write bursts of unit-stride AXI stores: 0 for one per element group, 8 for runs cut into bursts of 8 beats
-constexpr unsigned AXI_BURST_BEATS = 0;
+constexpr unsigned AXI_BURST_BEATS = 8;
 
 inline bool in_tcm(uint64_t addr) { return addr >= TCM_BASE && addr < TCM_BASE + TCM_SIZE; }
 

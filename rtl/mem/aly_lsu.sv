@@ -333,7 +333,7 @@ module aly_lsu
   logic       [RSP_PORTS-1:0][IQ_IDX_W-1:0] store_fault_iq;
   logic                                     unsure;
   logic       [ IQ_IDX_W-1:0]               unsure_iq;
-  logic       [          5:0]               unsure_count;
+  logic       [          7:0]               unsure_count;
   logic                                     stu_idle;
 
   aly_stu u_stu (
@@ -341,6 +341,7 @@ module aly_lsu
       .i_rst_n           (i_rst_n),
       .i_flush           (i_flush),
       .i_push            (fire && beat.store ? go : '0),
+      .i_push_end        (fire && beat.store && ((beat.beat_last && beat.op_last) || stop)),
       .i_push_tag        (beat.tag),
       .i_push_axi        (check.go_axi),
       .i_push_req        (slot_push),

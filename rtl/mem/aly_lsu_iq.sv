@@ -34,7 +34,7 @@ module aly_lsu_iq
     input logic [IQ_DEPTH-1:0][CNT_W-1:0] i_finished,
     input logic                           i_unsure,
     input logic [IQ_IDX_W-1:0]            i_unsure_iq,
-    input logic [         5:0]            i_unsure_count,
+    input logic [         7:0]            i_unsure_count,
 
     // read responses
     input logic [RSP_PORTS-1:0]               i_rsp_valid,

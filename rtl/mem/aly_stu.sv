@@ -8,6 +8,7 @@ module aly_stu
 
     // checked element writes from the AGU
     input  logic       [          AGU_SLOTS-1:0] i_push,
+    input  logic                                 i_push_end,
     input  logic       [              TAG_W-1:0] i_push_tag,
     input  logic       [          AGU_SLOTS-1:0] i_push_axi,
     input  bank_push_t [          AGU_SLOTS-1:0] i_push_req,
@@ -54,7 +55,7 @@ module aly_stu
     output logic       [RSP_PORTS-1:0][IQ_IDX_W-1:0] o_fault_iq,
     output logic                                     o_unsure,
     output logic       [ IQ_IDX_W-1:0]               o_unsure_iq,
-    output logic       [          5:0]               o_unsure_count,
+    output logic       [          7:0]               o_unsure_count,
     output logic                                     o_idle
 );
 
@@ -69,6 +70,8 @@ module aly_stu
   } sdq_t;
 
   sdq_t [SDQ_DEPTH-1:0] sdq_r;
+  // the last word of a run, known when it is pushed or when its store's last beat goes
+  logic [SDQ_DEPTH-1:0] ends_r;
 
   function automatic logic [63:0] merge_word(input logic [63:0] base, input logic [63:0] update,
                                              input logic [7:0] strb);
@@ -97,12 +100,14 @@ module aly_stu
   // the head and the three entries behind it are read through their own registered indices
   logic [AGU_SLOTS-1:0][SPTR_W-1:0] head_at_r;
   sdq_t [AGU_SLOTS-1:0]             head_entry;
+  logic [AGU_SLOTS-1:0]             head_ends;
   logic [AGU_SLOTS-1:0]             head_fault;
 
   always_comb begin
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
       head_entry[k] = sdq_r[head_at_r[k]];
       head_fault[k] = fault_r[head_at_r[k]];
+      head_ends[k]  = ends_r[head_at_r[k]];
     end
   end
   logic [  SCNT_W-1:0] count_r;
@@ -135,32 +140,34 @@ module aly_stu
     end
   end
 
-  // AXI writes: bursts for unit-stride words, one in flight unless posted
-  localparam int unsigned BEATS_MAX = 3;
-
-  typedef struct packed {
-    logic [IQ_IDX_W-1:0] iq;
-    logic [VL_W-1:0]     elem;
-    logic [2:0]          field;
-    logic [PA_WIDTH-1:0] addr;
-    logic [2:0]          entries;
-    logic [5:0]          elems;
-    logic [1:0]          beats;
-  } txn_t;
+  // AXI writes: runs of unit-stride words become bursts, one in flight unless posted
+  localparam int unsigned BURST_WORDS = 16;
 
   logic                       axi_release;
-  txn_t                       axi_txn;
-  axi_areq_t                  axi_aw;
-  axi_wreq_t [ BEATS_MAX-1:0] axi_beats;
+  logic                       axi_start;
+  logic                       axi_single;
+  logic                       axi_end;
+  logic                       axi_end_word;
+  logic                       head_stops;
+  logic                       axi_close;
+  logic      [           2:0] axi_take;
+  logic      [           7:0] axi_elems;
   logic                       axi_room;
   logic                       axi_open;
+  logic                       burst_open;
+  logic                       burst_ended;
+  logic      [  IQ_IDX_W-1:0] burst_iq;
+  logic      [  PA_WIDTH-4:0] burst_next;
+  logic      [           4:0] burst_left;
+  logic                       burst_cont;
+  logic                       late_end;
   logic      [  IQ_DEPTH-1:0] risky;
   logic                       answered;
   logic      [  IQ_IDX_W-1:0] answered_iq;
-  logic      [           2:0] answered_entries;
+  logic      [           4:0] answered_entries;
   logic                       withdrawn;
   logic      [  IQ_IDX_W-1:0] withdrawn_iq;
-  logic      [           2:0] withdrawn_entries;
+  logic      [           4:0] withdrawn_entries;
   logic                       axi_idle;
 
   // a run of contiguous words of one instruction at the head, inside one 4 KiB page
@@ -172,8 +179,10 @@ module aly_stu
   logic    [AGU_SLOTS-1:0][         7:0] run_strb;
   logic    [AGU_SLOTS-1:0][         2:0] run_size;
   logic    [AGU_SLOTS-1:0]               run_axi;
+  logic    [AGU_SLOTS-1:0]               run_link;
   logic    [          2:0]               run;
 
+  // each slot is compared with the one before it side by side, the run is the leading ones
   always_comb begin
     logic joined;
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
@@ -186,63 +195,50 @@ module aly_stu
       run_size[k] = head_entry[k].req.meta.size;
       run_axi[k] = head_entry[k].axi;
     end
-    run    = 3'd1;
-    joined = run_word[0] && !head_entry[0].req.meta.seg;
+    run_link = '0;
     for (int unsigned k = 1; k < AGU_SLOTS; k++) begin
-      joined = joined && SCNT_W'(k) < count_r && run_axi[k] && run_word[k] &&
-          run_iq[k] == run_iq[k-1] &&
+      run_link[k] = SCNT_W'(k) < count_r && run_axi[k] && run_word[k] &&
+          run_iq[k] == run_iq[k-1] && !head_ends[k-1] &&
           !run_drop[k] && !head_entry[k].req.meta.seg &&
           run_addr[k][PA_WIDTH-1:12] == run_addr[k-1][PA_WIDTH-1:12] &&
           {1'b0, run_addr[k][11:3]} == {1'b0, run_addr[k-1][11:3]} + 10'd1;
+    end
+    run    = 3'd1;
+    joined = run_word[0] && !head_entry[0].req.meta.seg;
+    for (int unsigned k = 1; k < AGU_SLOTS; k++) begin
+      joined = joined && run_link[k];
       if (joined) run = run + 3'd1;
     end
   end
 
-  // the transaction and its beats, built from the head entries
+  // the head word continues the open burst
+  assign burst_cont = burst_open && !burst_ended && run_word[0] && run_axi[0] &&
+      !head_entry[0].req.meta.seg && run_iq[0] == burst_iq &&
+      run_addr[0][PA_WIDTH-1:3] == burst_next;
+
+  // the words taken, the elements they hold and whether the burst ends with them
   always_comb begin
-    logic [3:0] blocks;
-    logic [2:0] slot;
-    blocks          = ({3'd0, run_addr[0][3]} + {1'b0, run} + 4'd1) >> 1;
-    slot            = '0;
-    axi_txn         = '0;
-    axi_txn.iq      = run_iq[0];
-    axi_txn.elem    = head_entry[0].req.meta.elem;
-    axi_txn.field   = head_entry[0].req.meta.field;
-    axi_txn.addr    = run_addr[0];
-    axi_txn.entries = run;
-    axi_aw          = '0;
-    axi_beats       = '0;
-    if (run_word[0]) begin
-      axi_aw.addr   = {run_addr[0][PA_WIDTH-1:3], 3'd0};
-      axi_aw.size   = run == 3'd1 ? 3'd3 : 3'd4;
-      axi_aw.len    = run == 3'd1 ? 8'd0 : 8'(blocks - 4'd1);
-      axi_txn.beats = run == 3'd1 ? 2'd1 : 2'(blocks);
-      for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
-        slot = 3'(k) + {2'd0, run_addr[0][3]};
-        if (3'(k) < run) begin
-          axi_txn.elems = axi_txn.elems + 6'($countones(run_strb[k]) >> run_size[k]);
-          if (slot[0]) begin
-            axi_beats[slot>>1].data[127:64] = run_data[k];
-            axi_beats[slot>>1].strb[15:8]   = run_strb[k];
-          end else begin
-            axi_beats[slot>>1].data[63:0] = run_data[k];
-            axi_beats[slot>>1].strb[7:0]  = run_strb[k];
-          end
-        end
+    logic [         8:0] last_word;
+    logic                last_ends;
+    axi_take  = burst_cont && 5'(run) > burst_left ? 3'(burst_left) : run;
+    axi_start = !burst_cont;
+    axi_single = !run_word[0];
+    axi_elems = '0;
+    last_word = run_addr[0][11:3];
+    last_ends = head_ends[0];
+    for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+      if (3'(k) < axi_take) begin
+        axi_elems = axi_elems + 8'($countones(run_strb[k]) >> run_size[k]);
+        last_word = run_addr[k][11:3];
+        last_ends = head_ends[k];
       end
-      if (run == 3'd1) axi_beats[0].data = {run_data[0], run_data[0]};
-    end else begin
-      axi_aw.addr       = run_addr[0];
-      axi_aw.size       = run_size[0];
-      axi_txn.beats     = 2'd1;
-      axi_txn.elems     = 6'd1;
-      axi_beats[0].data = {run_data[0], run_data[0]};
-      axi_beats[0].strb = run_addr[0][3] ? {run_strb[0], 8'h00} : {8'h00, run_strb[0]};
     end
-    for (int unsigned b = 0; b < BEATS_MAX; b++) begin
-      axi_beats[b].last = 2'(b + 1) == axi_txn.beats;
-    end
+    if (axi_single) axi_elems = 8'd1;
+    axi_end_word = axi_single || head_entry[0].req.meta.seg || last_ends ||
+        last_word == 9'h1ff || (burst_cont && 5'(axi_take) == burst_left);
   end
+
+  assign axi_end = axi_end_word || late_end;
 
   // consecutive TCM elements of one store in the same word become one write, the later
   // element's bytes winning; joins are decided from the queue alone, never from the release
@@ -352,6 +348,7 @@ module aly_stu
       slot_go[k] = SCNT_W'(k) < count_r &&
           (slot_follows[k] || slot_drop[k] ||
            (i_mem_clear[entry.tag] && !risky_any[entry.req.meta.iq] && !entry.axi &&
+            !(burst_open && burst_iq == entry.req.meta.iq) &&
             taken < i_bank_free[entry.bank] && !(i_posted && (axi_open || open_held_r != '0))));
     end
   end
@@ -378,8 +375,17 @@ module aly_stu
         !at_fault(head_entry[0].req.meta.iq, head_entry[0].req.meta.elem,
                   head_entry[0].req.meta.field) &&
         i_mem_clear[head_entry[0].tag] && !risky_any[head_entry[0].req.meta.iq];
-    axi_release = head_axi && axi_room && tcm_open_r == '0 && !i_flush;
-    if (axi_release) pop_count = SCNT_W'(run);
+    axi_release = head_axi && (burst_cont || axi_room) && tcm_open_r == '0 && !i_flush;
+    if (axi_release) pop_count = SCNT_W'(axi_take);
+    head_stops = count_r != '0 && !(burst_cont && head_axi);
+  end
+
+  // a head word that cannot join closes the open burst
+  assign axi_close = !axi_release && burst_open && !burst_ended && (head_stops || late_end);
+
+  // the last beat of a store without a word in it ends the run of the word pushed before
+  always_comb begin
+    late_end = i_push_end && i_push == '0 && pop_count == count_r;
   end
 
   // performed writes and words dropped after the store's first fault, summed as a tree from
@@ -400,7 +406,7 @@ module aly_stu
     end
   end
 
-  // the terms of one cycle sum to at most 82, so the tree is summed at 7 bits
+  // the terms of one cycle sum to at most 100, so the tree is summed at 7 bits
   localparam int unsigned SUM_W = 7;
 
   always_comb begin
@@ -438,25 +444,35 @@ module aly_stu
   end
 
   aly_stu_axi #(
-      .BEATS_MAX(BEATS_MAX)
+      .WORDS_MAX  (AGU_SLOTS),
+      .BURST_WORDS(BURST_WORDS)
   ) u_axi (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_flush            (i_flush),
-      .i_posted           (i_posted),
-      .o_room             (axi_room),
-      .o_open             (axi_open),
-      .i_release          (axi_release),
-      .i_release_iq       (axi_txn.iq),
-      .i_release_elem     (axi_txn.elem),
-      .i_release_field    (axi_txn.field),
-      .i_release_addr     (axi_txn.addr),
-      .i_release_entries  (axi_txn.entries),
-      .i_release_elems    (axi_txn.elems),
-      .i_release_beats    (axi_txn.beats),
-      .i_release_aw       (axi_aw),
-      .i_release_w        (axi_beats),
-      .o_risky            (risky),
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_flush         (i_flush),
+      .i_posted        (i_posted),
+      .o_room          (axi_room),
+      .o_open          (axi_open),
+      .o_burst_open    (burst_open),
+      .o_burst_ended   (burst_ended),
+      .o_burst_iq      (burst_iq),
+      .o_burst_next    (burst_next),
+      .o_burst_left    (burst_left),
+      .i_release       (axi_release),
+      .i_release_start (axi_start),
+      .i_release_single(axi_single),
+      .i_release_end   (axi_end),
+      .i_release_words (axi_take),
+      .i_release_iq    (run_iq[0]),
+      .i_release_elem  (head_entry[0].req.meta.elem),
+      .i_release_field (head_entry[0].req.meta.field),
+      .i_release_addr  (run_addr[0]),
+      .i_release_size  (run_size[0]),
+      .i_release_elems (axi_elems),
+      .i_release_data  (run_data),
+      .i_release_strb  (run_strb),
+      .i_close         (axi_close),
+      .o_risky         (risky),
       .i_abort            (i_abort),
       .o_aw_valid         (o_aw_valid),
       .i_aw_ready         (i_aw_ready),
@@ -500,10 +516,17 @@ module aly_stu
 
   always_ff @(posedge i_clk) begin
     logic [SPTR_W-1:0] slot;
+    logic [AGU_SLOTS-1:0] later;
     slot = head_r + SPTR_W'(count_r);
+    later = '0;
+    for (int unsigned k = AGU_SLOTS - 1; k > 0; k--) later[k-1] = later[k] || i_push[k];
+    if (i_push_end && i_push == '0 && pop_count < count_r) begin
+      ends_r[slot-SPTR_W'(1'b1)] <= 1'b1;
+    end
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
       if (i_push[k]) begin
         sdq_r[slot].axi  <= i_push_axi[k];
+        ends_r[slot]     <= i_push_end && !later[k];
         sdq_r[slot].tag  <= i_push_tag;
         sdq_r[slot].bank <= i_push_req[k].bank;
         sdq_r[slot].req  <= i_push_req[k].req;
@@ -566,8 +589,10 @@ module aly_stu
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     release_push[0].valid |-> i_mem_clear[head_entry[0].tag]);
   burst_page_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    axi_release && axi_aw.len != '0 |-> ({1'b0, axi_aw.addr[11:4]} + 9'(axi_aw.len)) < 9'd256);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    axi_release && !axi_start |-> run_addr[0][11:3] != '0);
+  burst_one_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !(axi_release && axi_close));
   // merged elements are consecutive TCM elements of one store in one word
   merge_same_word_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

@@ -2,28 +2,38 @@ module aly_stu_axi
   import aly_pkg::*;
   import aly_agu_pkg::*;
 #(
-    parameter int unsigned BEATS_MAX = 3
+    parameter int unsigned WORDS_MAX   = 4,
+    parameter int unsigned BURST_WORDS = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_flush,
     input logic i_posted,
 
-    // a write released from the store data queue
-    output logic                      o_room,
-    output logic                      o_open,
-    input  logic                      i_release,
-    input  logic      [ IQ_IDX_W-1:0] i_release_iq,
-    input  logic      [     VL_W-1:0] i_release_elem,
-    input  logic      [          2:0] i_release_field,
-    input  logic      [ PA_WIDTH-1:0] i_release_addr,
-    input  logic      [          2:0] i_release_entries,
-    input  logic      [          5:0] i_release_elems,
-    input  logic      [          1:0] i_release_beats,
-    input  axi_areq_t                 i_release_aw,
-    input  axi_wreq_t [BEATS_MAX-1:0] i_release_w,
-    output logic      [ IQ_DEPTH-1:0] o_risky,
-    input  logic                      i_abort,
+    // words released from the store data queue into the open burst
+    output logic                       o_room,
+    output logic                       o_open,
+    output logic                       o_burst_open,
+    output logic                       o_burst_ended,
+    output logic [ IQ_IDX_W-1:0]       o_burst_iq,
+    output logic [ PA_WIDTH-4:0]       o_burst_next,
+    output logic [          4:0]       o_burst_left,
+    input  logic                       i_release,
+    input  logic                       i_release_start,
+    input  logic                       i_release_single,
+    input  logic                       i_release_end,
+    input  logic [          2:0]       i_release_words,
+    input  logic [ IQ_IDX_W-1:0]       i_release_iq,
+    input  logic [     VL_W-1:0]       i_release_elem,
+    input  logic [          2:0]       i_release_field,
+    input  logic [ PA_WIDTH-1:0]       i_release_addr,
+    input  logic [          2:0]       i_release_size,
+    input  logic [          7:0]       i_release_elems,
+    input  logic [WORDS_MAX-1:0][63:0] i_release_data,
+    input  logic [WORDS_MAX-1:0][ 7:0] i_release_strb,
+    input  logic                       i_close,
+    output logic [ IQ_DEPTH-1:0]       o_risky,
+    input  logic                       i_abort,
 
     // manager ports
     output logic      o_aw_valid,
@@ -40,36 +50,38 @@ module aly_stu_axi
     // writes answered or withdrawn, with the store data queue entries they carried
     output logic                                    o_answered,
     output logic       [IQ_IDX_W-1:0]               o_answered_iq,
-    output logic       [         2:0]               o_answered_entries,
+    output logic       [         4:0]               o_answered_entries,
     output logic                                    o_withdrawn,
     output logic       [IQ_IDX_W-1:0]               o_withdrawn_iq,
-    output logic       [         2:0]               o_withdrawn_entries,
+    output logic       [         4:0]               o_withdrawn_entries,
     output logic       [         1:0]               o_fault,
     output mem_fault_t [         1:0]               o_fault_info,
     output logic       [         1:0][IQ_IDX_W-1:0] o_fault_iq,
     output logic                                    o_unsure,
     output logic       [IQ_IDX_W-1:0]               o_unsure_iq,
-    output logic       [         5:0]               o_unsure_count,
+    output logic       [         7:0]               o_unsure_count,
     output logic                                    o_idle
 );
 
-  localparam int unsigned WBUF_DEPTH = 8;
+  localparam int unsigned BEATS_MAX = BURST_WORDS / 2;
+  localparam int unsigned WBUF_DEPTH = 2 * BEATS_MAX;
   localparam int unsigned WPTR_W = $clog2(WBUF_DEPTH);
   localparam int unsigned WCNT_W = WPTR_W + 1;
   localparam int unsigned TXN_DEPTH = MAXI_OUTSTANDING;
   localparam int unsigned TPTR_W = $clog2(TXN_DEPTH);
   localparam int unsigned TCNT_W = TPTR_W + 1;
 
-  // one write transaction from release to its response
+  // one write transaction from its close to its response
   typedef struct packed {
     logic                dead;
+    logic                burst;
     logic [IQ_IDX_W-1:0] iq;
     logic [VL_W-1:0]     elem;
     logic [2:0]          field;
     logic [PA_WIDTH-1:0] addr;
-    logic [2:0]          entries;
-    logic [5:0]          elems;
-    logic [1:0]          beats;
+    logic [4:0]          entries;
+    logic [7:0]          elems;
+    logic [3:0]          beats;
   } txn_t;
 
   // responses and withdrawn writes are registered before they count, so a fault, the
@@ -100,8 +112,21 @@ module aly_stu_axi
   logic      [  IQ_DEPTH-1:0] failed_r;
   logic      [  IQ_DEPTH-1:0] risky_r;
 
-  txn_t                       release_txn;
+  // the open burst: its beats fill the buffer behind the closed ones
+  logic                       open_r;
+  logic                       ended_r;
+  logic                       single_r;
+  logic      [           2:0] size_r;
+  logic      [           4:0] pos_r;
+  logic                       first_r;
+  logic      [  PA_WIDTH-4:0] next_r;
+  txn_t                       open_txn_r;
+
+  logic                       close;
+  logic      [           3:0] close_beats;
+  axi_areq_t                  close_aw;
   logic                       aw_cancel;
+  logic                       open_cancel;
   // both ends of the tracker are read, each for part of its record
   /* verilator lint_off UNUSEDSIGNAL */
   txn_t                       txn_head;
@@ -112,28 +137,43 @@ module aly_stu_axi
 
   assign txn_head = txn_r[txn_head_r];
   assign txn_tail = txn_r[txn_head_r+TPTR_W'(txn_count_r-TCNT_W'(1'b1))];
-  assign b_fire   = i_b_valid && txn_count_r != '0;
+  assign b_fire = i_b_valid && txn_count_r != '0;
 
-  always_comb begin
-    release_txn         = '0;
-    release_txn.iq      = i_release_iq;
-    release_txn.elem    = i_release_elem;
-    release_txn.field   = i_release_field;
-    release_txn.addr    = i_release_addr;
-    release_txn.entries = i_release_entries;
-    release_txn.elems   = i_release_elems;
-    release_txn.beats   = i_release_beats;
-  end
-
-  // precise writes wait for the previous response, posted ones for a free tracker slot
-  assign o_room = !aw_pend_r &&
+  // a new burst opens when the last one is closed and taken; precise writes wait for the
+  // previous response, posted ones for a free tracker slot
+  assign o_room = !open_r && !aw_pend_r &&
       (i_posted ? txn_count_r != TCNT_W'(TXN_DEPTH) : txn_count_r == '0) &&
       WCNT_W'(WBUF_DEPTH) - wbuf_count_r >= WCNT_W'(BEATS_MAX);
-  assign o_open = txn_count_r != '0;
+  assign o_open = txn_count_r != '0 || open_r;
   assign o_risky = risky_r;
+  assign o_burst_open = open_r;
+  assign o_burst_ended = ended_r;
+  assign o_burst_iq = open_txn_r.iq;
+  assign o_burst_next = next_r;
+  assign o_burst_left = 5'(BURST_WORDS) - pos_r;
+
+  // the burst closes once its last word is known, never before
+  assign close = open_r && !i_abort && (ended_r || i_close);
+  assign close_beats = 4'((pos_r + 5'd1) >> 1);
+
+  always_comb begin
+    close_aw = '0;
+    if (single_r) begin
+      close_aw.addr = open_txn_r.addr;
+      close_aw.size = size_r;
+    end else if (pos_r - 5'(first_r) == 5'd1) begin
+      close_aw.addr = {open_txn_r.addr[PA_WIDTH-1:3], 3'd0};
+      close_aw.size = 3'd3;
+    end else begin
+      close_aw.addr = {open_txn_r.addr[PA_WIDTH-1:3], 3'd0};
+      close_aw.size = 3'd4;
+      close_aw.len  = 8'(close_beats - 4'd1);
+    end
+  end
 
   // an address not yet taken by the manager is withdrawn with its beats, nothing is owed for it
-  assign aw_cancel = i_abort && aw_pend_r;
+  assign aw_cancel   = i_abort && aw_pend_r;
+  assign open_cancel = i_abort && open_r;
 
   // after a failing write, every later write of the store still open may have been performed
   always_comb begin
@@ -156,8 +196,8 @@ module aly_stu_axi
       bresp_r.refused <= i_b_refused;
       bresp_r.more    <= txn_more;
       bresp_r.txn     <= txn_head;
-      cancel_r.valid  <= aw_cancel && !txn_tail.dead;
-      cancel_r.txn    <= txn_tail;
+      cancel_r.valid  <= (aw_cancel && !txn_tail.dead) || open_cancel;
+      cancel_r.txn    <= aw_cancel ? txn_tail : open_txn_r;
     end
   end
 
@@ -178,7 +218,9 @@ module aly_stu_axi
   assign o_withdrawn_iq = cancel_r.txn.iq;
   assign o_withdrawn_entries = cancel_r.txn.entries;
 
-  assign o_unsure = bresp_r.valid && (bresp_r.err == AXR_TIMEOUT || failed_r[bresp_r.txn.iq]);
+  // every byte of a failing burst may have been written, a single element only on a timeout
+  assign o_unsure = bresp_r.valid && (bresp_r.err == AXR_TIMEOUT || failed_r[bresp_r.txn.iq] ||
+                                      (bresp_r.err != AXR_OKAY && bresp_r.txn.burst));
   assign o_unsure_iq = bresp_r.txn.iq;
   assign o_unsure_count = bresp_r.txn.elems;
 
@@ -214,18 +256,85 @@ module aly_stu_axi
   assign o_w        = wbuf_r[wbuf_head_r];
   assign o_b_ready  = i_rst_n;
 
+  // the open burst's record
   always_ff @(posedge i_clk) begin
-    logic [WPTR_W-1:0] slot;
-    if (i_release) begin
-      aw_r <= i_release_aw;
-      txn_r[txn_head_r+TPTR_W'(txn_count_r)] <= release_txn;
+    if (!i_rst_n || i_flush) begin
+      open_r  <= 1'b0;
+      ended_r <= 1'b0;
+    end else if (open_cancel || close) begin
+      open_r  <= 1'b0;
+      ended_r <= 1'b0;
+    end else if (i_release) begin
+      open_r  <= 1'b1;
+      ended_r <= i_release_end;
     end
-    slot = wbuf_head_r + WPTR_W'(wbuf_count_r);
-    for (int unsigned b = 0; b < BEATS_MAX; b++) begin
-      if (i_release && 2'(b) < i_release_beats) begin
-        wbuf_r[slot] <= i_release_w[b];
-        slot = slot + WPTR_W'(1'b1);
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic [4:0] pos;
+    pos = i_release_start ? {4'd0, i_release_addr[3]} : pos_r;
+    if (i_release) begin
+      pos_r  <= pos + 5'(i_release_words);
+      next_r <= i_release_addr[PA_WIDTH-1:3] + (PA_WIDTH - 3)'(i_release_words);
+    end
+    if (i_release && i_release_start) begin
+      single_r           <= i_release_single;
+      size_r             <= i_release_size;
+      first_r            <= i_release_addr[3];
+      open_txn_r         <= '0;
+      open_txn_r.iq      <= i_release_iq;
+      open_txn_r.elem    <= i_release_elem;
+      open_txn_r.field   <= i_release_field;
+      open_txn_r.addr    <= i_release_addr;
+      open_txn_r.entries <= 5'(i_release_words);
+      open_txn_r.elems   <= i_release_elems;
+    end else if (i_release) begin
+      open_txn_r.entries <= open_txn_r.entries + 5'(i_release_words);
+      open_txn_r.elems   <= open_txn_r.elems + i_release_elems;
+    end
+  end
+
+  // each released word goes to its half of its beat; the first word also fills the other half,
+  // which a narrow transfer reads by its address
+  always_ff @(posedge i_clk) begin
+    logic [4:0] pos;
+    logic [4:0] at;
+    logic [WPTR_W-1:0] slot;
+    pos = i_release_start ? {4'd0, i_release_addr[3]} : pos_r;
+    for (int unsigned k = 0; k < WORDS_MAX; k++) begin
+      at   = pos + 5'(k);
+      slot = wbuf_head_r + WPTR_W'(wbuf_count_r) + WPTR_W'(at >> 1);
+      if (i_release && 3'(k) < i_release_words) begin
+        wbuf_r[slot].last <= 1'b0;
+        if (at[0]) begin
+          wbuf_r[slot].data[127:64] <= i_release_data[k];
+          wbuf_r[slot].strb[15:8]   <= i_release_strb[k];
+          if (i_release_start && k == 0) begin
+            wbuf_r[slot].data[63:0] <= i_release_data[k];
+            wbuf_r[slot].strb[7:0]  <= 8'h00;
+          end
+        end else begin
+          wbuf_r[slot].data[63:0] <= i_release_data[k];
+          wbuf_r[slot].strb[7:0] <= i_release_strb[k];
+          wbuf_r[slot].data[127:64] <= i_release_data[k];
+          wbuf_r[slot].strb[15:8] <= 8'h00;
+        end
       end
+    end
+    if (close) begin
+      wbuf_r[wbuf_head_r+WPTR_W'(wbuf_count_r)+WPTR_W'((pos_r-5'd1)>>1)].last <= 1'b1;
+      aw_r <= close_aw;
+      txn_r[txn_head_r+TPTR_W'(txn_count_r)] <= '{
+          dead: 1'b0,
+          burst: !single_r,
+          iq: open_txn_r.iq,
+          elem: open_txn_r.elem,
+          field: open_txn_r.field,
+          addr: open_txn_r.addr,
+          entries: open_txn_r.entries,
+          elems: open_txn_r.elems,
+          beats: close_beats
+      };
     end
     // a flush leaves open writes on the bus, their responses are dropped
     if (i_flush) begin
@@ -246,10 +355,10 @@ module aly_stu_axi
       logic [WCNT_W-1:0] wbuf_count;
       txn_count  = txn_count_r;
       wbuf_count = wbuf_count_r;
-      if (i_release) begin
+      if (close && !i_flush) begin
         aw_pend_r <= 1'b1;
         txn_count  = txn_count + TCNT_W'(1'b1);
-        wbuf_count = wbuf_count + WCNT_W'(i_release_beats);
+        wbuf_count = wbuf_count + WCNT_W'(close_beats);
       end else if (aw_cancel) begin
         aw_pend_r <= 1'b0;
         txn_count  = txn_count - TCNT_W'(1'b1);
@@ -277,17 +386,23 @@ module aly_stu_axi
     end else begin
       logic [IQ_DEPTH-1:0] next;
       next = risky_r;
-      if (i_release && !i_posted) next[i_release_iq] = 1'b1;
+      if (close && !i_posted) next[open_txn_r.iq] = 1'b1;
       if (bresp_r.valid) next[bresp_r.txn.iq] = 1'b0;
       if (cancel_r.valid) next[cancel_r.txn.iq] = 1'b0;
       risky_r <= next;
     end
   end
 
-  assign o_idle = txn_count_r == '0 && !bresp_r.valid && !cancel_r.valid;
+  assign o_idle = txn_count_r == '0 && !open_r && !bresp_r.valid && !cancel_r.valid;
 
   release_room_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_release |-> o_room);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_release && i_release_start |-> o_room);
+  release_fits_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_release && !i_release_start |-> open_r && !ended_r && 5'(i_release_words) <= o_burst_left);
+  close_alone_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) close |-> !i_release);
   precise_write_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_posted |-> txn_count_r <= TCNT_W'(1));
   b_expected_a :

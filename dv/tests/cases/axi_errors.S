@@ -49,19 +49,21 @@
   tb_expect_fault 6, 5, 5, 22
   tb_expect_flog 0x751, 5, 0x80094300, 23
 
-  # unit-stride store: bursts 0 and 1 are written, burst 2 fails, burst 3 is never sent
-  vsetivli x0, 16, e64, m2, ta, ma
+  # unit-stride store: bursts 0 and 1 are written, burst 2 fails and its 16 elements may have been
+  # written, burst 3 is never sent
+  li t6, 64
+  vsetvli x0, t6, e64, m8, ta, ma
   vid.v v8
   vadd.vi v8, v8, 1
   li s5, 0x800A0000
   vse64.v v8, (s5)
-  tb_expect_fault 7, 7, 8, 30
-  tb_expect_flog 0x671, 8, 0x800A0040, 31
+  tb_expect_fault 7, 7, 32, 30
   apb_read s1, 0x030
-  tb_expect s1, 0, 32
-  ld s1, 56(s5)
-  tb_expect s1, 8, 33
-  ld s1, 96(s5)
+  tb_expect s1, 16, 32
+  tb_expect_flog 0x671, 32, 0x800A0100, 31
+  ld s1, 248(s5)
+  tb_expect s1, 32, 33
+  ld s1, 384(s5)
   tb_expect s1, 0, 34
 
   # strided and indexed stores
@@ -97,5 +99,5 @@ offsets: .dword 0x000, 0x100, 0x080, 0x200, 0x008, 0x300, 0x600, 0x010
   .ascii "region 0x80093030 0x10 decerr\n"
   .ascii "region 0x80090124 0x4 slverr\n"
   .ascii "region 0x80094300 0x8 decerr\n"
-  .ascii "region 0x800A0040 0x20 slverr\n"
+  .ascii "region 0x800A0100 0x80 slverr\n"
   .ascii "region 0x800A1028 0x4 decerr\n"

@@ -8,26 +8,26 @@
   apb_write 0x010, 0x17
   apb_write 0x020, 1
 
-  # eight bursts of four elements, the fourth burst fails
-  li t6, 32
-  vsetvli x0, t6, e64, m4, ta, ma
+  # four bursts of sixteen elements, the second burst fails
+  li t6, 64
+  vsetvli x0, t6, e64, m8, ta, ma
   vid.v v8
   vadd.vi v8, v8, 1
   li s5, 0x800B0000
   vse64.v v8, (s5)
-  tb_expect_fault 1, 7, 12, 10
+  tb_expect_fault 1, 7, 16, 10
   fence
   apb_read s1, 0x00C
   tb_expect s1, 0x10, 11
   apb_read s1, 0x020
   tb_expect s1, 0x671, 12
   apb_read s1, 0x024
-  tb_expect s1, 12, 13
+  tb_expect s1, 16, 13
   apb_read s1, 0x028
-  tb_expect s1, 0x800B0060, 14
+  tb_expect s1, 0x800B0080, 14
   apb_read s2, 0x030
 
-  # elements 0 to 11 written, 12 to 15 not, and at most FLOG_WRITTEN of 16 to 31
+  # elements 0 to 15 written, 16 to 31 not, and at most FLOG_WRITTEN of 32 to 63
   li s3, 0
   li s4, 0
 1:
@@ -35,12 +35,12 @@
   add t6, t6, s5
   ld s1, 0(t6)
   addi s7, s3, 1
-  li t5, 12
+  li t5, 16
   bgeu s3, t5, 2f
   beq s1, s7, 4f
   tb_fail 15
 2:
-  li t5, 16
+  li t5, 32
   bgeu s3, t5, 3f
   beqz s1, 4f
   tb_fail 16
@@ -52,12 +52,12 @@
   addi s4, s4, 1
 4:
   addi s3, s3, 1
-  li t5, 32
+  li t5, 64
   bltu s3, t5, 1b
   bleu s4, s2, 6f
   tb_fail 18
 6:
-  li t5, 20
+  li t5, 48
   bleu s2, t5, 7f
   tb_fail 19
 7:
@@ -77,5 +77,5 @@
   .section .data
 resume_table: .dword 0
   .section .tbcfg
-  .ascii "region 0x800B0060 0x20 slverr\n"
+  .ascii "region 0x800B0080 0x80 slverr\n"
   .ascii "latency 20 40\n"

@@ -45,7 +45,7 @@
   tb_release 0x0
   tb_wait_quarantine 2000, 21
 
-  # store burst: the first burst is abandoned, its four elements may have been written
+  # store burst: the burst is abandoned, its eight elements may have been written
   apb_write 0x020, 1
   li s5, 0x80097000
   vse64.v v1, (s5)
@@ -58,7 +58,7 @@
   apb_read s1, 0x028
   tb_expect s1, 0x80097000, 33
   apb_read s1, 0x030
-  tb_expect s1, 4, 34
+  tb_expect s1, 8, 34
   apb_read s1, 0x008
   tb_expect_bits s1, 0x5, 0x5, 35
   tb_release 0x80097000
