@@ -188,9 +188,10 @@ against the RTL it was synthesized from.
 
 Features not built yet:
 
-- AXI bursts cover at most one element group (four words, up to three 128-bit beats),
-  not a whole unit-stride run, and bytes of inactive elements inside an active word
-  are read.
+- A unit-stride AXI store whose element groups do not start on a word ends its burst
+  at every word that two groups share, so such a run goes out in more bursts than the
+  specification gives (`axi_burst_unaligned_store`). Loads and word-aligned stores
+  move whole runs in bursts of up to 8 beats.
 - A strided op still spends one address-generator cycle on each empty four-element
   group between its first and last active element, and an empty first chunk costs a
   cycle of its own when v0 becomes final only after the access is taken.
@@ -276,7 +277,8 @@ Known failing tests (they stay in the suite and do not fail CI):
 
 - 234 classes of `make test-bound-full`, listed with their worst cases in
   `dv/tests/bound_known.txt` (21 of them are reached by `make test-bound`).
-  `dv/tests/known_failures.txt` and `KNOWN_UNIT_FAILS` are empty.
+- `wdog_kill_tcm_tag_reuse` and `axi_burst_unaligned_store`, listed in
+  `dv/tests/known_failures.txt`. `KNOWN_UNIT_FAILS` is empty.
 
 Weaknesses found while building:
 
