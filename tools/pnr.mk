@@ -7,6 +7,9 @@ PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= $(JOBS)
 # synthesis effort, raised for one unit with PNR_EFFORT_<unit> = 3
 PNR_EFFORT ?= 2
+# submodules kept in synthesis, so that the equivalence check of a large unit takes them one by one
+PNR_KEEP_aly_lsu ?= aly_agu aly_ldu aly_stu aly_lsu_wdog aly_lsu_iq aly_lsu_fault aly_lsu_report \
+	aly_bank_queue aly_ldu_axi
 PNR_UNITS ?= aly_csr aly_axi aly_tcm_bank aly_alu_cluster aly_mul aly_vrf_lane aly_dispatch aly_window \
 	aly_agu aly_stu aly_lsu aly_perm aly_fpu
 
@@ -24,7 +27,7 @@ $(PNR_UNITS:%=pnr-%): pnr-%:
 	  command -v $$tool >/dev/null || { echo "pnr: $$tool not found"; exit 1; }; done
 	rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/eq
 	cd $(PNR_DIR)/$* && TMPDIR=/tmp $(GATESYN) $(REPO)/tools/synth_layout.tcl $(REPO) $(ASAP7_LIB_DIR) \
-	  $(PNR_CORES) $* $(PNR_DIR)/$* $(or $(PNR_EFFORT_$*),$(PNR_EFFORT)) > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
+	  $(PNR_CORES) $* $(PNR_DIR)/$* $(or $(PNR_EFFORT_$*),$(PNR_EFFORT)) "$(PNR_KEEP_$*)" > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
 	cd $(PNR_DIR)/$* && TMPDIR=/tmp $(MAKE) -j 1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(REPO)/syn/pnr/config.mk \
 	  UNIT=$* UNIT_NETLIST=$(PNR_DIR)/$*/net.v UNIT_ROOT=$(REPO) WORK_HOME=$(PNR_DIR)/$*/flow \
 	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
@@ -36,20 +39,32 @@ $(PNR_UNITS:%=pnr-%): pnr-%:
 	$(MAKE) -s pnr-eq-$*
 
 # equivalence of a routed unit with its RTL. A unit of PNR_EQ_STEPS is too large for one search
-# and is checked in two: the synthesized netlist against the RTL, then the routed netlist against
-# the synthesized one, register by register
+# and is checked in steps: each module kept in synthesis (PNR_KEEP_<unit>) and the unit's own
+# module against their RTL, with the kept modules below them as boxes, then the routed netlist
+# against the synthesized one, register by register. eq-steps lists the steps that must pass
 PNR_EQ_STEPS ?= aly_lsu
 EQ_BUDGET ?= 1800
+# PNR_EQ_ONLY=STEPS repeats those steps alone and keeps the logs of the others
+PNR_EQ_ONLY ?=
+pnr_eq_list = $(if $(filter $(1),$(PNR_EQ_STEPS)),$(PNR_KEEP_$(1)) $(1) layout,rtl)
+PNR_RTL_FILES = $(addprefix $(REPO)/,$(shell cat $(REPO)/rtl/aly_vpu.f))
 .PHONY: $(PNR_UNITS:%=pnr-eq-%)
 $(PNR_UNITS:%=pnr-eq-%): pnr-eq-%:
 	@command -v $(EQCHECK) >/dev/null || { echo "pnr: $(EQCHECK) not found"; exit 1; }
 	@test -f $(PNR_DIR)/$*/eq/routed.v || { echo "pnr: $* has no routed netlist"; exit 1; }
 	cp $(PNR_DIR)/$*/net.v $(PNR_DIR)/$*/ref.v $(PNR_DIR)/$*/ref.v.boxes $(PNR_DIR)/$*/eq/
-	rm -f $(PNR_DIR)/$*/eq*.log
-	for step in $(if $(filter $*,$(PNR_EQ_STEPS)),synthesis layout,rtl); do \
+	echo $(call pnr_eq_list,$*) > $(PNR_DIR)/$*/eq-steps
+	for step in $(or $(PNR_EQ_ONLY),$(call pnr_eq_list,$*)); do \
+	  rm -f $(PNR_DIR)/$*/eq-$$step.log; \
 	  REPO=$(REPO) UNIT=$* LIBDIR=$(ASAP7_LIB_DIR) EQ_STEP=$$step EQ_BUDGET=$(EQ_BUDGET) EQ_THREADS=$(PNR_CORES) \
-	    python3 $(REPO)/tools/eq_job.py > $(PNR_DIR)/$*/eq-$$step.yaml || exit 1; \
+	    EQ_KEPT="$(PNR_KEEP_$*)" python3 $(REPO)/tools/eq_job.py > $(PNR_DIR)/$*/eq-$$step.yaml || exit 1; \
+	  if [ $$step != rtl ] && [ $$step != layout ]; then \
+	    (cd $(PNR_DIR)/$* && TMPDIR=/tmp $(GATESYN) ref --top $$step --lib $(ASAP7_LIB_DIR)/fakeram7_2048x39.lib \
+	      --blackbox fakeram7_2048x39 $$(sed 's/^/--blackbox /' eq/boxes-$$step.txt) --ignore-assertions \
+	      --findings eq/ref-$$step.found -o eq/ref-$$step.v $(PNR_RTL_FILES) > eq-ref-$$step.out 2>&1) \
+	      || { tail -5 $(PNR_DIR)/$*/eq-ref-$$step.out; exit 1; }; \
+	  fi; \
 	  (cd $(PNR_DIR)/$* && $(EQCHECK) --config eq-$$step.yaml > eq-$$step.log 2>&1; \
 	    echo "equivalence exit $$?" >> eq-$$step.log); \
-	  tail -1 $(PNR_DIR)/$*/eq-$$step.log; \
+	  echo "$$step: $$(tail -1 $(PNR_DIR)/$*/eq-$$step.log)"; \
 	done

@@ -1,7 +1,8 @@
 # synthesis of one unit for its layout, with the hints and the reference that the
 # equivalence check of the routed netlist reads
-# arguments: repository, ASAP7 Liberty folder, threads, unit, output folder, effort (2 or 3)
-lassign $argv repo libdir threads unit out effort
+# arguments: repository, ASAP7 Liberty folder, threads, unit, output folder, effort (2 or 3),
+# and the submodules kept as modules, so that the equivalence check can take them one by one
+lassign $argv repo libdir threads unit out effort keep
 if {$effort eq ""} { set effort 2 }
 
 set libs [concat \
@@ -21,6 +22,8 @@ foreach line [split [read $list] "\n"] {
 }
 close $list
 read_rtl -top $unit -ignore_assertions -blackbox fakeram7_2048x39 $files
+# each kept module is built in place, with the timing of the whole unit and the ports of its text
+if {$keep ne ""} { set_keep_hierarchy -in_place $keep }
 set_design_rules -same_polarity
 set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
 read_sdc $repo/syn/pnr/aly_unit.sdc
