@@ -57,19 +57,24 @@ def exit_code(path):
 
 
 def equivalence(folder):
-    """The routed netlist against the RTL in one search, or in two steps through the
-    synthesized netlist."""
-    whole = folder / "eq-rtl.log"
-    steps = [folder / f"eq-{step}.log" for step in ("synthesis", "layout")]
-    if whole.is_file():
-        code = exit_code(whole)
-        return "proved" if code == "0" else f"not proved (exit {code})"
-    if not any(step.is_file() for step in steps):
+    """The routed netlist against the RTL in one search, or in the steps that eq-steps lists:
+    each kept module against its RTL, then the routed netlist against the synthesized one."""
+    listed = folder / "eq-steps"
+    if listed.is_file():
+        steps = listed.read_text().split()
+    elif (folder / "eq-rtl.log").is_file():
+        steps = ["rtl"]
+    else:
         raise ReportError("no equivalence log")
-    codes = [exit_code(step) if step.is_file() else "missing" for step in steps]
-    if codes == ["0", "0"]:
-        return "proved in two steps"
-    return f"not proved (synthesis step {codes[0]}, layout step {codes[1]})"
+    if steps == ["rtl"]:
+        code = exit_code(folder / "eq-rtl.log") if (folder / "eq-rtl.log").is_file() else "missing"
+        return "proved" if code == "0" else f"not proved (exit {code})"
+    codes = {step: exit_code(folder / f"eq-{step}.log") if (folder / f"eq-{step}.log").is_file()
+             else "missing" for step in steps}
+    if all(code == "0" for code in codes.values()):
+        return f"proved in {len(steps)} steps"
+    failed = ", ".join(f"{step} {code}" for step, code in codes.items() if code != "0")
+    return f"not proved ({failed})"
 
 
 def unit_row(root, unit):
