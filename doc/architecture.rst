@@ -441,7 +441,15 @@ bank queue.
    * - 20
      - Result message on the coprocessor port
 
-.. the one-element scatter, stage by stage, follows here
+A one-element scatter (vsuxei64.v at SEW 64, vl = 1) retires 19 cycles after its
+issue under the same conditions. Its element reaches the store data queue from the
+address generator's third stage, is released to its bank queue in the next cycle and
+is written as a full word two cycles later, at its commit point. The store hold
+answers the write in the cycle the bank takes it, the memory instruction queue
+records the store done three cycles after that, and the instruction retires two
+cycles later. A partial word (vsuxei32.v at SEW 32) spends one more cycle on the read
+of its read-modify-write and one on the write, and retires after 21 cycles, as does
+an ordered scatter at SEW 8.
 
 Traps and flush
 ---------------
