@@ -190,7 +190,7 @@ open(path, "w").write("\n".join(lines))
   local start
   start=$(date +%s)
   # MUTANT_PROOF_TIMEOUT seconds per proof
-  if (cd "$copy/equiv" && timeout "${MUTANT_PROOF_TIMEOUT:-1200}" yosys -q -l proof.log "m$id.ys" > /dev/null 2>&1); then
+  if (cd "$copy/equiv" && timeout "${MUTANT_PROOF_TIMEOUT:-3600}" yosys -q -l proof.log "m$id.ys" > /dev/null 2>&1); then
     printf '%s\tequivalent\t%s\t%s: survives %s, proved equal\n' "$id" "$((seconds + $(date +%s) - start))" "$where" "$test"
     rm -rf "$copy"
     return
