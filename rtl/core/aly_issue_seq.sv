@@ -9,6 +9,14 @@ module aly_issue_seq
     input  logic  [  TAG_W-1:0] i_load_tag,
     input  insn_t               i_load_insn,
     output logic                o_load_pop,
+    input  logic                i_alloc_load,
+    input  logic  [  TAG_W-1:0] i_alloc_tag,
+    input  insn_t               i_alloc_insn,
+    output logic                o_free,
+    // the candidate's own entry, read by an assertion alone
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  insn_t               i_cand_insn,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                i_issue,
     input  logic                i_drop,
     input  logic                i_skip,
@@ -27,6 +35,7 @@ module aly_issue_seq
   cand_t cand_r;
   cand_t cand_nxt;
   cand_t first_op;
+  cand_t alloc_op;
   cand_t next_op;
   logic  finish;
 
@@ -95,11 +104,11 @@ module aly_issue_seq
   endfunction
 
   // first op of a newly loaded instruction
-  always_comb begin
-    // scalar-only fields of the instruction record stay behind
-    /* verilator lint_off UNUSEDSIGNAL */
-    insn_t             insn;
+  // scalar-only fields of the instruction record stay behind
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic cand_t first_of(insn_t insn, logic [TAG_W-1:0] tag);
     /* verilator lint_on UNUSEDSIGNAL */
+    cand_t             op;
     logic              indexed;
     logic              whole_mode;
     logic              mask_mode;
@@ -108,32 +117,31 @@ module aly_issue_seq
     logic        [1:0] emul_regs_log2;
     sew_e              move_sew;
 
-    insn = i_load_insn;
-    first_op = '0;
-    first_op.valid = 1'b1;
-    first_op.fresh = 1'b1;
-    first_op.tag = i_load_tag;
-    first_op.idx = '0;
-    first_op.remain = insn.nops - OPI_W'(1'b1);
-    first_op.mem = is_mem_unit(insn.unit);
-    first_op.mask_src = insn.mask_src;
-    first_op.unit = insn.unit;
-    first_op.func = insn.func;
-    first_op.sew = insn.vtype.sew;
-    first_op.lmul = insn.vtype.lmul;
-    first_op.ext_log2 = insn.ext_log2;
-    first_op.vxrm = insn.vxrm;
-    first_op.frm = insn.frm;
-    first_op.vm = insn.vm;
-    first_op.scalar = insn.rs1;
-    first_op.scalar2 = insn.rs2;
-    first_op.vl = insn.vl;
-    first_op.vstart = insn.vstart;
-    first_op.mem_mode = insn.mem_mode;
-    first_op.mem_eew = insn.mem_eew;
-    first_op.idx_eew = insn.idx_eew;
-    first_op.nf = insn.nf;
-    first_op.kidx = '0;
+    op = '0;
+    op.valid = 1'b1;
+    op.fresh = 1'b1;
+    op.tag = tag;
+    op.idx = '0;
+    op.remain = insn.nops - OPI_W'(1'b1);
+    op.mem = is_mem_unit(insn.unit);
+    op.mask_src = insn.mask_src;
+    op.unit = insn.unit;
+    op.func = insn.func;
+    op.sew = insn.vtype.sew;
+    op.lmul = insn.vtype.lmul;
+    op.ext_log2 = insn.ext_log2;
+    op.vxrm = insn.vxrm;
+    op.frm = insn.frm;
+    op.vm = insn.vm;
+    op.scalar = insn.rs1;
+    op.scalar2 = insn.rs2;
+    op.vl = insn.vl;
+    op.vstart = insn.vstart;
+    op.mem_mode = insn.mem_mode;
+    op.mem_eew = insn.mem_eew;
+    op.idx_eew = insn.idx_eew;
+    op.nf = insn.nf;
+    op.kidx = '0;
     move_sew = SEW8;
 
     // memory chunk geometry
@@ -141,9 +149,9 @@ module aly_issue_seq
     whole_mode = insn.mem_mode == MM_WHOLE;
     mask_mode = insn.mem_mode == MM_MASK;
     index_shift = 2'd0;
-    first_op.data_shift = 2'd0;
+    op.data_shift = 2'd0;
     if (indexed && (insn.idx_eew > insn.mem_eew)) begin
-      first_op.data_shift = 2'(insn.idx_eew) - 2'(insn.mem_eew);
+      op.data_shift = 2'(insn.idx_eew) - 2'(insn.mem_eew);
     end
     if (indexed && (insn.mem_eew > insn.idx_eew)) begin
       index_shift = 2'(insn.mem_eew) - 2'(insn.idx_eew);
@@ -159,89 +167,92 @@ module aly_issue_seq
     end else begin
       emul_regs_log2 = 2'(unsigned'(emul_log2));
     end
-    first_op.field_egs = FIELD_EGS_W'(EGS_PER_REG) << emul_regs_log2;
-    first_op.last_field = (whole_mode || mask_mode) ? 3'd0 : insn.nf;
-    first_op.field = 3'd0;
-    first_op.field_off = '0;
+    op.field_egs = FIELD_EGS_W'(EGS_PER_REG) << emul_regs_log2;
+    op.last_field = (whole_mode || mask_mode) ? 3'd0 : insn.nf;
+    op.field = 3'd0;
+    op.field_off = '0;
 
-    if (first_op.mem) begin
-      first_op.bits = 1'b0;
-      first_op.wsew = mem_span_sew(insn);
-      first_op.evl = mem_span_evl(insn);
-      first_op.src[SLOT_VS1] = '0;
-      first_op.src[SLOT_VS2] = src_from_grp(insn.src2, index_shift);
-      first_op.src[SLOT_VS2].valid = insn.src2.valid && indexed;
-      first_op.index_valid = insn.src2.valid && indexed;
-      first_op.src[SLOT_VD] = src_from_grp(insn.src3, first_op.data_shift);
-      first_op.src[SLOT_VD].valid = insn.src3.valid && (insn.unit == U_ST);
-      first_op.chunk_part = 3'd0;
-      first_op.data_base = (insn.unit == U_ST) ? insn.src3.base : insn.dst.base;
-      first_op.chunk_eg = first_op.data_base;
-      first_op.dst.valid = insn.dst.valid && (insn.unit == U_LD);
-      first_op.dst.eg = insn.dst.base;
-      first_op.dst.mode = WM_FULL;
-      first_op.dst.half = 1'b0;
-      first_op.dst.midx = 5'd0;
-      first_op.dst.eg_done = (first_op.data_shift == 2'd0) ||
-                             (first_op.remain <= OPI_W'(first_op.last_field));
-      first_op.dst.whole = 1'b0;
+    if (op.mem) begin
+      op.bits = 1'b0;
+      op.wsew = mem_span_sew(insn);
+      op.evl = mem_span_evl(insn);
+      op.src[SLOT_VS1] = '0;
+      op.src[SLOT_VS2] = src_from_grp(insn.src2, index_shift);
+      op.src[SLOT_VS2].valid = insn.src2.valid && indexed;
+      op.index_valid = insn.src2.valid && indexed;
+      op.src[SLOT_VD] = src_from_grp(insn.src3, op.data_shift);
+      op.src[SLOT_VD].valid = insn.src3.valid && (insn.unit == U_ST);
+      op.chunk_part = 3'd0;
+      op.data_base = (insn.unit == U_ST) ? insn.src3.base : insn.dst.base;
+      op.chunk_eg = op.data_base;
+      op.dst.valid = insn.dst.valid && (insn.unit == U_LD);
+      op.dst.eg = insn.dst.base;
+      op.dst.mode = WM_FULL;
+      op.dst.half = 1'b0;
+      op.dst.midx = 5'd0;
+      op.dst.eg_done = (op.data_shift == 2'd0) || (op.remain <= OPI_W'(op.last_field));
+      op.dst.whole = 1'b0;
     end else begin
-      first_op.bits = is_mask_logic(insn.unit, insn.func);
-      first_op.wsew = insn.vtype.sew;
+      op.bits = is_mask_logic(insn.unit, insn.func);
+      op.wsew = insn.vtype.sew;
 
       // a widening reduction enables its vs2 elements, which are at SEW
       if ((insn.wide_dst || insn.narrow_dst || insn.wide_src2) && (insn.unit != U_PERM)) begin
-        first_op.wsew = sew_e'(2'(insn.vtype.sew) + 2'd1);
+        op.wsew = sew_e'(2'(insn.vtype.sew) + 2'd1);
       end
-      first_op.evl = insn.vl;
+      op.evl = insn.vl;
 
       // whole-register moves count their own elements, in bytes while vill is set
       if ((insn.unit == U_ALU) && (insn.func == 8'(ALU_MVR))) begin
         move_sew = insn.vtype.vill ? SEW8 : insn.vtype.sew;
-        first_op.sew = move_sew;
-        first_op.wsew = move_sew;
-        first_op.evl = VL_W'({insn.nops, 5'd0} >> move_sew);
+        op.sew   = move_sew;
+        op.wsew  = move_sew;
+        op.evl   = VL_W'({insn.nops, 5'd0} >> move_sew);
       end
-      first_op.src[SLOT_VS1] = src_from_grp(insn.src1, insn.src1.shift);
-      first_op.src[SLOT_VS2] = src_from_grp(insn.src2, insn.src2.shift);
-      first_op.src[SLOT_VD] = src_from_grp(insn.src3, insn.src3.shift);
-      first_op.index_valid = 1'b0;
-      first_op.chunk_part = 3'd0;
-      first_op.chunk_eg = '0;
-      first_op.dst.valid = insn.dst.valid;
-      first_op.dst.eg = insn.dst.base;
-      first_op.dst.half = 1'b0;
-      first_op.dst.midx = 5'd0;
-      first_op.dst.eg_done = 1'b1;
-      first_op.dst.whole = insn.unit == U_PERM;
-      if (first_op.bits) begin
-        first_op.dst.mode = WM_BITS;
+      op.src[SLOT_VS1] = src_from_grp(insn.src1, insn.src1.shift);
+      op.src[SLOT_VS2] = src_from_grp(insn.src2, insn.src2.shift);
+      op.src[SLOT_VD] = src_from_grp(insn.src3, insn.src3.shift);
+      op.index_valid = 1'b0;
+      op.chunk_part = 3'd0;
+      op.chunk_eg = '0;
+      op.dst.valid = insn.dst.valid;
+      op.dst.eg = insn.dst.base;
+      op.dst.half = 1'b0;
+      op.dst.midx = 5'd0;
+      op.dst.eg_done = 1'b1;
+      op.dst.whole = insn.unit == U_PERM;
+      if (op.bits) begin
+        op.dst.mode = WM_BITS;
       end else if (insn.mask_dst) begin
-        first_op.dst.mode = WM_MASK;
-        first_op.dst.whole = 1'b1;
-        first_op.dst.eg_done = insn.nops == OPI_W'(1'b1);
+        op.dst.mode = WM_MASK;
+        op.dst.whole = 1'b1;
+        op.dst.eg_done = insn.nops == OPI_W'(1'b1);
       end else if (insn.narrow_dst) begin
-        first_op.dst.mode = WM_NARROW;
-        first_op.dst.eg_done = insn.nops == OPI_W'(1'b1);
+        op.dst.mode = WM_NARROW;
+        op.dst.eg_done = insn.nops == OPI_W'(1'b1);
       end else begin
-        first_op.dst.mode = WM_FULL;
+        op.dst.mode = WM_FULL;
       end
 
       // collect pass over the vs2 group, then one emit op per destination EG
       if (is_two_pass(insn.unit, insn.func)) begin
-        first_op.collect = 1'b1;
-        first_op.collect_remain = insn.src2.count - 5'd1;
-        first_op.emit_src_valid[SLOT_VS1] = insn.src1.valid;
-        first_op.emit_src_valid[SLOT_VD] = insn.src3.valid;
-        first_op.emit_dst_valid = insn.dst.valid;
-        first_op.emit_pair = insn.src3.valid;
-        first_op.src[SLOT_VS1].valid = 1'b0;
-        first_op.src[SLOT_VD].valid = 1'b0;
-        first_op.src[SLOT_VD].eg = insn.src3.base + EG_IDX_W'(1'b1);
-        first_op.dst.valid = 1'b0;
+        op.collect = 1'b1;
+        op.collect_remain = insn.src2.count - 5'd1;
+        op.emit_src_valid[SLOT_VS1] = insn.src1.valid;
+        op.emit_src_valid[SLOT_VD] = insn.src3.valid;
+        op.emit_dst_valid = insn.dst.valid;
+        op.emit_pair = insn.src3.valid;
+        op.src[SLOT_VS1].valid = 1'b0;
+        op.src[SLOT_VD].valid = 1'b0;
+        op.src[SLOT_VD].eg = insn.src3.base + EG_IDX_W'(1'b1);
+        op.dst.valid = 1'b0;
       end
     end
-  end
+    return op;
+  endfunction
+
+  assign first_op = first_of(i_load_insn, i_load_tag);
+  assign alloc_op = first_of(i_alloc_insn, i_alloc_tag);
 
   // following op of the current instruction
   always_comb begin
@@ -320,7 +331,8 @@ module aly_issue_seq
   // candidate register
   // a unit may end an instruction before its last op, e.g. a fault-only-first trim
   assign finish = (i_issue && o_last) || i_drop;
-  assign o_load_pop = i_load_valid && !i_flush && (!cand_r.valid || finish);
+  assign o_free = !cand_r.valid || finish;
+  assign o_load_pop = i_load_valid && !i_flush && o_free;
 
   // a memory access loads at its first chunk with an active element when the window found it a
   // cycle before under a final mask, else it moves there once the mask is final
@@ -333,6 +345,8 @@ module aly_issue_seq
       if (i_load_jump && first_op.mem) begin
         cand_nxt = chunk_jump(first_op, i_load_chunk);
       end
+    end else if (i_alloc_load) begin
+      cand_nxt = alloc_op;
     end else if (finish) begin
       cand_nxt.valid = 1'b0;
     end else if (i_issue) begin
@@ -357,6 +371,25 @@ module aly_issue_seq
   // assertions
   a_issue_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_issue || cand_r.valid);
+  a_alloc_load_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_alloc_load || (o_free && !i_load_valid && !i_flush && i_alloc_insn.nops != '0));
+  // a candidate loaded at allocation equals the one the queue would load from its entry
+  logic alloc_load_r;
+  logic alloc_same;
+
+  assign alloc_same = cand_r == first_of(i_cand_insn, cand_r.tag);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      alloc_load_r <= 1'b0;
+    end else begin
+      alloc_load_r <= i_alloc_load;
+    end
+  end
+
+  a_alloc_load_same :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !alloc_load_r || alloc_same);
   a_load_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_load_pop || i_load_insn.nops != '0);
   a_collect_before_last :

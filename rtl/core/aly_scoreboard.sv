@@ -352,7 +352,8 @@ module aly_scoreboard
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_alloc || !i_valid[i_alloc_tag]);
   a_retire_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_retire || (i_valid[i_retire_tag] && i_complete[i_retire_tag]));
+    !i_retire || (i_valid[i_retire_tag] &&
+                  (i_complete[i_retire_tag] || i_complete_set[i_retire_tag])));
   a_retire_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_oh == (WINDOW'(1) << i_retire_tag));
   a_no_self_dep :

@@ -124,6 +124,7 @@ module aly_window
   logic                           head_valid;
   logic                           head_complete;
   logic                           head_fault;
+  logic                           head_done;
   logic                           block;
   logic   [WINDOW-1:0]            complete_set;
   logic   [WINDOW-1:0]            issued_set;
@@ -156,7 +157,12 @@ module aly_window
   assign head_valid = |(valid_r & head_oh_r);
   assign head_complete = |(valid_r & complete_r & head_oh_r);
   assign head_fault = |(valid_r & fault_r & head_oh_r);
-  assign retire = head_complete && (!res_valid || i_result_ready) && !block;
+
+  // a memory completion of the head without a fault, a trimmed vl or a scalar retires in its own
+  // cycle; the others pass through complete_r and the entry's fields first
+  assign head_done = head_valid && i_mem_done.valid && (i_mem_done.tag == head_r) &&
+      !i_mem_done.fault && !i_mem_done.trim && !i_mem_done.scalar_valid;
+  assign retire = (head_complete || head_done) && (!res_valid || i_result_ready) && !block;
 
   // completion and progress events
   always_comb begin
@@ -319,7 +325,7 @@ module aly_window
       .i_vxsat         (vxsat_r[head_r]),
       .i_mem           (is_mem_r[head_r]),
       .i_store         (is_store_r[head_r]),
-      .i_axi           (axi_r[head_r]),
+      .i_axi           (axi_r[head_r] || (head_done && i_mem_done.axi)),
       .o_retire_valid  (ret_valid),
       .o_retire_set_vl (o_retire_set_vl),
       .o_retire_vtype  (o_retire_vtype),
@@ -374,34 +380,35 @@ module aly_window
   assign unit_ready[UQ_MEM]  = i_mem_ready;
 
   aly_window_issue u_issue (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_flush       (flush_r),
-      .i_block       (block),
-      .i_alloc       (alloc),
-      .i_alloc_tag   (tail_r),
-      .i_alloc_insn  (i_insn),
-      .i_alloc_issues(alloc_issues),
-      .i_entry_insn  (insn_r),
-      .i_valid       (valid_r),
-      .i_complete    (complete_r),
-      .i_all_issued  (issued_r),
-      .i_complete_set(complete_set),
-      .i_mem_clear   (o_mem_clear),
-      .i_head        (head_r),
-      .i_head_oh     (head_oh_r),
-      .i_older       (older_r),
-      .i_retire      (retire),
-      .o_issued_set  (issued_set),
-      .o_rd          (o_rd),
-      .i_v0          (i_v0),
-      .i_v0_next     (i_v0_next),
-      .i_wr          (i_wr),
-      .o_valid       (unit_valid),
-      .o_op          (unit_op),
-      .i_unit_ready  (unit_ready),
-      .i_mul_lat     (i_mul_lat),
-      .i_fpu_lat     (i_fpu_lat)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_flush         (flush_r),
+      .i_block         (block),
+      .i_alloc         (alloc),
+      .i_alloc_tag     (tail_r),
+      .i_alloc_insn    (i_insn),
+      .i_alloc_issues  (alloc_issues),
+      .i_entry_insn    (insn_r),
+      .i_valid         (valid_r),
+      .i_complete      (complete_r),
+      .i_all_issued    (issued_r),
+      .i_complete_set  (complete_set),
+      .i_mem_done_valid(i_mem_done.valid),
+      .i_mem_clear     (o_mem_clear),
+      .i_head          (head_r),
+      .i_head_oh       (head_oh_r),
+      .i_older         (older_r),
+      .i_retire        (retire),
+      .o_issued_set    (issued_set),
+      .o_rd            (o_rd),
+      .i_v0            (i_v0),
+      .i_v0_next       (i_v0_next),
+      .i_wr            (i_wr),
+      .o_valid         (unit_valid),
+      .o_op            (unit_op),
+      .i_unit_ready    (unit_ready),
+      .i_mul_lat       (i_mul_lat),
+      .i_fpu_lat       (i_fpu_lat)
   );
 
   assign o_alu_valid = unit_valid[UQ_ALU];
@@ -492,7 +499,10 @@ module aly_window
   end
   a_retire_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    retire |-> valid_r[head_r] && complete_r[head_r]);
+    retire |-> valid_r[head_r] && (complete_r[head_r] || head_done));
+  a_head_done_plain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_done |-> i_mem_done.fflags == '0 && !i_mem_done.vxsat);
   a_no_double_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> !valid_r[tail_r]);
   a_flush_clears :
@@ -529,7 +539,10 @@ module aly_window
   end
   a_retire_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !retire || (valid_r[head_r] && complete_r[head_r]));
+    !retire || (valid_r[head_r] && (complete_r[head_r] || head_done)));
+  a_head_done_plain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !head_done || ((i_mem_done.fflags == '0) && !i_mem_done.vxsat));
   a_no_double_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !alloc || !valid_r[tail_r]);
   a_flush_clears :

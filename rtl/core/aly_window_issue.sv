@@ -19,6 +19,7 @@ module aly_window_issue
     input  logic  [WINDOW-1:0] i_complete,
     input  logic  [WINDOW-1:0] i_all_issued,
     input  logic  [WINDOW-1:0] i_complete_set,
+    input  logic               i_mem_done_valid,
     input  logic  [WINDOW-1:0] i_mem_clear,
     input  logic  [ TAG_W-1:0] i_head,
     input  logic  [WINDOW-1:0] i_head_oh,
@@ -41,6 +42,8 @@ module aly_window_issue
 );
 
   logic   [      UNITS-1:0]                   uq_push;
+  logic   [      UNITS-1:0]                   alloc_load;
+  logic   [      UNITS-1:0]                   seq_free;
   logic   [      UNITS-1:0]                   uq_pop;
   logic   [      UNITS-1:0]                   uq_valid;
   logic   [      UNITS-1:0][       TAG_W-1:0] uq_tag;
@@ -82,11 +85,18 @@ module aly_window_issue
   logic   [      UNITS-1:0][MAX_ELEMS_EG-1:0] mask_bits;
 
   // queue of each new instruction
+  // a memory access allocated into an empty queue goes straight to the candidate register, a
+  // cycle ahead of the queue. A masked one does so only when no memory completion arrives in that
+  // cycle, because a head retiring on its completion no longer counts as a v0 writer while its
+  // last write can still be in this cycle's v0 update, which the summary from v0 misses.
   always_comb begin
     logic [2:0] queue;
     queue = unit_queue(i_alloc_insn.unit);
     for (int unsigned u = 0; u < UNITS; u++) begin
-      uq_push[u] = i_alloc && i_alloc_issues && (queue == 3'(u));
+      alloc_load[u] = (u == UQ_MEM) && i_alloc && i_alloc_issues && (queue == 3'(u)) &&
+          !uq_valid[u] && seq_free[u] &&
+          (!i_alloc_insn.mask_src || (alloc_mask_final && !i_mem_done_valid));
+      uq_push[u] = i_alloc && i_alloc_issues && (queue == 3'(u)) && !alloc_load[u];
     end
   end
 
@@ -121,6 +131,11 @@ module aly_window_issue
         .i_load_tag   (uq_tag[u]),
         .i_load_insn  (i_entry_insn[uq_tag[u]]),
         .o_load_pop   (uq_pop[u]),
+        .i_alloc_load (alloc_load[u]),
+        .i_alloc_tag  (i_alloc_tag),
+        .i_alloc_insn (i_alloc_insn),
+        .o_free       (seq_free[u]),
+        .i_cand_insn  (i_entry_insn[cand[u].tag]),
         .i_issue      (issue[u]),
         .i_drop       (drop[u]),
         .i_skip       (skip[u]),
@@ -193,6 +208,8 @@ module aly_window_issue
           chunks_ok_r <= 1'b0;
         end else if (uq_pop[u]) begin
           chunks_ok_r <= !load_insn.mask_src || mask_final_next[uq_tag[u]];
+        end else if (alloc_load[u]) begin
+          chunks_ok_r <= 1'b1;
         end else if (cand[u].valid && !(issue[u] && last[u]) && !drop[u]) begin
           chunks_ok_r <= !cand[u].mask_src || mask_final_next[cand[u].tag];
         end else begin
@@ -203,8 +220,12 @@ module aly_window_issue
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
           chunks_r <= '0;
+        end else if (uq_pop[u]) begin
+          chunks_r <= load_chunks;
+        end else if (alloc_load[u]) begin
+          chunks_r <= alloc_chunks;
         end else begin
-          chunks_r <= uq_pop[u] ? load_chunks : cand_chunks;
+          chunks_r <= cand_chunks;
         end
       end
 
