@@ -121,8 +121,10 @@ Instruction flow
    Ties go to the oldest instruction.
 #. Units read their operands from the register file in the cycle after issue,
    write results, and report progress, flags, scalar results and faults.
-#. The oldest entry retires when it is complete. Retire updates the architectural
-   vtype, vl, vstart and vxsat and sends one result message in program order.
+#. The oldest entry retires when it is complete. A memory completion without a fault, a
+   trimmed vl or a scalar result retires the oldest entry in the cycle it arrives. Retire
+   updates the architectural vtype, vl, vstart and vxsat and sends one result message in
+   program order in the next cycle.
 
 Scoreboard and chaining
 -----------------------
@@ -282,7 +284,10 @@ field 0. Every access form sends only the chunks that hold an active element, an
 element being active when it lies in the body from vstart and, for a masked access,
 its mask bit is set. The window finds the first such chunk of the access at the head
 of the memory queue a cycle before the access is loaded, and when the mask is final
-by then the first op can issue in the cycle after the load. The issue decision and
+by then the first op can issue in the cycle after the load. An access allocated into
+an empty memory queue while the candidate is free is loaded in its allocation cycle
+instead, at chunk 0, when it is unmasked or its mask is final and no memory completion
+arrives in that cycle, so its first op can issue in the cycle after allocation. The issue decision and
 the next chunk come from a per-chunk summary that the window registers from the
 value v0 takes after the cycle's writes, so an access whose mask becomes final
 issues in that cycle as before. Otherwise the access is
@@ -412,44 +417,42 @@ bank queue.
      - Issue handshake on the coprocessor port
    * - 4
      - Window entry allocated, after the instruction buffer, the commit, decode and the legality checks
+   * - 5
+     - EG op issued to the memory pipeline, from the candidate loaded in the allocation cycle
    * - 6
-     - EG op issued to the memory pipeline
-   * - 7
      - Index EG read from the register file, op captured by the address generator
-   * - 8
+   * - 7
      - Address generator stage 1 sets up the first active element
-   * - 9
+   * - 8
      - Stage 1 builds the beat
-   * - 10
+   * - 9
      - Stage 2 checks PMP, alignment and range and routes the element to the TCM
-   * - 11
+   * - 10
      - Stage 3 hands the beat over, a hold-buffer entry is allocated and the request enters its bank queue
-   * - 12
+   * - 11
      - Bank request granted, SRAM read
-   * - 14
+   * - 13
      - SECDED decode registered in the bank
-   * - 15
+   * - 14
      - Response register of the load unit
-   * - 16
+   * - 15
      - Realignment register, write on register-file write port 1
-   * - 17
+   * - 16
      - Load done recorded in the memory instruction queue
+   * - 17
+     - Completion reported to the window, which retires the instruction in the same cycle
    * - 18
-     - Completion reported to the window
-   * - 19
-     - Retire
-   * - 20
      - Result message on the coprocessor port
 
-A one-element scatter (vsuxei64.v at SEW 64, vl = 1) retires 19 cycles after its
+A one-element scatter (vsuxei64.v at SEW 64, vl = 1) retires 17 cycles after its
 issue under the same conditions. Its element reaches the store data queue from the
 address generator's third stage, is released to its bank queue in the next cycle and
 is written as a full word two cycles later, at its commit point. The store hold
-answers the write in the cycle the bank takes it, the memory instruction queue
-records the store done three cycles after that, and the instruction retires two
-cycles later. A partial word (vsuxei32.v at SEW 32) spends one more cycle on the read
-of its read-modify-write and one on the write, and retires after 21 cycles, as does
-an ordered scatter at SEW 8.
+answers the write in the cycle the bank takes it, the completion reaches the window
+three cycles after that and retires the instruction in that cycle, and the result
+message follows in the next cycle. A partial word (vsuxei32.v at SEW 32) spends one
+more cycle on the read of its read-modify-write and one on the write, and retires
+after 19 cycles, as does an ordered scatter at SEW 8.
 
 Traps and flush
 ---------------
