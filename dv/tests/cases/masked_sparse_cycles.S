@@ -8,6 +8,8 @@
 # every access must finish within ceil(8n/7) + 20 cycles, n counting the elements moved (the fields
 # of the active segment), the figure the design gives an indexed access of n active elements
 # the counters are APB registers, which Spike does not model, so the program does not run there
+# the core offers, commits and takes results at once, so a span holds no commit delay or wrong
+# path of the core and counts the design's own cycles
 #include "tb.inc"
 
   .equ CYCLE_LO, 0x0c0
@@ -132,3 +134,6 @@ first_last_16:
   .dword (n * 0x9e3779b97f4a7c15) ^ (n << 7)
   .set n, n + 1
   .endr
+
+  .section .tbcfg
+  .ascii "eager\n"
