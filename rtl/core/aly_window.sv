@@ -320,9 +320,9 @@ module aly_window
       .i_elem          (elem_r[head_r]),
       .i_tval          (tval_r[head_r]),
       .i_data          (data_r[head_r]),
-      .i_fflags        (fflags_r[head_r]),
+      .i_fflags        (fflags_r[head_r] | (head_done ? i_mem_done.fflags : '0)),
       .i_trim          (trim_r[head_r]),
-      .i_vxsat         (vxsat_r[head_r]),
+      .i_vxsat         (vxsat_r[head_r] || (head_done && i_mem_done.vxsat)),
       .i_mem           (is_mem_r[head_r]),
       .i_store         (is_store_r[head_r]),
       .i_axi           (axi_r[head_r] || (head_done && i_mem_done.axi)),
@@ -500,9 +500,6 @@ module aly_window
   a_retire_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     retire |-> valid_r[head_r] && (complete_r[head_r] || head_done));
-  a_head_done_plain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_done |-> i_mem_done.fflags == '0 && !i_mem_done.vxsat);
   a_no_double_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> !valid_r[tail_r]);
   a_flush_clears :
@@ -540,9 +537,6 @@ module aly_window
   a_retire_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !retire || (valid_r[head_r] && (complete_r[head_r] || head_done)));
-  a_head_done_plain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !head_done || ((i_mem_done.fflags == '0) && !i_mem_done.vxsat));
   a_no_double_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !alloc || !valid_r[tail_r]);
   a_flush_clears :

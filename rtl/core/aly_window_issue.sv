@@ -81,21 +81,25 @@ module aly_window_issue
   logic   [     WINDOW-1:0]                   mask_final;
   logic   [     WINDOW-1:0]                   mask_final_next;
   logic                                       alloc_mask_final;
+  logic                                       alloc_final;
   logic   [      UNITS-1:0][MAX_ELEMS_EG-1:0] elem_en;
   logic   [      UNITS-1:0][MAX_ELEMS_EG-1:0] mask_bits;
 
+  // a head that retires on its memory completion no longer counts as a v0 writer in that cycle,
+  // though its last write may still be in this cycle's v0 update, which the allocation's summary
+  // from v0 misses; such a mask is taken as final only from the next cycle
+  assign alloc_final = alloc_mask_final && !i_mem_done_valid;
+
   // queue of each new instruction
   // a memory access allocated into an empty queue goes straight to the candidate register, a
-  // cycle ahead of the queue. A masked one does so only when no memory completion arrives in that
-  // cycle, because a head retiring on its completion no longer counts as a v0 writer while its
-  // last write can still be in this cycle's v0 update, which the summary from v0 misses.
+  // cycle ahead of the queue
   always_comb begin
     logic [2:0] queue;
     queue = unit_queue(i_alloc_insn.unit);
     for (int unsigned u = 0; u < UNITS; u++) begin
       alloc_load[u] = (u == UQ_MEM) && i_alloc && i_alloc_issues && (queue == 3'(u)) &&
           !uq_valid[u] && seq_free[u] &&
-          (!i_alloc_insn.mask_src || (alloc_mask_final && !i_mem_done_valid));
+          (!i_alloc_insn.mask_src || alloc_final);
       uq_push[u] = i_alloc && i_alloc_issues && (queue == 3'(u)) && !alloc_load[u];
     end
   end
@@ -243,7 +247,7 @@ module aly_window_issue
       // both summaries are formed ahead of the pop, which is known late in the cycle, and the
       // head's own is the load summary, equal to the raw v0's under a final mask
       assign from_alloc = !uq_valid[u] || uq_pop[u];
-      assign head_final = from_alloc ? alloc_mask_final : mask_final[uq_tag[u]];
+      assign head_final = from_alloc ? alloc_final : mask_final[uq_tag[u]];
       assign head_chunks = from_alloc ? alloc_chunks : load_chunks;
 
       aly_window_skip u_head_skip (
