@@ -286,8 +286,10 @@ its mask bit is set. The window finds the first such chunk of the access at the 
 of the memory queue a cycle before the access is loaded, and when the mask is final
 by then the first op can issue in the cycle after the load. An access allocated into
 an empty memory queue while the candidate is free is loaded in its allocation cycle
-instead, at chunk 0, when it is unmasked or its mask is final and no memory completion
-arrives in that cycle, so its first op can issue in the cycle after allocation. The issue decision and
+instead, at chunk 0, when it is unmasked or its mask is final, so its first op can
+issue in the cycle after allocation. At allocation a mask counts as final only in a
+cycle without a memory completion, because an instruction that retires on its
+completion no longer counts as a writer of v0 in that cycle. The issue decision and
 the next chunk come from a per-chunk summary that the window registers from the
 value v0 takes after the cycle's writes, so an access whose mask becomes final
 issues in that cycle as before. Otherwise the access is
