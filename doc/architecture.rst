@@ -381,8 +381,8 @@ being written takes that write's value as its base in the same cycle instead of
 reading the SRAM again, so segments that meet on one word cost the bank one write
 each. A
 vector write that meets the subordinate's slot waits
-in the bank's write register and reaches the SRAM in the next cycle. A double-bit error on a read, an AXI error or timeout, or a watchdog
-abort ends the store at that element: later pending bytes are dropped, bases stay,
+in the bank's write register and reaches the SRAM in the next cycle. A double-bit error on the read of a word that the store leaves partial, an
+AXI error or timeout, or a watchdog abort ends the store at that element: later pending bytes are dropped, bases stay,
 and the fault reports that element as vstart. An AXI element waits until every
 earlier TCM word of its store is written, and a TCM element behind an AXI element
 waits for its response. The rules and their models are given in the memory
@@ -504,6 +504,6 @@ Where the vector specification leaves a choice, Alytus-VPU behaves as follows.
    * - Check order of one element
      - Misalignment (cause 4 or 6), then address bits at or above bit 40, then PMP, then bus errors and double-bit errors (cause 5 or 7).
    * - Double-bit error under a store
-     - A store faults on such a word only when its merged writes do not cover the whole word. A full-word write replaces the word and its check bits.
+     - A store faults on such a word only when its merged writes do not cover the whole word. A full-word write replaces the word and its check bits. Elements that merge into the held word after its read has returned count as well, so the fault waits until no later element can merge (memory ordering, Faults, aborts and flush).
    * - vstart width
      - 9 writable bits. CSR instructions leave vstart unchanged.

@@ -47,7 +47,8 @@ wrote it in the two cycles before.
 
 The commit point of the store is the first word without an outcome. A full word
 has its outcome when it enters the hold, a partial word when its read returns
-without a double-bit error. The commit point is computed from registered per-bank
+without a double-bit error, or when the elements merged into it cover the whole
+word, whatever its read returned. The commit point is computed from registered per-bank
 results and lags by two cycles, so it never passes a word early. A held word is
 written only when the commit point has reached it (rule M1). A word of an
 ordered scatter is written only when every earlier word of the store has been
@@ -137,8 +138,31 @@ the read has taken it.
 Faults, aborts and flush
 ------------------------
 
-A held word whose read returns a double-bit error faults at its first element.
-That cuts the store after the word: every later held word drops its pending bytes
+A held word whose read returns a double-bit error is written whole, with fresh
+check bits and no fault, when the elements merged into it cover all eight bytes,
+whether they merged before the read returned or after. While the word is still
+partial it waits for the next word of the store sequence, and it faults at its
+first element once it is sealed, which is when that next word can no longer merge
+into it:
+
+- the next word has entered another bank queue;
+- the next word reaches the head of the bank queue and cannot merge, because it is
+  for another word or the merge count of the word is full;
+- a later word has entered the hold of the bank;
+- a cut lies after the word;
+- the store data queue reports that nothing follows the words released so far,
+  because the store's last element has left it, the store's last beat arrived after
+  its elements had left, or an AXI element waits at its head.
+
+A held word with a failed read at or after a cut is dropped like any other word,
+so an error returned after the word was cut is never reported. A cut that lies
+after a word with a failed read, from a later word's fault in another bank, seals
+that word, and both fault; the instruction reports the lower element. A watchdog
+abort cuts the store at its commit point, which lies at or below a word with a
+failed read that is still partial, so that word is dropped and the abort reports
+it as the first element not performed.
+
+A word that faults cuts the store after it: every later held word drops its pending bytes
 and leaves without a write, every later word still in a bank queue is dropped, and
 the store data queue drops the rest. Earlier held words are written. Each dropped
 word is answered as a fault at its own element, so the instruction reports the

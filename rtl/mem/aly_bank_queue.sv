@@ -19,6 +19,7 @@ module aly_bank_queue
     input  bank_push_t [  PUSH_N-1:0]            i_push,
     input  logic       [  PUSH_N-1:0]            i_push_ordered,
     input  logic                                 i_push_go,
+    input  logic                                 i_push_seal,
     output logic       [   BANKS-1:0][PTR_W-1:0] o_free,
     output tcm_req_t   [   BANKS-1:0]            o_tcm_req,
     input  logic       [   BANKS-1:0]            i_tcm_ready,
@@ -69,6 +70,8 @@ module aly_bank_queue
   logic [SEQ_W-1:0]             resolved_r;
   logic [SEQ_W-1:0]             resolved_nxt;
   logic [SEQ_W-1:0]             next_write_r;
+  logic                         seal_valid_r;
+  logic [SEQ_W-1:0]             seal_seq_r;
   logic                         cut_valid_r;
   logic                         cut_abort_r;
   logic [SEQ_W-1:0]             cut_seq_r;
@@ -228,6 +231,8 @@ module aly_bank_queue
       abort_wait_r  <= 1'b0;
       abort_cut_r   <= 1'b0;
       ded_r         <= '0;
+      seal_valid_r  <= 1'b0;
+      seal_seq_r    <= '0;
     end else if (i_flush) begin
       resolved_r    <= push_seq_r;
       next_write_r  <= push_seq_r;
@@ -239,8 +244,16 @@ module aly_bank_queue
       abort_wait_r  <= 1'b0;
       abort_cut_r   <= 1'b0;
       ded_r         <= '0;
+      seal_valid_r  <= 1'b0;
     end else begin
       push_seq_r    <= push_seq_nxt;
+      // no store word numbered from seal_seq_r on joins the words before it
+      if (i_push_seal) begin
+        seal_valid_r <= 1'b1;
+        seal_seq_r   <= push_seq_nxt;
+      end else if (store_push) begin
+        seal_valid_r <= 1'b0;
+      end
       resolved_r    <= resolved_nxt;
       push_snap_r   <= push_seq_r;
       unres_valid_r <= unres_valid;
@@ -310,6 +323,10 @@ module aly_bank_queue
     logic                                   forward;
     logic                                   hold_merge_ok;
     logic      [$clog2(HOLD)-1:0]           hold_idx;
+    logic      [      SEQ_W-1:0]            hold_next_seq;
+    logic                                   hold_seal;
+    logic                                   queue_store;
+    logic      [      SEQ_W-1:0]            queue_store_seq;
     logic                                   merge;
     logic                                   alloc_full;
     logic                                   want_read;
@@ -389,6 +406,8 @@ module aly_bank_queue
         .o_forward_ok    (hold_forward_ok),
         .o_merge_ok      (hold_merge_ok),
         .o_tail_idx      (hold_idx),
+        .o_next_seq      (hold_next_seq),
+        .i_seal          (hold_seal),
         .i_alloc         (alloc),
         .i_alloc_merge   (merge),
         .i_alloc_forward (forward),
@@ -435,6 +454,30 @@ module aly_bank_queue
       end
       unres_valid[b] = found;
     end
+
+    // first store word still queued
+    always_comb begin
+      queue_store     = 1'b0;
+      queue_store_seq = '0;
+      for (int unsigned a = 0; a < DEPTH; a++) begin
+        logic [IDX_W-1:0] e;
+        e = issue_idx + IDX_W'(a);
+        if (!queue_store && PTR_W'(a) < waiting && req_r[e].we) begin
+          queue_store     = 1'b1;
+          queue_store_seq = seq_r[e];
+        end
+      end
+    end
+
+    // The last held word is sealed once the next word of the sequence can never merge into it:
+    // that word is numbered and is not the first store word of this queue, it is at the head and
+    // does not merge, or the store unit has said that nothing joins the words numbered so far.
+    // Every store word of this bank numbered before it has left the queue, so a queued word
+    // numbered next is the first store word here.
+    assign hold_seal = (seal_valid_r && seal_seq_r == hold_next_seq) ||
+        (earlier(hold_next_seq, push_seq_r) &&
+         !(queue_store && queue_store_seq == hold_next_seq)) ||
+        (head_store && seq_r[issue_idx] == hold_next_seq && !hold_merge_ok);
 
     // dropped words leave through the response port once they are the oldest entry, in a
     // cycle the bank and the hold leave free

@@ -12,6 +12,7 @@ module aly_ldu
     output logic                                   o_ld_ok,
     input  bank_push_t [AGU_SLOTS-1:0]             i_st_push,
     input  logic                                   i_st_maybe,
+    input  logic                                   i_st_seal,
     input  logic       [ IQ_DEPTH-1:0]             i_iq_ordered,
     output logic       [TCM_BANKS-1:0][BQ_IDX_W:0] o_bank_free,
 
@@ -143,6 +144,7 @@ module aly_ldu
       .i_push        (push),
       .i_push_ordered(push_ordered),
       .i_push_go     (store_any || i_ld_fire),
+      .i_push_seal   (i_st_seal),
       .o_free        (o_bank_free),
       .o_tcm_req     (o_tcm_req),
       .i_tcm_ready   (i_tcm_ready),

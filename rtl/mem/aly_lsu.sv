@@ -248,6 +248,7 @@ module aly_lsu
   logic       [IQ_DEPTH-1:0]                iq_ordered;
   bank_push_t [AGU_SLOTS-1:0]               st_push;
   logic                                     st_maybe;
+  logic                                     st_seal;
   logic       [TCM_BANKS-1:0][  BQ_IDX_W:0] bank_free;
   logic       [RSP_PORTS-1:0]               load_rsp;
   logic       [RSP_PORTS-1:0]               load_fault;
@@ -274,6 +275,7 @@ module aly_lsu
       .o_ld_ok          (ld_ok),
       .i_st_push        (st_push),
       .i_st_maybe       (st_maybe),
+      .i_st_seal        (st_seal),
       .i_iq_ordered     (iq_ordered),
       .o_bank_free      (bank_free),
       .i_hold_alloc     (hold_alloc),
@@ -355,6 +357,7 @@ module aly_lsu
       .i_bank_free       (bank_free),
       .o_st_push         (st_push),
       .o_st_maybe        (st_maybe),
+      .o_st_seal         (st_seal),
       .i_store_rsp       (store_rsp),
       .i_abort           (abort_go),
       .i_aborting        (aborting),

@@ -20,6 +20,8 @@ module aly_store_hold
     output logic                   o_forward_ok,
     output logic                   o_merge_ok,
     output logic [      IDX_W-1:0] o_tail_idx,
+    output logic [      SEQ_W-1:0] o_next_seq,
+    input  logic                   i_seal,
 
     // the head taken: a new word, or merged into the last one
     input logic                 i_alloc,
@@ -63,6 +65,7 @@ module aly_store_hold
   localparam logic [1:0] ST_READ = 2'd0;
   localparam logic [1:0] ST_READY = 2'd1;
   localparam logic [1:0] ST_DEAD = 2'd2;
+  localparam logic [1:0] ST_BAD = 2'd3;
   localparam logic [SEQ_W-1:0] HALF = SEQ_W'(1) << (SEQ_W - 1);
 
   typedef struct packed {
@@ -113,7 +116,9 @@ module aly_store_hold
   logic              emit;
   logic              early;
   logic              fill;
-  logic              fill_err;
+  logic              fill_full;
+  logic              bad_fault;
+  logic  [IDX_W-1:0] unres_idx;
   logic  [IDX_W-1:0] fill_idx;
   logic  [IDX_W-1:0] fill_age;
   logic              done;
@@ -126,6 +131,7 @@ module aly_store_hold
   assign o_full   = count_r == COUNT_W'(DEPTH);
   assign o_empty  = count_r == '0;
   assign o_tail_idx = i_alloc_merge ? tail_idx : new_idx;
+  assign o_next_seq = tail.last + SEQ_W'(1);
 
   // a later request to a held word waits for its write, except the next element of the same word
   // and a full word, which takes an entry of its own behind it; a partial word whose only held
@@ -156,8 +162,8 @@ module aly_store_hold
   // a failed word keeps the commit point below it until the cut it causes is in place
   assign head_dead    = count_r != '0 && head_state == ST_DEAD && i_cut_valid;
   // a dropped word still reading keeps its entry until the read is back
-  assign head_dropped = count_r != '0 && head_state == ST_READY && i_cut_valid &&
-      !earlier(head.first, i_cut_seq);
+  assign head_dropped = count_r != '0 && (head_state == ST_READY || head_state == ST_BAD) &&
+      i_cut_valid && !earlier(head.first, i_cut_seq);
   assign head_ready     = count_r != '0 && head_state == ST_READY && !head_dropped && !i_stall;
   assign o_commit_valid = head_ready && (head.ord ? i_order_ok : !earlier(i_resolved, head.first));
 
@@ -187,23 +193,34 @@ module aly_store_hold
     logic found;
     found            = 1'b0;
     o_unresolved_seq = '0;
+    unres_idx        = head_r;
     for (int unsigned a = 0; a < DEPTH; a++) begin
       logic [IDX_W-1:0] h;
       h = head_r + IDX_W'(a);
       if (!found && COUNT_W'(a) < count_r && state_r[h] != ST_READY) begin
         found            = 1'b1;
         o_unresolved_seq = hold_r[h].first;
+        unres_idx        = h;
       end
     end
     o_unresolved = found;
   end
 
-  // reads fill the base, a double-bit error ends the store at that word
+  // reads fill the base. A word that the store covers whole by the time its read returns, a
+  // merge of this cycle included, ignores a double-bit error on that read
   assign fill_idx = i_rsp.id[IDX_W-1:0];
   assign fill_age = fill_idx - head_r;
   assign fill     = i_rsp.valid && i_rsp.id[7:6] == 2'b10 && state_r[fill_idx] == ST_READ &&
       COUNT_W'(fill_age) < count_r;
-  assign fill_err = fill && i_rsp.err;
+  assign fill_full = &(hold_r[fill_idx].strb |
+      (i_alloc && i_alloc_merge && fill_idx == tail_idx ? i_alloc_req.wstrb : 8'h00));
+
+  // A partial word with a failed read waits while a later element may still merge and cover it.
+  // It faults at its first element once it is sealed: a word follows it in the hold, the next
+  // word of the sequence cannot merge into it, or a cut lies after it. Under a cut it is dropped.
+  assign bad_fault = o_unresolved && state_r[unres_idx] == ST_BAD && !i_stall && !i_rsp.valid &&
+      (unres_idx != tail_idx || ((i_seal || i_cut_valid) && !(i_alloc && i_alloc_merge))) &&
+      !(i_cut_valid && !earlier(hold_r[unres_idx].first, i_cut_seq));
   // a write granted before a flush finishes unseen, like a read
   assign done     = i_rsp.valid && i_rsp.id[7:6] == 2'b11 && commit_valid_r[TCM_RSP_LAT-1];
   // A write is performed when the bank takes it, so it is answered in its grant cycle. The answer
@@ -212,9 +229,9 @@ module aly_store_hold
   // An ordered word looks at every bank, so an ordered store is answered in element order.
   assign o_answer_busy = i_rsp.valid || commit_valid_r != '0;
   assign early         = o_commit_valid && i_commit_gnt && !o_answer_busy &&
-      !(head.ord && i_answer_busy);
-  assign o_fault  = fill_err;
-  assign o_fault_end = hold_r[fill_idx].last + SEQ_W'(1);
+      !(head.ord && i_answer_busy) && !bad_fault;
+  assign o_fault  = bad_fault;
+  assign o_fault_end = hold_r[unres_idx].last + SEQ_W'(1);
 
   // the written word's record, for its response
 
@@ -235,10 +252,10 @@ module aly_store_hold
     if (done) begin
       o_store_rsp.valid = 1'b1;
       o_store_rsp.meta  = commit_meta_r[TCM_RSP_LAT-1];
-    end else if (fill_err) begin
+    end else if (bad_fault) begin
       o_store_rsp.valid = 1'b1;
       o_store_rsp.err   = 1'b1;
-      o_store_rsp.meta  = hold_r[fill_idx].meta;
+      o_store_rsp.meta  = hold_r[unres_idx].meta;
     end else if (early) begin
       o_store_rsp.valid = 1'b1;
       o_store_rsp.meta  = head.meta;
@@ -292,7 +309,12 @@ module aly_store_hold
         if (i_alloc && !i_alloc_merge && IDX_W'(h) == new_idx) begin
           state_r[h] <= (&i_alloc_req.wstrb || i_alloc_forward) ? ST_READY : ST_READ;
         end else if (fill && IDX_W'(h) == fill_idx) begin
-          state_r[h] <= i_rsp.err ? ST_DEAD : ST_READY;
+          state_r[h] <= i_rsp.err && !fill_full ? ST_BAD : ST_READY;
+        end else if (bad_fault && IDX_W'(h) == unres_idx) begin
+          state_r[h] <= ST_DEAD;
+        end else if (i_alloc && i_alloc_merge && IDX_W'(h) == tail_idx && state_r[h] == ST_BAD &&
+                     &(hold_r[h].strb | i_alloc_req.wstrb)) begin
+          state_r[h] <= ST_READY;
         end
       end
     end
@@ -327,7 +349,7 @@ module aly_store_hold
     !commit_valid_r[TCM_RSP_LAT-1] || (i_rsp.valid && i_rsp.id[7:6] == 2'b11));
   one_answer_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    {2'b0, done} + {2'b0, fill_err} + {2'b0, early} + {2'b0, emit} <= 3'd1);
+    {2'b0, done} + {2'b0, bad_fault} + {2'b0, early} + {2'b0, emit} <= 3'd1);
   span_matches_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     !(count_r != '0) || (SEQ_W'(head.span) == head.last - head.first + SEQ_W'(1)));

@@ -25,6 +25,7 @@ module aly_stu
     input  logic       [TCM_BANKS-1:0][BQ_IDX_W:0] i_bank_free,
     output bank_push_t [AGU_SLOTS-1:0]             o_st_push,
     output logic                                   o_st_maybe,
+    output logic                                   o_st_seal,
     input  store_rsp_t [TCM_BANKS-1:0]             i_store_rsp,
 
     // watchdog abort of the oldest instruction
@@ -379,6 +380,12 @@ module aly_stu
     if (axi_release) pop_count = SCNT_W'(axi_take);
     head_stops = count_r != '0 && !(burst_cont && head_axi);
   end
+
+  // Nothing joins the TCM words released so far: the store's last entry goes, its last beat
+  // comes after its entries have gone, or an AXI element waits at the head. The bank queues then
+  // fault a word with a failed read that those words do not cover.
+  assign o_st_seal = |(slot_released & head_ends) || late_end ||
+      (count_r != '0 && head_entry[0].axi);
 
   // a head word that cannot join closes the open burst
   assign axi_close = !axi_release && burst_open && !burst_ended && (head_stops || late_end);

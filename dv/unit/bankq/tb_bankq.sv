@@ -14,6 +14,8 @@ module tb_bankq;
   localparam int unsigned PAT_FEW_WORDS = 2;
   localparam int unsigned PAT_PAIRS = 3;
   localparam int unsigned PATTERNS = 4;
+  // directed: every group of four consecutive elements covers one failing word of bank 2
+  localparam int unsigned PAT_SPLIT = 4;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -25,6 +27,7 @@ module tb_bankq;
   bank_push_t [  PUSH_N-1:0]            push;
   logic       [  PUSH_N-1:0]            push_ordered;
   logic                                 push_go;
+  logic                                 push_seal;
   logic       [   BANKS-1:0][PTR_W-1:0] free;
   tcm_req_t   [   BANKS-1:0]            tcm_req;
   logic       [   BANKS-1:0]            tcm_ready;
@@ -41,6 +44,7 @@ module tb_bankq;
       .i_push        (push),
       .i_push_ordered(push_ordered),
       .i_push_go     (push_go),
+      .i_push_seal   (push_seal),
       .o_free        (free),
       .o_tcm_req     (tcm_req),
       .i_tcm_ready   (tcm_ready),
@@ -94,6 +98,12 @@ module tb_bankq;
   int unsigned loads_done;
   int unsigned max_sub_wait;
   int          abort_delay = -1;
+  // pushes one element at a time this many cycles apart, the seal this many cycles after the
+  // last push, and the first element expected to fail
+  int unsigned push_gap = 0;
+  int          seal_delay = -1;
+  int          expect_bad = -1;
+  bit          split_partial;
   int unsigned late_aborts;
 
   function automatic void fail(string msg);
@@ -257,6 +267,8 @@ module tb_bankq;
     int unsigned next;
     int unsigned guard;
     int unsigned abort_at;
+    int unsigned gap_left;
+    int          seal_at;
     longint      start;
     elems.delete();
     done_count.delete();
@@ -285,6 +297,14 @@ module tb_bankq;
       el.data = 64'($urandom()) << 32 | $urandom();
       el.strb = $urandom_range(99) < partial_pct ? 8'h03 << (2 * $urandom_range(3)) : 8'hff;
       if ($urandom_range(999) < ded_pct) ded[el.bank][el.word] = 1'b1;
+      if (pat == PAT_SPLIT) begin
+        // the last element leaves its group's word partial when asked
+        el.bank = 2;
+        el.word = 8 + e / 4;
+        el.strb = 8'h03 << (2 * (e % 4));
+        ded[el.bank][el.word] = 1'b1;
+        if (split_partial && e == n - 1) el.word = 40;
+      end
       elems.push_back(el);
     end
     ordered      = is_ordered;
@@ -293,6 +313,8 @@ module tb_bankq;
     last_ordered = -1;
     next         = 0;
     guard        = 0;
+    gap_left     = 0;
+    seal_at      = -1;
     abort_at     = !abort ? 0 : abort_delay >= 0 ? '1 : $urandom_range(n + 8);
     start        = cycle;
     while (answered < n) begin
@@ -301,9 +323,13 @@ module tb_bankq;
       push         = '0;
       push_ordered = '0;
       push_go      = 1'b0;
+      push_seal    = 1'b0;
       drop         = abort && guard == abort_at;
       if (drop && abort_delay >= 0) late_aborts++;
-      if (next < n && !drop && !(abort && guard > abort_at)) begin
+      if (seal_at >= 0 && guard == seal_at) push_seal = 1'b1;
+      if (gap_left != 0) begin
+        gap_left--;
+      end else if (next < n && !drop && !(abort && guard > abort_at)) begin
         int unsigned taken[BANKS];
         for (int unsigned b = 0; b < BANKS; b++) taken[b] = 0;
         for (int unsigned k = 0; k < PUSH_N && next < n; k++) begin
@@ -321,8 +347,12 @@ module tb_bankq;
           push[k].req.meta.partial = el.strb != 8'hff;
           push_ordered[k]        = is_ordered;
           next++;
+          if (push_gap != 0) break;
         end
-        push_go = push[0].valid;
+        gap_left  = push_gap;
+        push_go   = push[0].valid;
+        push_seal = next == n && seal_delay < 0;
+        if (next == n && seal_delay >= 0) seal_at = int'(guard) + 1 + seal_delay;
       end else if ($urandom_range(3) == 0) begin
         // a read of another instruction
         push[0].valid         = 1'b1;
@@ -364,6 +394,7 @@ module tb_bankq;
     push  = '0;
     drop  = 1'b0;
     push_go = 1'b0;
+    push_seal = 1'b0;
     repeat (4) @(negedge clk);
     // elements prior the first fault are written, none after it
     for (int unsigned e = 0; e < n; e++) begin
@@ -375,7 +406,11 @@ module tb_bankq;
       if (commits[b].size() != 0) fail($sformatf("bank %0d wrote %0d words nobody answered", b, commits[b].size()));
     end
     // without an abort or a failing read every element is written
-    if (!abort && ded_pct == 0 && first_bad < n) fail($sformatf("element %0d of a clean store not written", first_bad));
+    if (!abort && ded_pct == 0 && pat != PAT_SPLIT && first_bad < n) fail($sformatf("element %0d of a clean store not written", first_bad));
+    if (expect_bad >= 0 && first_bad != expect_bad) begin
+      fail($sformatf("store over failing words ends at element %0d, expected %0d", first_bad,
+                     expect_bad));
+    end
     if (first_bad < n) begin
       // the window reports the fault and flushes
       flush = 1'b1;
@@ -399,6 +434,7 @@ module tb_bankq;
     push         = '0;
     push_ordered = '0;
     push_go      = 1'b0;
+    push_seal    = 1'b0;
     cycle        = 0;
     errors       = 0;
     sub_pct      = 50;
@@ -428,6 +464,24 @@ module tb_bankq;
       run_store(PAT_FEW_WORDS, 12, 1'b0, 0, 0, 1'b0, took);
     end
     if (late_aborts == 0) fail("no abort landed after the last push");
+
+    // failing words covered whole by consecutive elements that arrive one at a time, the read
+    // answered before or after the rest merge, and the seal with the last push or later; the
+    // word left partial faults at its first element
+    for (int unsigned gap = 0; gap < 5; gap++) begin
+      for (int delay = -1; delay < 4; delay += 2) begin
+        for (int unsigned partial = 0; partial < 2; partial++) begin
+          push_gap      = gap;
+          seal_delay    = delay;
+          split_partial = partial[0];
+          expect_bad    = partial[0] ? 4 : 8;
+          run_store(PAT_SPLIT, 8, 1'b0, 0, 0, 1'b0, took);
+        end
+      end
+    end
+    push_gap   = 0;
+    seal_delay = -1;
+    expect_bad = -1;
 
     // throughput with the subordinate port in every slot: partial words need a read and a
     // write slot, full words and consecutive pairs one
