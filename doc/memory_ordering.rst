@@ -357,9 +357,11 @@ graphs are acyclic, so this also shows that every run completes.
      - Commit point (no write before every earlier element has its outcome,
        ordered words in element order), no held word across the cut, fresh base
        under every written word, each element written at most once, a finished
-       store has written exactly the elements before its cut, deadlock
-     - 2,597,621
-     - 51 s on 2 threads
+       store has written exactly the elements before its cut, no word with a
+       failed read faults while the store's next element can still cover it,
+       deadlock
+     - 2,701,841
+     - 22 s on 1 thread
 
 Times are for the checker runs alone, measured on an 8-core machine shared with
 other builds (load average about 35), so they vary from run to run. ``make model``

@@ -24,7 +24,7 @@ type
   -- 0 is the initial value, 1..ELEMS an element's bytes, then subordinate writes
   value_t: 0..ELEMS+SUBS;
 
-  hstate_t: enum { H_READ, H_READY, H_DEAD };
+  hstate_t: enum { H_READ, H_READY, H_BAD, H_DEAD };
 
   elem_r: record
     bank: bank_t;
@@ -113,6 +113,21 @@ begin
   hcount[b] := hcount[b] - 1;
   undefine hold[b][hcount[b]];
   snoop[b].targets[hcount[b]] := false;
+end;
+
+function covered(b: bank_t; h: hidx_t): boolean;
+begin
+  for x: half_t do
+    if !hold[b][h].strb[x] then return false; endif;
+  end;
+  return true;
+end;
+
+procedure resolve(b: bank_t; h: hidx_t);
+begin
+  for i: elem_t do
+    if i >= hold[b][h].first & i <= hold[b][h].last then resolved[i] := true; endif;
+  end;
 end;
 
 procedure set_cut(e: ecount_t);
@@ -220,6 +235,11 @@ ruleset b: bank_t do
         endif;
       end;
       if hold[b][t].state = H_READY then resolved[e] := true; endif;
+      -- a word with a failed read is written whole once the store covers it
+      if hold[b][t].state = H_BAD & covered(b, t) then
+        hold[b][t].state := H_READY;
+        resolve(b, t);
+      endif;
     elsif match | hcount[b] = HOLD then
       go := false;
     else
@@ -262,12 +282,9 @@ ruleset b: bank_t do
     for h: hidx_t do
       if h < hcount[b] & hold[b][h].state = H_READ & h < f then f := h; endif;
     end;
-    if ded[b][hold[b][f].word] then
-      hold[b][f].state := H_DEAD;
-      set_cut(hold[b][f].last + 1);
-      for i: elem_t do
-        if i >= hold[b][f].first & i <= hold[b][f].last then dropped[i] := true; endif;
-      end;
+    if ded[b][hold[b][f].word] & !covered(b, f) then
+      -- the fault waits until no later element can merge into the word
+      hold[b][f].state := H_BAD;
     else
       hold[b][f].state := H_READY;
       for i: elem_t do
@@ -307,13 +324,47 @@ ruleset b: bank_t do
 
   rule "held word dropped"
     configured & hcount[b] > 0 &
-    (hold[b][0].state = H_DEAD | (hold[b][0].state = H_READY & cut_valid & hold[b][0].first >= cut))
+    (hold[b][0].state = H_DEAD |
+     ((hold[b][0].state = H_READY | hold[b][0].state = H_BAD) & cut_valid &
+      hold[b][0].first >= cut))
   ==>
   begin
     for i: elem_t do
       if i >= hold[b][0].first & i <= hold[b][0].last then dropped[i] := true; endif;
     end;
     pop(b);
+  end;
+
+  -- the oldest word without an outcome faults once sealed: a word follows it in the hold, the
+  -- next element went to another queue or cannot merge at its head, the word holds the last
+  -- element, or a cut lies after it
+  rule "failed word sealed"
+    configured & exists h: hidx_t do
+      h < hcount[b] & hold[b][h].state = H_BAD &
+      (forall g: hidx_t do g < h -> hold[b][g].state = H_READY endforall) &
+      !(cut_valid & hold[b][h].first >= cut) &
+      (h + 1 < hcount[b] | cut_valid | hold[b][h].last + 1 = ELEMS |
+       (pushed > hold[b][h].last + 1 &
+        !(qcount[b] > 0 & queue[b][0] = hold[b][h].last + 1 &
+          script[hold[b][h].last + 1].word = hold[b][h].word)))
+    endexists
+  ==>
+  var f: hidx_t; n: ecount_t;
+  begin
+    f := HOLD - 1;
+    for h: hidx_t do
+      if h < hcount[b] & hold[b][h].state = H_BAD & h < f then f := h; endif;
+    end;
+    -- the store's own next element never merges into a word that faults
+    n := hold[b][f].last + 1;
+    assert (f + 1 < hcount[b] | cut_valid | n = ELEMS |
+            script[n].bank != b | script[n].word != hold[b][f].word)
+      "failed word sealed while the next element can still cover it";
+    hold[b][f].state := H_DEAD;
+    set_cut(n);
+    for i: elem_t do
+      if i >= hold[b][f].first & i <= hold[b][f].last then dropped[i] := true; endif;
+    end;
   end;
 
   rule "subordinate write reaches the held bases"
