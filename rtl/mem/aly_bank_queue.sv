@@ -325,6 +325,7 @@ module aly_bank_queue
     logic      [$clog2(HOLD)-1:0]           hold_idx;
     logic      [      SEQ_W-1:0]            hold_next_seq;
     logic                                   hold_seal;
+    logic                                   hold_seal_r;
     logic                                   queue_store;
     logic      [      SEQ_W-1:0]            queue_store_seq;
     logic                                   merge;
@@ -407,7 +408,7 @@ module aly_bank_queue
         .o_merge_ok      (hold_merge_ok),
         .o_tail_idx      (hold_idx),
         .o_next_seq      (hold_next_seq),
-        .i_seal          (hold_seal),
+        .i_seal          (hold_seal_r),
         .i_alloc         (alloc),
         .i_alloc_merge   (merge),
         .i_alloc_forward (forward),
@@ -473,11 +474,21 @@ module aly_bank_queue
     // that word is numbered and is not the first store word of this queue, it is at the head and
     // does not merge, or the store unit has said that nothing joins the words numbered so far.
     // Every store word of this bank numbered before it has left the queue, so a queued word
-    // numbered next is the first store word here.
+    // numbered next is the first store word here. A seal stays true until the last word changes,
+    // and a new last word fails its read two cycles later at the earliest, so the seal is
+    // registered to keep the queue search off the answer path.
     assign hold_seal = (seal_valid_r && seal_seq_r == hold_next_seq) ||
         (earlier(hold_next_seq, push_seq_r) &&
          !(queue_store && queue_store_seq == hold_next_seq)) ||
         (head_store && seq_r[issue_idx] == hold_next_seq && !hold_merge_ok);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_flush) begin
+        hold_seal_r <= 1'b0;
+      end else begin
+        hold_seal_r <= hold_seal && !alloc;
+      end
+    end
 
     // dropped words leave through the response port once they are the oldest entry, in a
     // cycle the bank and the hold leave free
