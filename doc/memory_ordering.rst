@@ -154,6 +154,9 @@ into it:
   because the store's last element has left it, the store's last beat arrived after
   its elements had left, or an AXI element waits at its head.
 
+Such a fault is detected, for the report bound of the interface specification,
+in the cycle the sealed word faults, not in the cycle of its read.
+
 A held word with a failed read at or after a cut is dropped like any other word,
 so an error returned after the word was cut is never reported. A cut that lies
 after a word with a failed read, from a later word's fault in another bank, seals

@@ -153,6 +153,7 @@ module aly_store_hold
     end
     o_forward_ok = o_commit_valid && !(&head.strb) && head.word == i_head_word && !behind;
     o_merge_ok = count_r != '0 && tail.word == i_head_word && state_r[tail_idx] != ST_DEAD &&
+        tail.meta.iq == i_alloc_req.meta.iq &&
         tail.last + SEQ_W'(1) == i_head_seq && !i_cut_valid &&
         {1'b0, tail.meta.joined} + {1'b0, i_head_joined} < (JOIN_W + 1)'((1 << JOIN_W) - 1) &&
         !(count_r == COUNT_W'(1) && o_commit_valid);
