@@ -64,7 +64,8 @@ module aly_agu
   logic                           dead_r;
   logic           [    TAG_W-1:0] dead_tag_r;
 
-  // segment walk: the field ops of a chunk are gathered, then its segments go out word by word
+  // segment walk: a load walks under field 0 and its later field ops take their hold entries, a
+  // store sets the walk up at field 0 and sends it under its last field, once every field is in
   logic                           seg_walk;
   agu_slot_t      [AGU_SLOTS-1:0] seg_slot;
   logic                           seg_more;
@@ -72,6 +73,7 @@ module aly_agu
   logic                           seg_last;
 
   logic                           primed_r;
+  logic                           finish_r;
 
   logic                           s2_ready;
   logic                           route_busy;
@@ -178,7 +180,11 @@ module aly_agu
   logic                    op_dead;
   logic                    elem_op;
   logic                    seg_op;
-  logic                    seg_gather;
+  logic                    seg_store;
+  logic         [     2:0] walk_field;
+  logic                    seg_idle;
+  logic                    seg_emit;
+  logic                    seg_start;
   logic                    empty_op;
 
   assign op = cur.op;
@@ -204,8 +210,11 @@ module aly_agu
       (killing && op.tag == killing_tag);
   assign elem_op = !unit_class || elem_mode_r;
   assign seg_op = fields != '0;
-  assign seg_gather = seg_op && field_r != fields;
+  assign seg_store = op.unit == U_ST;
+  assign walk_field = seg_store ? fields : 3'd0;
   assign empty_op = !unit_class && op.elem_en == '0;
+  assign seg_idle = seg_op && (field_r != walk_field || empty_op);
+  assign seg_emit = seg_op && seg_walk && field_r == walk_field;
 
   // op after the current one, set up during the last beat of the op before it; it is still in
   // the capture register when the window issues just in time
@@ -320,7 +329,8 @@ module aly_agu
     beat.store      = op.unit == U_ST;
     beat.fof        = op.mem_mode == MM_FOF;
     beat.field      = field_r;
-    beat.chunk_end  = field_r == fields;
+    beat.seg_close  = seg_op && !seg_store && field_r == fields;
+    beat.seg_stop   = finish_r && field_r == fields;
     beat.op_first   = op.first;
     beat.op_last    = op.last;
     beat.unit       = !elem_op;
@@ -338,8 +348,9 @@ module aly_agu
       beat.beat_last = unit_last;
       beat.restart   = unit_restart;
       beat.slot      = unit_slot;
-    end else if (seg_walk) begin
+    end else if (seg_emit) begin
       beat.seg_word   = 1'b1;
+      beat.seg_span   = (first_beat_r && !seg_store) ? fields : 3'd0;
       beat.seg_more   = seg_more;
       beat.next_field = seg_next_field;
       beat.beat_last  = seg_last;
@@ -349,8 +360,8 @@ module aly_agu
       beat.beat_last = elem_last;
       beat.restart   = group_j_r;
       beat.slot      = elem_slot;
-      // the field ops of a segment access are gathered first, its words go out in the walk
-      if (seg_gather) begin
+      // field ops outside the walk take a hold entry or bring store data
+      if (seg_idle) begin
         for (int unsigned m = 0; m < AGU_SLOTS; m++) beat.slot[m].valid = 1'b0;
         beat.beat_last = 1'b1;
       end
@@ -374,12 +385,12 @@ module aly_agu
         PH_NEXT: begin
           if (op_dead) s1_emit = s2_ready;
           else if (op.first && !primed_r) s1_init = 1'b1;
-          else if (empty_op || seg_gather) s1_emit = s2_ready;
+          else if (empty_op || seg_idle || seg_emit) s1_emit = s2_ready;
           else if (!unit_class) s1_setup = 1'b1;
           else s1_emit = s2_ready;
         end
         PH_SETUP: begin
-          if (seg_gather) s1_emit = s2_ready;
+          if (seg_idle) s1_emit = s2_ready;
           else s1_setup = 1'b1;
         end
         PH_BEAT: s1_emit = s2_ready;
@@ -430,6 +441,7 @@ module aly_agu
       dead_r       <= 1'b0;
       dead_tag_r   <= '0;
       primed_r     <= 1'b0;
+      finish_r     <= 1'b0;
     end else if (redirect_replay) begin
       phase_r      <= PH_SETUP;
       elem_mode_r  <= 1'b1;
@@ -448,11 +460,19 @@ module aly_agu
       dead_r       <= !o_beat.op_last;
       dead_tag_r   <= o_beat.tag;
       primed_r     <= 1'b0;
+      // The later fields of a load whose walk faulted still take their entries, because the
+      // fields below the fault are written from them. The last one ends the instruction.
+      if (o_beat.seg_word && !o_beat.store) begin
+        dead_r   <= 1'b0;
+        finish_r <= 1'b1;
+        field_r  <= 3'd1;
+      end
     end else begin
       if (op_avail && op.first) dead_r <= 1'b0;
       if (s1_init) begin
-        field_r <= '0;
-        phase_r <= unit_class ? PH_BEAT : PH_SETUP;
+        field_r  <= '0;
+        phase_r  <= unit_class ? PH_BEAT : PH_SETUP;
+        finish_r <= 1'b0;
       end
       if (s1_setup) begin
         phase_r   <= PH_BEAT;
@@ -473,8 +493,18 @@ module aly_agu
           primed_r     <= 1'b0;
           if (op_dead) begin
             if (op.last) dead_r <= 1'b0;
+            if (finish_r) begin
+              finish_r   <= 1'b0;
+              dead_r     <= !op.last;
+              dead_tag_r <= op.tag;
+            end
           end else if (field_r == fields) begin
             field_r <= '0;
+            if (finish_r) begin
+              finish_r   <= 1'b0;
+              dead_r     <= !op.last;
+              dead_tag_r <= op.tag;
+            end
           end else begin
             field_r <= field_r + 3'd1;
           end
@@ -488,6 +518,7 @@ module aly_agu
       if (prime) begin
         field_r  <= '0;
         primed_r <= 1'b1;
+        finish_r <= 1'b0;
       end
     end
   end
@@ -551,11 +582,16 @@ module aly_agu
     end
   end
 
+  // a load starts its walk at the set-up of field 0 and a store as field 0 goes out; both read
+  // the index from the queue, because the index register is written in that cycle
+  assign seg_start = seg_op && !empty_op && field_r == '0 &&
+      (seg_store ? s1_emit && !op_dead : s1_setup);
+
   aly_agu_seg u_seg (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_flush        (i_flush),
-      .i_clear        (redirect_replay || redirect_fault),
+      .i_clear        (redirect_replay || redirect_fault || s1_init || (prime && !seg_start)),
       .i_elem_en      (op.elem_en),
       .i_indexed      (indexed),
       .i_size_log     (size_log),
@@ -565,7 +601,7 @@ module aly_agu
       .i_seg_bytes    (seg_bytes),
       .i_elem_base    (elem_base),
       .i_part_elems   (part_elems),
-      .i_index        (index_hold_r),
+      .i_index        (field_r == '0 ? cur_index : index_hold_r),
       .i_base         (base_r),
       .i_stride       (stride_r),
       .i_chunk_addr   (op_addr),
@@ -573,9 +609,9 @@ module aly_agu
       .i_capture      (capture && seg_op && op.unit == U_ST),
       .i_capture_field(field_r),
       .i_capture_data (op_data),
-      .i_start        (s1_setup && seg_op && field_r == fields),
-      .i_step         (s1_emit && !op_end && seg_walk),
-      .i_end          (op_end),
+      .i_start        (seg_start),
+      .i_step         (s1_emit && !op_end && seg_emit),
+      .i_end          (op_end && (op_dead || seg_emit)),
       .o_walk         (seg_walk),
       .o_slot         (seg_slot),
       .o_more         (seg_more),
@@ -608,7 +644,7 @@ module aly_agu
         index_base_r <= index_base_next;
         index_end_r  <= index_end_next;
       end
-      if (s1_emit && !op_dead && !op_end && elem_op && !seg_walk) begin
+      if (s1_emit && !op_dead && !op_end && elem_op && !seg_emit) begin
         group_addr_r <= step_addr;
         group_end_r  <= step_end;
       end
@@ -667,6 +703,12 @@ module aly_agu
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     s1_emit && phase_r == PH_BEAT && elem_op && !indexed && !seg_op && !op_dead |->
       elem_last == (group_mask_r[7:1] == '0));
+  finish_own_fields_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    finish_r && op_avail && !op_dead |-> op.tag == dead_tag_r && !op.first && field_r != '0);
+  load_walk_field0_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    s1_emit && seg_emit && !seg_store |-> field_r == '0);
   ready_in_reset_a :
   assert property (@(posedge i_clk) !i_rst_n |=> !op_valid_r);
   kill_oldest_a :

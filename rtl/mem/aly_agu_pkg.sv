@@ -112,8 +112,10 @@ package aly_agu_pkg;
     logic                      store;
     logic                      fof;
     logic [2:0]                field;
-    logic                      chunk_end;   // last field of its segments
     logic                      seg_word;    // words of one segment with its fields merged
+    logic [2:0]                seg_span;    // hold entries a load's walk reserves past field 0
+    logic                      seg_close;   // last field op of a segment load's chunk
+    logic                      seg_stop;    // ends a segment load whose walk faulted
     logic                      seg_more;    // the segment goes on in the next beat
     logic [2:0]                next_field;
     logic                      op_first;

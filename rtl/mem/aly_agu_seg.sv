@@ -95,8 +95,11 @@ module aly_agu_seg
     logic [8*SEG_WORDS+7:0][ 7:0] placed;
     logic [8*SEG_WORDS-1:0]       bytes;
     logic [8*SEG_WORDS+7:0]       strobes;
+    // the last field's data is taken as it arrives, the walk goes out in that cycle
     for (int unsigned f = 0; f < SEG_FIELDS; f++) begin
-      value[f] = 64'(buf_r[f] >> (8 * spread_pos(seg_j_r, i_wide_log, i_size_log)));
+      logic [EG_W-1:0] data;
+      data     = (i_capture && i_capture_field == 3'(f)) ? i_capture_data : buf_r[f];
+      value[f] = 64'(data >> (8 * spread_pos(seg_j_r, i_wide_log, i_size_log)));
     end
     image = '0;
     for (int unsigned f = 0; f < SEG_FIELDS; f++) begin

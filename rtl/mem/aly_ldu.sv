@@ -24,9 +24,9 @@ module aly_ldu
     input  logic     [        VL_W-1:0] i_hold_bit0_elem,
     input  logic     [        VL_W-1:0] i_hold_op_elem,
     input  logic     [             2:0] i_hold_field,
-    input  logic                        i_hold_chunk_end,
+    input  logic     [             2:0] i_hold_span,
     input  logic     [    IQ_IDX_W-1:0] i_hold_iq,
-    output logic                        o_hold_full,
+    output logic                        o_hold_fit,
     output logic     [  HOLD_IDX_W-1:0] o_hold_tail,
     input  logic                        i_hold_add,
     input  logic     [  HOLD_IDX_W-1:0] i_hold_add_idx,
@@ -34,6 +34,8 @@ module aly_ldu
     input  logic                        i_hold_close,
     input  logic     [  HOLD_IDX_W-1:0] i_hold_close_idx,
     input  logic                        i_hold_close_last,
+    input  logic                        i_hold_seal,
+    input  logic     [  HOLD_IDX_W-1:0] i_hold_seal_idx,
     output logic                        o_hold_done,
     output logic     [    IQ_IDX_W-1:0] o_hold_done_iq,
 
@@ -83,7 +85,6 @@ module aly_ldu
   typedef struct packed {
     logic                    closed;
     logic                    last;
-    logic                    chunk_end;
     logic [CNT_W-1:0]        pending;
     logic [TAG_W-1:0]        tag;
     vrf_dst_t                dst;
@@ -222,7 +223,11 @@ module aly_ldu
   logic  [HOLD_DEPTH-1:0][CNT_W-1:0] returned;
   logic  [HOLD_DEPTH-1:0][ EG_W-1:0] merged;
 
-  assign o_hold_full = (hold_tail_r - hold_head_r) == HPTR_W'(HOLD_DEPTH);
+  // a segment load's walk needs the entries of its later fields free as well
+  logic hold_full;
+
+  assign hold_full  = (hold_tail_r - hold_head_r) == HPTR_W'(HOLD_DEPTH);
+  assign o_hold_fit = (hold_tail_r - hold_head_r) + HPTR_W'(i_hold_span) < HPTR_W'(HOLD_DEPTH);
   assign o_hold_tail = hold_tail_r[HOLD_IDX_W-1:0];
 
   // each returned word is shifted into place once, then merged under its byte mask
@@ -245,7 +250,9 @@ module aly_ldu
     end
   end
 
-  // a segment word feeds the entries of every field it holds, at the same element
+  // A segment word feeds the entries of every field it holds, at the same element. Those entries
+  // can still be free when it returns, but never another instruction's: the word of an aborted
+  // load is kept out of an entry that a younger load has taken since.
   logic [HOLD_DEPTH-1:0][RSP_PORTS-1:0]       seg_hit;
   logic [HOLD_DEPTH-1:0][RSP_PORTS-1:0][63:0] seg_field;
 
@@ -255,7 +262,8 @@ module aly_ldu
         logic [HOLD_IDX_W-1:0] d;
         d = HOLD_IDX_W'(h) - rsp_r[p].meta.hold;
         seg_hit[h][p] = rsp_r[p].valid && rsp_r[p].meta.seg &&
-            d >= HOLD_IDX_W'(rsp_r[p].meta.field) && d <= HOLD_IDX_W'(rsp_r[p].meta.field_last);
+            d >= HOLD_IDX_W'(rsp_r[p].meta.field) && d <= HOLD_IDX_W'(rsp_r[p].meta.field_last) &&
+            (!hold_valid_r[h] || hold_r[h].iq == rsp_r[p].meta.iq);
         for (int unsigned i = 0; i < 8; i++) begin
           case (hold_r[h].eew)
             SEW8:    seg_field[h][p][8*i+:8] = turned[p][8*(h%8)+:8];
@@ -313,22 +321,12 @@ module aly_ldu
   assign head_fault_elem  = i_iq_fault[head.iq].elem;
   assign head_fault_field = i_iq_fault[head.iq].field;
 
-  // the fields of a group of segments are written together once all their words have returned,
-  // which the entry of the first field counts, because a fault stops the fields at its segment
-  always_comb begin
-    logic found;
-    chunk_ready = 1'b1;
-    found       = 1'b0;
-    for (int unsigned j = 0; j < HOLD_DEPTH; j++) begin
-      logic [HOLD_IDX_W-1:0] h;
-      h = hold_head_r[HOLD_IDX_W-1:0] + HOLD_IDX_W'(j);
-      if (!found) begin
-        chunk_ready = chunk_ready && hold_valid_r[h] && hold_r[h].closed && hold_r[h].pending == '0;
-        found = hold_r[h].chunk_end;
-      end
-    end
-    chunk_ready = chunk_ready && found;
-  end
+  // The entry of a segment group's first field counts every word of the group and is closed by
+  // the group's last field op, so once it has been written the group's words are all back, any
+  // fault among them is recorded and every field has its entry. The later fields then go as
+  // soon as their entries are closed.
+  assign chunk_ready = hold_valid_r[hold_head_r[HOLD_IDX_W-1:0]] && head.closed &&
+      head.pending == '0;
 
   // A load that traps is done at its first skipped EG, because every later EG of it is skipped
   // too, and one skip a cycle through a second group would take the fault report past its bound.
@@ -383,6 +381,12 @@ module aly_ldu
 
   always_ff @(posedge i_clk) begin
     hold_data_r <= merged;
+    // the entries a segment walk reserves take its width now, their words can come first
+    for (int unsigned f = 1; f < 8; f++) begin
+      if (i_hold_alloc && 3'(f) <= i_hold_span) begin
+        hold_r[hold_tail_r[HOLD_IDX_W-1:0]+HOLD_IDX_W'(f)].eew <= i_hold_eew;
+      end
+    end
     if (i_hold_alloc) begin
       hold_r[hold_tail_r[HOLD_IDX_W-1:0]].tag       <= i_hold_tag;
       hold_r[hold_tail_r[HOLD_IDX_W-1:0]].dst       <= i_hold_dst;
@@ -397,16 +401,13 @@ module aly_ldu
       logic [CNT_W-1:0] pending;
       logic             closed;
       logic             last;
-      logic             chunk_end;
-      pending   = hold_r[h].pending;
-      closed    = hold_r[h].closed;
-      last      = hold_r[h].last;
-      chunk_end = hold_r[h].chunk_end;
+      pending = hold_r[h].pending;
+      closed  = hold_r[h].closed;
+      last    = hold_r[h].last;
       if (i_hold_alloc && hold_tail_r[HOLD_IDX_W-1:0] == HOLD_IDX_W'(h)) begin
-        pending   = '0;
-        closed    = 1'b0;
-        last      = 1'b0;
-        chunk_end = i_hold_chunk_end;
+        pending = '0;
+        closed  = 1'b0;
+        last    = 1'b0;
       end
       if (i_hold_add && i_hold_add_idx == HOLD_IDX_W'(h)) begin
         pending = pending + CNT_W'(i_hold_add_count);
@@ -415,15 +416,16 @@ module aly_ldu
         closed = 1'b1;
         last   = i_hold_close_last;
       end
+      if (i_hold_seal && i_hold_seal_idx == HOLD_IDX_W'(h)) closed = 1'b1;
+      // a segment group cut by the abort has its field 0 entry still open
+      if (i_abort_close && hold_valid_r[h] && hold_r[h].iq == i_abort_iq) closed = 1'b1;
       if (i_abort_close && abort_open && i_abort_hold == HOLD_IDX_W'(h)) begin
-        closed    = 1'b1;
-        last      = 1'b1;
-        chunk_end = 1'b1;
+        closed = 1'b1;
+        last   = 1'b1;
       end
-      hold_r[h].pending   <= pending - returned[h];
-      hold_r[h].closed    <= closed;
-      hold_r[h].last      <= last;
-      hold_r[h].chunk_end <= chunk_end;
+      hold_r[h].pending <= pending - returned[h];
+      hold_r[h].closed  <= closed;
+      hold_r[h].last    <= last;
     end
   end
 
@@ -447,8 +449,19 @@ module aly_ldu
   merge_disjoint_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) merge_overlap == '0);
   hold_overflow_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_hold_alloc |-> !hold_full);
+  seal_open_group_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_hold_alloc |-> !o_hold_full);
+    i_hold_seal |-> hold_valid_r[i_hold_seal_idx] && !hold_r[i_hold_seal_idx].closed);
+  hold_reserved_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_hold_alloc |-> o_hold_fit);
+  for (genvar h = 0; h < HOLD_DEPTH; h++) begin : g_seg_owner_a
+    for (genvar p = 0; p < RSP_PORTS; p++) begin : g_port
+      seg_owner_a :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+        seg_hit[h][p] && hold_valid_r[h] |-> hold_r[h].iq == rsp_r[p].meta.iq);
+    end
+  end
   hold_credit_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_hold_add |-> hold_valid_r[i_hold_add_idx] || (i_hold_alloc && i_hold_add_idx == o_hold_tail));

@@ -140,7 +140,7 @@ module aly_lsu
   logic       [  WINDOW-1:0]   tag_ordered;
 
   // hold buffer handles
-  logic                        hold_full;
+  logic                        hold_fit;
   logic       [HOLD_IDX_W-1:0] hold_tail;
   logic       [HOLD_IDX_W-1:0] beat_hold;
   logic       [HOLD_IDX_W-1:0] cur_hold;
@@ -235,13 +235,14 @@ module aly_lsu
     if (beat.store) begin
       accept = accept && ($clog2(SDQ_DEPTH + 1))'(go_count) <= sdq_free;
     end else begin
-      accept = accept && (!beat.beat_first || !hold_full) && ld_ok && !overlap &&
+      accept = accept && (!beat.beat_first || hold_fit) && ld_ok && !overlap &&
           ($clog2(ALQ_DEPTH + 1))'(axi_count) <= alq_free;
     end
   end
 
   assign fire       = take && accept;
-  assign stop       = check.fault;
+  // a segment load whose walk faults ends at its last field op, which still takes its entry
+  assign stop       = (check.fault && !seg_load) || beat.seg_stop;
   assign hold_alloc = fire && !beat.store && beat.beat_first;
 
   // loads
@@ -284,16 +285,18 @@ module aly_lsu
       .i_hold_bit0_elem (beat.bit0_elem),
       .i_hold_op_elem   (beat.op_elem),
       .i_hold_field     (beat.field),
-      .i_hold_chunk_end (beat.chunk_end || beat.op_last),
+      .i_hold_span      (beat.seg_span),
       .i_hold_iq        (beat_iq),
-      .o_hold_full      (hold_full),
+      .o_hold_fit       (hold_fit),
       .o_hold_tail      (hold_tail),
       .i_hold_add       (fire && !beat.store),
       .i_hold_add_idx   (seg_load ? seg_hold : beat_hold),
       .i_hold_add_count (go_count),
-      .i_hold_close     (fire && !beat.store && (beat.beat_last || stop)),
+      .i_hold_close     (fire && !beat.store && !seg_load && (beat.beat_last || stop)),
       .i_hold_close_idx (beat_hold),
       .i_hold_close_last(beat.op_last || stop),
+      .i_hold_seal      (fire && beat.seg_close),
+      .i_hold_seal_idx  (beat_hold - beat.field),
       .o_hold_done      (hold_done),
       .o_hold_done_iq   (hold_done_iq),
       .i_abort          (abort_go),
@@ -305,7 +308,7 @@ module aly_lsu
       .i_alq_push       (fire && !beat.store ? check.go_axi : '0),
       .i_alq_tag        (beat.tag),
       .i_alq_meta       (slot_meta),
-      .i_alq_end        (fire && (run_break || (beat.beat_last && beat.op_last) || stop)),
+      .i_alq_end        (fire && (run_break || (beat.beat_last && beat.op_last) || check.fault)),
       .o_alq_free       (alq_free),
       .o_ar_valid       (o_ar_valid),
       .i_ar_ready       (i_ar_ready),

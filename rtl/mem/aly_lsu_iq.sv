@@ -115,6 +115,22 @@ module aly_lsu_iq
     end
   end
 
+  // A segment load's cursor moves to the end of a chunk's walk only when the chunk's last field op
+  // has taken its hold entry, because the fields above 0 are written from those entries. An abort
+  // in between faults at the chunk, and the resume reads it again.
+  logic            seg_walk;
+  logic [VL_W-1:0] walk_end_r;
+
+  assign seg_walk = i_beat.seg_word && !i_beat.store;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      walk_end_r <= '0;
+    end else if (i_fire && seg_walk && beat_any) begin
+      walk_end_r <= beat_end;
+    end
+  end
+
   // The store unit's finished counts are registered before they are taken off the outstanding
   // count, because its sum of bank answers does not fit the cycle in front of the subtraction. A
   // store is drained when the two registers are equal, in the cycle it was before.
@@ -251,9 +267,13 @@ module aly_lsu_iq
       if (i_fire && o_beat_iq == IQ_IDX_W'(i)) begin
         if (i_go_axi != '0) next.axi = 1'b1;
         if ((i_beat.op_last && i_beat.beat_last) || i_stop) next.agu_done = 1'b1;
-        if (beat_any) begin
+        if (beat_any && !seg_walk) begin
           next.cursor       = beat_end;
           next.cursor_field = beat_end_field;
+        end
+        if (i_beat.seg_close) begin
+          next.cursor       = walk_end_r;
+          next.cursor_field = '0;
         end
       end
       if (i_abort_go && o_head_idx == IQ_IDX_W'(i)) begin
