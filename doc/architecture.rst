@@ -316,20 +316,28 @@ register write. A single-bit error is corrected and counted. A double-bit error
 becomes an access fault on that element.
 
 Segment accesses go by segment. The window sends one op per field for each group
-of segments, and the address generator collects the field ops of a group before it
-walks the group segment by segment. Each beat carries the words of one segment, up
-to four, so a segment requests once per 64-bit word that it touches and uses each
-bank at most once. A store merges the fields of a segment into each word before the
-write. A load word counts on the hold-buffer entry of the group's first field, and
-the load unit writes each field of the word into the entry of that field, so the
-group's fields are written back one register group after another once all its words
-have returned. The hold buffer has 16 entries, one per field op, so a group of up
-to eight fields and the group after it fit together, and the next group's field ops
-and walk run while the words of the group before it return and its fields are
-written. A word below EEW 64 is
-checked per 4-byte half, which no PMP boundary splits, so a fault is found at the
-first field of the failing half. A fault stops the access at that field. The fields
-before it in the same segment are performed, and vstart is the segment index. On AXI
+of segments, and the address generator walks the group segment by segment. Each
+beat carries the words of one segment, up to four, so a segment requests once per
+64-bit word that it touches and uses each bank at most once. A load walks the group
+under its field-0 op, which brings the indices, and each later field op only takes
+the hold-buffer entry of its field. The first beat of the walk is accepted only
+when the entries of every field of the group are free. A load word counts on the
+entry of field 0, and the load unit writes each field of the word into the entry of
+that field, which can happen before the field's op has taken the entry. Field 0 is
+written back once every word of the group has returned and the group's last field
+op has taken its entry, so that a watchdog abort never meets a group whose field 0
+is written while a later field has no entry. Each later field follows as soon as its
+op has taken its entry, in field order. A store sets its walk up at
+field 0, collects the data of each field from its op, and sends the walk under its
+last field op in the cycle that op arrives, merging the fields of a segment into
+each word before the write. The hold buffer has 16 entries, one per field op, so a
+group of up to eight fields and the group after it fit together. A word below EEW
+64 is checked per 4-byte half, which no PMP boundary splits, so a fault is found at
+the first field of the failing half. A fault stops the access at that field. The
+fields before it in the same segment are performed, and vstart is the segment
+index. When the walk of a load faults, the later field ops of its group still take
+their entries, because the fields below the fault are written from them, and the
+last of them ends the access. On AXI
 a load word is read as the smallest aligned transfer that holds its bytes, which can
 include bytes of the word outside the segment.
 

@@ -16,10 +16,14 @@ Normal operation
 
 Loads. A TCM load element takes a slot in the hold buffer when it passes the
 address generator and only then enters its bank queue, so a granted read always
-finds space for its data. An element whose word is held by an older store in the
-store data queue waits in the address generator until that store element has
-entered its bank queue. The bank may serve a load ahead of older queue entries for
-other words, never ahead of an older entry for the same word. Load data waits in
+finds space for its data. A segment load takes the slots of every field of a group
+at the first beat of its walk, because each word feeds the slots of the fields it
+holds, possibly before those fields' ops have taken them. A word of an aborted load
+never merges into a slot that a younger load has taken since. An element whose
+word is held by an older store in the store data queue waits in the address
+generator until that store element has entered its bank queue. The bank may serve
+a load ahead of older queue entries for other words, never ahead of an older entry
+for the same word. Load data waits in
 the hold buffer and is written to the register file in element order, only when
 no older memory instruction is unchecked. The slot is freed by that write.
 
@@ -162,8 +166,10 @@ written, and every word from the cut on is dropped as above, together with the
 elements still in the address generator and the store data queue. The address
 generator drops every op of the aborted instruction that waits in it at the abort or
 reaches it later, until the instruction retires or is flushed, so a later instruction
-on the same window tag loses none of its own. Granted reads
-finish, and AXI transactions still open are abandoned as for a timeout. The
+on the same window tag loses none of its own. An aborted segment load faults at the
+first element after the last group whose field ops have all taken their slots, so a
+group that was walked but has fields without a slot is read again on the resume.
+Granted reads finish, and AXI transactions still open are abandoned as for a timeout. The
 instruction faults at the first element not performed. If no element is left, it
 completes without an exception, but only after the freeze has passed and the cut has
 ended, so the cut never meets a word of a later store. The abort is counted and
