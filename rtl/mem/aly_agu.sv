@@ -493,20 +493,16 @@ module aly_agu
           primed_r     <= 1'b0;
           if (op_dead) begin
             if (op.last) dead_r <= 1'b0;
-            if (finish_r) begin
-              finish_r   <= 1'b0;
-              dead_r     <= !op.last;
-              dead_tag_r <= op.tag;
-            end
           end else if (field_r == fields) begin
             field_r <= '0;
-            if (finish_r) begin
-              finish_r   <= 1'b0;
-              dead_r     <= !op.last;
-              dead_tag_r <= op.tag;
-            end
           end else begin
             field_r <= field_r + 3'd1;
+          end
+          // the ops after a faulted walk's fields are dead, also when a kill ended the run early
+          if (finish_r && (op_dead || field_r == fields)) begin
+            finish_r   <= 1'b0;
+            dead_r     <= !op.last;
+            dead_tag_r <= op.tag;
           end
         end else begin
           phase_r      <= PH_BEAT;
