@@ -459,6 +459,16 @@ cycles later. A partial word (vsuxei32.v at SEW 32) spends one more cycle on the
 of its read-modify-write and one on the write, and retires after 21 cycles, as does
 an ordered scatter at SEW 8.
 
+A one-segment gather of eight fields (vluxseg8ei64.v at SEW 16, vl = 1, n = 8)
+retires 30 cycles after its issue, against a budget of 30 (``make test-bound``). Its
+field-0 op is set up in cycle 8 and sends the walk beat with both words of the
+segment in cycle 9, the words return from their banks in cycle 14, and the field
+ops 1 to 7 leave stage 1 in cycles 10 to 16. The last of them reaches stage 3 in
+cycle 18 and closes the group, so the eight fields are written on write port 1 in
+cycles 19 to 26 and the instruction retires in cycle 29. The matching scatter of four fields
+(vsuxseg4ei64.v) retires after 21 cycles, because its walk goes out in the cycle
+its last field op reaches stage 1.
+
 Traps and flush
 ---------------
 
