@@ -658,18 +658,74 @@
 
   // watchdog aborts of segment loads on slow banks: the fields written form a prefix in
   // (segment, field) order that ends inside the reported segment, and the resume loads the rest
+  task automatic seg_load_abort(insn_c x, int unsigned budget, string name);
+    insn_c       y;
+    int unsigned waited;
+    int unsigned stop_field;
+    ctrl.wdog_budget = budget;
+    x.wdog = 1'b1;
+    x.tag = next_tag;
+    next_tag = (next_tag + 1) % WINDOW;
+    make_ops(x);
+    @(posedge clk);
+    inflight.push_back(x);
+    foreach (x.ops[j]) begin
+      op_queue.push_back(x.ops[j]);
+      op_owner.push_back(x);
+    end
+    waited = 0;
+    while ((inflight.size() != 0 || op_queue.size() != 0 || flush_wait != 0 || flush) &&
+           waited < BATCH_TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (8) @(posedge clk);
+    ctrl.wdog_budget = WDOG_BUDGET_RESET;
+    if (!x.seen_done) begin
+      fail($sformatf("%s: never completed", name));
+      inflight.delete();
+      op_queue.delete();
+      op_owner.delete();
+      reset_dut(3);
+      sync_models();
+      return;
+    end
+
+    // the fields written in the reported segment
+    stop_field = 0;
+    if (x.got_fault) begin
+      while (stop_field <= x.nf && field_loaded(x, x.got_elem, stop_field)) stop_field++;
+      if (verbose) begin
+        $display("  %s: abort at segment %0d after field %0d", name, x.got_elem, stop_field);
+      end
+    end
+    y = clone(x);
+    y.wdog = 1'b0;
+    if (x.got_fault) y.vl = x.got_elem;
+    ref_run(y);
+    if (x.got_fault && (x.vm || v0_bit(x.got_elem))) begin
+      for (int unsigned f = 0; f < stop_field; f++) ref_field(x, x.got_elem, f);
+    end
+    compare(name);
+
+    // resume from the reported segment
+    if (x.got_fault) begin
+      y = clone(x);
+      y.wdog = 1'b0;
+      y.vstart = x.got_elem;
+      batch.push_back(y);
+      run_batch({name, " resumed"});
+    end
+  endtask
+
   task automatic test_seg_load_watchdog();
     gnt_pct       = 100;
     issue_pct     = 100;
     tcm_slot_mode = 1'b1;
     for (int unsigned n = 0; n < 18; n++) begin
       insn_c       x;
-      insn_c       y;
       mem_mode_e   mode;
       int unsigned eew;
-      int unsigned waited;
-      int unsigned stop_field;
-      string       name;
       // fresh destinations, so a field left unwritten never matches memory by accident
       randomize_regs();
       mode = n % 3 == 0 ? MM_UNIT : (n % 3 == 1 ? MM_STRIDE : MM_IDX_UNORD);
@@ -681,62 +737,21 @@
         bank0_index(x);
       end
       x.vm = n % 4 != 3;
-      name = $sformatf("segment load watchdog %0d", n);
       tcm_ready_pct = $urandom_range(20, 90);
-      ctrl.wdog_budget = $urandom_range(4, 50);
-      x.wdog = 1'b1;
-      x.tag = next_tag;
-      next_tag = (next_tag + 1) % WINDOW;
-      make_ops(x);
-      @(posedge clk);
-      inflight.push_back(x);
-      foreach (x.ops[j]) begin
-        op_queue.push_back(x.ops[j]);
-        op_owner.push_back(x);
-      end
-      waited = 0;
-      while ((inflight.size() != 0 || op_queue.size() != 0 || flush_wait != 0 || flush) &&
-             waited < BATCH_TIMEOUT) begin
-        @(posedge clk);
-        waited++;
-      end
-      repeat (8) @(posedge clk);
-      ctrl.wdog_budget = WDOG_BUDGET_RESET;
-      if (!x.seen_done) begin
-        fail($sformatf("%s: never completed", name));
-        inflight.delete();
-        op_queue.delete();
-        op_owner.delete();
-        reset_dut(3);
-        sync_models();
-        continue;
-      end
+      seg_load_abort(x, $urandom_range(4, 50), $sformatf("segment load watchdog %0d", n));
+    end
 
-      // the fields written in the reported segment
-      stop_field = 0;
-      if (x.got_fault) begin
-        while (stop_field <= x.nf && field_loaded(x, x.got_elem, stop_field)) stop_field++;
-        if (verbose) begin
-          $display("  %s: abort at segment %0d after field %0d", name, x.got_elem, stop_field);
-        end
-      end
-      y = clone(x);
-      y.wdog = 1'b0;
-      if (x.got_fault) y.vl = x.got_elem;
-      ref_run(y);
-      if (x.got_fault && (x.vm || v0_bit(x.got_elem))) begin
-        for (int unsigned f = 0; f < stop_field; f++) ref_field(x, x.got_elem, f);
-      end
-      compare(name);
-
-      // resume from the reported segment
-      if (x.got_fault) begin
-        y = clone(x);
-        y.wdog = 1'b0;
-        y.vstart = x.got_elem;
-        batch.push_back(y);
-        run_batch({name, " resumed"});
-      end
+    // every budget over an eight-field load of two groups, so the abort meets each group
+    // before, in and after its walk and between its walk and its last field op
+    tcm_ready_pct = 100;
+    for (int unsigned budget = 4; budget <= 40; budget++) begin
+      insn_c x;
+      randomize_regs();
+      x      = seg_insn(1'b0, MM_IDX_UNORD, 3, 8, 0);
+      x.ieew = 3;
+      x.vl   = 8;
+      bank0_index(x);
+      seg_load_abort(x, budget, $sformatf("two-group segment load watchdog, budget %0d", budget));
     end
     tcm_slot_mode = 1'b0;
     tcm_ready_pct = 80;
