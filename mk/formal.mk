@@ -1,13 +1,13 @@
 # proofs of the bank arbiter, the AXI manager, the window and the store release, and the
 # window environment reaching its cover points
 
-FORMAL_PROOFS ?= axi/bmc bank/bmc store/bmc window/bmc window/cover
+FORMAL_PROOFS ?= axi/bmc bank/prove bank/order bank/bound bank/bmc store/prove store/bmc window/bmc window/cover
 FORMAL_SECONDS ?= 1800
 FORMAL_JOBS ?= 4
 
-# unbounded proofs of the bank queues at the harness's reduced size with a subordinate slot every
-# second cycle, outside CI; each property is decided on its own and the undecided ones are listed
-FORMAL_PROVE_PROOFS ?= bank/order bank/bound
+# unbounded proofs of the bank queues and the store release at the harness's reduced size, outside
+# CI; the sequence properties go to pdr one by one, and each one left undecided is listed
+FORMAL_PROVE_PROOFS ?= bank/prove bank/order store/prove bank/seq
 FORMAL_PROVE_SECONDS ?= 3600
 
 .PHONY: formal formal-prove formal-bank formal-axi formal-window
@@ -19,7 +19,7 @@ formal-prove:
 	FORMAL_SECONDS=$(FORMAL_PROVE_SECONDS) FORMAL_JOBS=$(FORMAL_JOBS) dv/formal/run.sh $(FORMAL_PROVE_PROOFS)
 
 formal-bank:
-	FORMAL_SECONDS=$(FORMAL_SECONDS) dv/formal/run.sh bank/bmc
+	FORMAL_SECONDS=$(FORMAL_SECONDS) dv/formal/run.sh bank/prove bank/order bank/bound bank/bmc
 
 formal-axi:
 	FORMAL_SECONDS=$(FORMAL_SECONDS) dv/formal/run.sh axi/bmc

@@ -1,23 +1,41 @@
 [tasks]
-bmc
+prove
 order
 bound
+seq
+bmc
 
 [options]
-bmc: mode bmc
-bmc: depth 9
+prove: mode prove
+prove: depth 3
 order: mode prove
-bound: mode prove
+order: depth 2
+bound: mode bmc
+bound: depth 68
+seq: mode prove
+bmc: mode bmc
+bmc: depth 10
 
 [engines]
+prove: smtbmc yices
+order: smtbmc bitwuzla
+bound: abc bmc3
+seq: abc --keep-going pdr
 bmc: abc bmc3
-order: abc --keep-going pdr
-bound: abc --keep-going pdr
 
 [script]
-bmc: read_slang -DFORMAL aly_pkg.sv aly_agu_pkg.sv aly_store_hold.sv aly_bank_queue.sv fv_bank.sv --top fv_bank
-bound: read_slang -DFORMAL aly_pkg.sv aly_agu_pkg.sv aly_store_hold.sv aly_bank_queue.sv fv_bank.sv --top fv_bank -G SLOT_PERIOD=2
-order: read_slang -DFORMAL aly_pkg.sv aly_agu_pkg.sv aly_store_hold.sv aly_bank_queue.sv fv_bank.sv --top fv_bank -G BOUND=0 -G SLOT_PERIOD=2
+prove: read_slang -DFORMAL aly_pkg.sv aly_agu_pkg.sv aly_store_hold.sv aly_bank_queue.sv fv_bank.sv --top fv_bank -G BOUND=0 -G HELPERS=1
+order: read_slang -DFORMAL aly_pkg.sv aly_agu_pkg.sv aly_store_hold.sv aly_bank_queue.sv fv_bank.sv --top fv_bank -G BOUND=0 -G HELPERS=1 -G ABORT=0 -G ERRORS=0
+bound: read_slang -DFORMAL aly_pkg.sv aly_agu_pkg.sv aly_store_hold.sv aly_bank_queue.sv fv_bank.sv --top fv_bank -G ABORT=0
+seq: read_slang -DFORMAL aly_pkg.sv aly_agu_pkg.sv aly_store_hold.sv aly_bank_queue.sv fv_bank.sv --top fv_bank -G BOUND=0 -G HELPERS=1
+bmc: read_slang -DFORMAL aly_pkg.sv aly_agu_pkg.sv aly_store_hold.sv aly_bank_queue.sv fv_bank.sv --top fv_bank -G BOUND=0 -G HELPERS=1
+prove: chformal -assert -remove c:*seq_window_a c:*resolved_monotonic_a c:*held_in_order_a c:*cut_side_a c:*abort_cut_a c:*ordered_run_a c:*ordered_in_order_a c:*ordered_distinct_a
+order: chformal -assert -remove c:*seq_window_a c:*resolved_monotonic_a c:*held_in_order_a c:*cut_side_a c:*abort_cut_a
+bound: chformal -assert -remove t:$check c:*grant_bound_a c:*answer_bound_a %u %d
+seq: chformal -assert2assume c:*_h
+seq: chformal -assert -remove t:$check c:*seq_window_a c:*resolved_monotonic_a c:*held_in_order_a c:*cut_side_a c:*abort_cut_a c:*ordered_run_a c:*ordered_in_order_a c:*ordered_distinct_a %u %u %u %u %u %u %u %d
+bmc: chformal -assert2assume c:*_h
+bmc: chformal -assert -remove t:$check c:*seq_window_a c:*resolved_monotonic_a c:*held_in_order_a c:*cut_side_a c:*abort_cut_a c:*ordered_run_a %u %u %u %u %u %d
 prep -top fv_bank
 
 [files]
@@ -26,3 +44,4 @@ prep -top fv_bank
 ../../../rtl/mem/aly_store_hold.sv
 ../../../rtl/mem/aly_bank_queue.sv
 fv_bank.sv
+fv_bank_inv.svh

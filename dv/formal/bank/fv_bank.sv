@@ -6,25 +6,44 @@ module fv_bank
     parameter  int unsigned DEPTH       = 2,
     parameter  int unsigned PUSH_N      = 2,
     parameter  int unsigned HOLD        = 2,
-    parameter  int unsigned SLOT_PERIOD = 4,
-    parameter  int unsigned MAX_AGE     = 48,
+    parameter  int unsigned SLOT_PERIOD = 2,
     parameter  bit          MERGE       = 1'b0,
     parameter  bit          BOUND       = 1'b1,
-    localparam int unsigned PTR_W       = $clog2(DEPTH) + 1
+    parameter  bit          ABORT       = 1'b1,
+    parameter  bit          ERRORS      = 1'b1,
+    parameter  bit          HELPERS     = 1'b0,
+    parameter  bit          ORDERED     = 1'b0,
+    localparam int unsigned PTR_W       = $clog2(DEPTH) + 1,
+    localparam int unsigned BANK_W      = $clog2(BANKS),
+    localparam int unsigned SLOT_W      = $clog2(SLOT_PERIOD),
+    // element numbers of ordered words wrap, twice as wide as every word the queues can hold
+    localparam int unsigned ELEM_W      = $clog2(BANKS * (DEPTH + HOLD)) + 1,
+    // A bank access waits for at most one subordinate slot and one write-back, a request for every
+    // read and write of the words queued and held ahead of it in every bank, and a push for the
+    // free entry it takes. The answer of a granted request follows within its response latency.
+    localparam int unsigned ACCESS_COST = SLOT_PERIOD + 2,
+    parameter  int unsigned MAX_AGE     = 2 * BANKS * (DEPTH + HOLD) * ACCESS_COST,
+    localparam int unsigned AGE_W       = $clog2(MAX_AGE + 1)
 ) (
-    input logic                            i_clk,
-    input logic                            i_rst_n,
-    input logic                            i_flush,
-    input logic                            i_drop,
-    input logic       [      IQ_IDX_W-1:0] i_drop_iq,
-    input bank_push_t [        PUSH_N-1:0] i_push,
-    input logic       [        PUSH_N-1:0] i_push_ordered,
-    input logic                            i_push_go,
-    input logic       [         BANKS-1:0] i_sub_take,
-    input logic       [         BANKS-1:0] i_fill_stall,
-    input logic       [         BANKS-1:0] i_rsp_err,
-    input logic                            i_track,
-    input logic       [$clog2(PUSH_N)-1:0] i_track_slot
+    input logic                               i_clk,
+    input logic                               i_rst_n,
+    input logic                               i_flush,
+    input logic                               i_drop,
+    input logic                               i_drop_iq,
+    input logic [PUSH_N-1:0]                  i_push_valid,
+    input logic [PUSH_N-1:0][ BANK_W-1:0]     i_push_bank,
+    input logic [PUSH_N-1:0]                  i_push_we,
+    input logic [PUSH_N-1:0]                  i_push_full,
+    input logic [PUSH_N-1:0]                  i_push_word,
+    input logic [PUSH_N-1:0]                  i_push_iq,
+    input logic [PUSH_N-1:0][ JOIN_W-1:0]     i_push_joined,
+    input logic                               i_ordered,
+    input logic                               i_push_go,
+    input logic [ BANKS-1:0]                  i_sub_take,
+    input logic [ BANKS-1:0]                  i_fill_stall,
+    input logic [ BANKS-1:0]                  i_rsp_err,
+    input logic                               i_track,
+    input logic [$clog2(PUSH_N)-1:0]          i_track_slot
 );
 
   logic       [BANKS-1:0][PTR_W-1:0] free;
@@ -33,20 +52,26 @@ module fv_bank
   tcm_rsp_t   [BANKS-1:0]            tcm_rsp;
   load_rsp_t  [BANKS-1:0]            load_rsp;
   store_rsp_t [BANKS-1:0]            store_rsp;
+  bank_push_t [PUSH_N-1:0]           push;
+  logic       [PUSH_N-1:0]           push_ordered;
+  logic       [IQ_IDX_W-1:0]         drop_iq;
+
+  assign drop_iq = IQ_IDX_W'(i_drop_iq);
 
   aly_bank_queue #(
-      .BANKS      (BANKS),
-      .DEPTH      (DEPTH),
-      .PUSH_N     (PUSH_N),
-      .HOLD       (HOLD)
+      .BANKS (BANKS),
+      .DEPTH (DEPTH),
+      .PUSH_N(PUSH_N),
+      .HOLD  (HOLD)
   ) u_dut (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_flush       (i_flush),
       .i_drop        (i_drop),
-      .i_drop_iq     (i_drop_iq),
-      .i_push        (i_push),
-      .i_push_ordered(i_push_ordered),
+      .i_drop_iq     (drop_iq),
+      .o_drop_busy   (),
+      .i_push        (push),
+      .i_push_ordered(push_ordered),
       .i_push_go     (i_push_go),
       .o_free        (free),
       .o_tcm_req     (tcm_req),
@@ -61,22 +86,52 @@ module fv_bank
 
   always_ff @(posedge i_clk) started <= 1'b1;
 
+  // Every store word of a run is ordered, or none is. An unordered word written ahead of an
+  // ordered word that precedes it would take its place in the write sequence.
+  logic ordered_r;
+
+  always_ff @(posedge i_clk) ordered_r <= i_ordered;
+
   always_comb begin
     if (!started) assume (!i_rst_n);
+    if (started) assume (i_ordered == ordered_r);
+    if (ORDERED) assume (i_ordered);
+    if (!ABORT) assume (!i_drop);
+    if (!ERRORS) assume (i_rsp_err == '0);
+  end
+
+  // a store that loses a word faults and is flushed before another store word is pushed, so
+  // the sequence of one store never runs past half its range (the bound task only)
+  logic faulted_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      faulted_r <= 1'b0;
+    end else begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (store_rsp[b].valid && (store_rsp[b].err || store_rsp[b].dropped)) faulted_r <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < PUSH_N; k++) begin
+      if (BOUND && faulted_r) assume (!(i_push_valid[k] && i_push_we[k]));
+    end
   end
 
   // banks: the subordinate port takes bank b only in cycles t mod SLOT_PERIOD = b, and a partial
   // write holds its bank for its write-back, one cycle later when the slot was taken
-  logic     [$clog2(SLOT_PERIOD)-1:0] slot_r;
-  logic     [              BANKS-1:0] fill_r;
-  logic     [              BANKS-1:0] dirty_r;
-  logic     [              BANKS-1:0] gnt;
-  logic     [              BANKS-1:0] taken;
-  tcm_rsp_t [              BANKS-1:0] pipe_r;
+  logic     [SLOT_W-1:0] slot_r;
+  logic     [ BANKS-1:0] fill_r;
+  logic     [ BANKS-1:0] dirty_r;
+  logic     [ BANKS-1:0] gnt;
+  logic     [ BANKS-1:0] taken;
+  tcm_rsp_t [ BANKS-1:0] pipe_r;
 
   always_comb begin
     for (int unsigned b = 0; b < BANKS; b++) begin
-      taken[b]     = i_sub_take[b] && slot_r == ($clog2(SLOT_PERIOD))'(b);
+      taken[b]     = i_sub_take[b] && slot_r == SLOT_W'(b % SLOT_PERIOD);
       tcm_ready[b] = i_rst_n && !taken[b] && !(fill_r[b] && i_fill_stall[b]) && !dirty_r[b];
       gnt[b]       = tcm_req[b].valid && tcm_ready[b];
     end
@@ -90,7 +145,7 @@ module fv_bank
       pipe_r  <= '0;
       tcm_rsp <= '0;
     end else begin
-      slot_r <= slot_r + 1'b1;
+      slot_r <= slot_r == SLOT_W'(SLOT_PERIOD - 1) ? '0 : slot_r + 1'b1;
       for (int unsigned b = 0; b < BANKS; b++) begin
         fill_r[b]       <= gnt[b] && tcm_req[b].we && tcm_req[b].wstrb != 8'hff;
         dirty_r[b]      <= fill_r[b] && i_fill_stall[b] && taken[b];
@@ -104,45 +159,45 @@ module fv_bank
     end
   end
 
-  // pushes: real banks, no more per bank than the free count, ordered ones only for stores
-  logic [7:0] push_seq_r;
-  logic [7:0] expect_r;
+  // pushes: only the fields the queue looks at are free, a store word carries its element number
+  // in its data, and one tracked request carries a marker in its word address and its record
+  logic [ELEM_W-1:0] push_seq_r;
+  logic [ELEM_W-1:0] expect_r;
 
   always_comb begin
-    int unsigned count[BANKS];
-    logic [7:0] seq;
-    for (int unsigned b = 0; b < BANKS; b++) count[b] = 0;
+    logic [ELEM_W-1:0] seq;
     seq = push_seq_r;
     for (int unsigned k = 0; k < PUSH_N; k++) begin
-      if (i_push[k].valid) begin
-        assume (i_push[k].bank < TCM_BANK_W'(BANKS));
-        for (int unsigned b = 0; b < BANKS; b++) begin
-          if (i_push[k].bank == TCM_BANK_W'(b)) count[b]++;
-        end
-      end
-      if (i_push_ordered[k]) assume (i_push[k].req.we);
-      assume (i_push[k].req.wdata[9] == i_push_ordered[k]);
-      // the element number of an ordered store travels in its data
-      if (i_push[k].valid && i_push_ordered[k]) begin
-        assume (i_push[k].req.wdata[8:1] == seq);
-        seq = seq + 1'b1;
-      end
-      // only the fields the queue looks at are left free
-      assume (i_push[k].req.wdata[63:10] == '0);
-      assume (i_push[k].req.word[TCM_WORD_AW-1:2] == '0);
-      assume (i_push[k].req.wstrb == 8'hff || i_push[k].req.wstrb == 8'h0f);
-      assume (i_push[k].req.meta.addr[PA_WIDTH-1:1] == '0);
-      assume (i_push[k].req.meta.elem == '0);
-      assume (i_push[k].req.meta.shift == '0);
-      assume (i_push[k].req.meta.first == '0);
-      assume (i_push[k].req.meta.final_byte == '0);
-      // one tracked request carries a marker in its word address and its record
-      assume (i_push[k].req.word[1] == (i_track && i_track_slot == k));
-      assume (i_push[k].req.wdata[0] == 1'b0);
-      assume (i_push[k].req.meta.addr[0] == (i_track && i_track_slot == k));
+      logic marked;
+      marked                      = i_track && i_track_slot == k;
+      push[k]                     = '0;
+      push[k].valid               = i_push_valid[k];
+      push[k].bank                = TCM_BANK_W'(i_push_bank[k]);
+      push[k].req.we              = i_push_we[k];
+      push[k].req.word[0]         = i_push_word[k];
+      push[k].req.word[1]         = marked;
+      push[k].req.wstrb           = i_push_full[k] ? 8'hff : 8'h0f;
+      push[k].req.wdata[ELEM_W]   = i_ordered;
+      push[k].req.wdata[ELEM_W-1:0] = seq;
+      push[k].req.meta.iq         = IQ_IDX_W'(i_push_iq[k]);
+      push[k].req.meta.joined     = MERGE ? i_push_joined[k] : '0;
+      push[k].req.meta.addr[0]    = marked;
+      push_ordered[k]             = i_ordered && i_push_we[k];
+      if (i_push_valid[k] && push_ordered[k]) seq = seq + 1'b1;
     end
+  end
+
+  always_comb begin
     for (int unsigned b = 0; b < BANKS; b++) begin
-      assume (!i_rst_n || count[b] <= free[b]);
+      logic [PTR_W:0] count;
+      count = '0;
+      for (int unsigned k = 0; k < PUSH_N; k++) begin
+        if (i_push_valid[k] && i_push_bank[k] == BANK_W'(b)) count = count + 1'b1;
+      end
+      assume (!i_rst_n || count <= {1'b0, free[b]});
+    end
+    for (int unsigned k = 0; k < PUSH_N; k++) begin
+      if (i_push_valid[k]) assume (i_push_bank[k] < BANK_W'(BANKS) || BANKS == (1 << BANK_W));
     end
   end
 
@@ -156,9 +211,9 @@ module fv_bank
     last_word = last_word_r;
     for (int unsigned k = 0; k < PUSH_N; k++) begin
       for (int unsigned b = 0; b < BANKS; b++) begin
-        if (i_push[k].valid && i_push[k].req.we && i_push[k].bank == TCM_BANK_W'(b)) begin
-          if (!MERGE) assume (i_push[k].req.word[0] != last_word[b]);
-          last_word[b] = i_push[k].req.word[0];
+        if (i_push_valid[k] && push[k].req.we && i_push_bank[k] == BANK_W'(b)) begin
+          if (!MERGE) assume (i_push_word[k] != last_word[b]);
+          last_word[b] = i_push_word[k];
         end
       end
     end
@@ -173,15 +228,15 @@ module fv_bank
   end
 
   // ordered elements are granted in element order, several in a cycle only as a run
-  logic [BANKS-1:0]      ord_gnt;
-  logic [BANKS-1:0][7:0] ord_off;
-  logic [      7:0]      ord_gnt_count;
+  logic [BANKS-1:0]             ord_gnt;
+  logic [BANKS-1:0][ELEM_W-1:0] ord_off;
+  logic [ELEM_W-1:0]            ord_gnt_count;
 
   always_comb begin
     ord_gnt_count = '0;
     for (int unsigned b = 0; b < BANKS; b++) begin
-      ord_gnt[b] = gnt[b] && tcm_req[b].we && tcm_req[b].wdata[9];
-      ord_off[b] = tcm_req[b].wdata[8:1] - expect_r;
+      ord_gnt[b] = gnt[b] && tcm_req[b].we && tcm_req[b].wdata[ELEM_W];
+      ord_off[b] = tcm_req[b].wdata[ELEM_W-1:0] - expect_r;
       if (ord_gnt[b]) ord_gnt_count = ord_gnt_count + 1'b1;
     end
   end
@@ -200,12 +255,12 @@ module fv_bank
     end
   end
 
-  logic [7:0] ord_push_count;
+  logic [ELEM_W-1:0] ord_push_count;
 
   always_comb begin
     ord_push_count = '0;
     for (int unsigned k = 0; k < PUSH_N; k++) begin
-      if (i_push[k].valid && i_push_ordered[k]) ord_push_count = ord_push_count + 1'b1;
+      if (i_push_valid[k] && push_ordered[k]) ord_push_count = ord_push_count + 1'b1;
     end
   end
 
@@ -232,9 +287,9 @@ module fv_bank
   logic                  answered_r;
   logic                  dead_r;
   logic                  track_we_r;
-  logic [  IQ_IDX_W-1:0] track_iq_r;
-  logic [TCM_BANK_W-1:0] track_bank_r;
-  logic [           7:0] age_r;
+  logic                  track_iq_r;
+  logic [    BANK_W-1:0] track_bank_r;
+  logic [     AGE_W-1:0] age_r;
   logic                  track_now;
   logic [     BANKS-1:0] marked_gnt;
   logic [     BANKS-1:0] marked_rsp;
@@ -242,12 +297,12 @@ module fv_bank
   logic [     BANKS-1:0] marked_cut;
 
   assign track_now = i_rst_n && i_track && i_push_go && !i_flush && !tracked_r &&
-      i_push[i_track_slot].valid;
+      i_push_valid[i_track_slot];
 
   always_comb begin
     if (i_track) assume (track_now);
     for (int unsigned b = 0; b < BANKS; b++) begin
-      marked_gnt[b] = gnt[b] && tcm_req[b].addr[1] && tcm_req[b].we == track_we_r;
+      marked_gnt[b]  = gnt[b] && tcm_req[b].addr[1] && tcm_req[b].we == track_we_r;
       marked_rsp[b]  = (load_rsp[b].valid && !load_rsp[b].dropped && load_rsp[b].meta.addr[0]) ||
           (store_rsp[b].valid && !store_rsp[b].dropped && !store_rsp[b].err &&
            store_rsp[b].meta.addr[0]);
@@ -261,7 +316,7 @@ module fv_bank
   for (genvar b = 0; b < BANKS; b++) begin : g_marked
     always_ff @(posedge i_clk) begin
       if (i_rst_n && marked_gnt[b]) begin
-        granted_once_a : assert (pending_r && !dropped_r && track_bank_r == TCM_BANK_W'(b));
+        granted_once_a : assert (pending_r && !dropped_r && track_bank_r == BANK_W'(b));
       end
       if (i_rst_n && marked_rsp[b]) begin
         answered_once_a : assert ((granted_r || (|marked_gnt)) && !answered_r && !dead_r);
@@ -272,9 +327,9 @@ module fv_bank
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && BOUND && pending_r) grant_bound_a : assert (age_r < 8'(MAX_AGE));
+    if (i_rst_n && BOUND && pending_r) grant_bound_a : assert (age_r < AGE_W'(MAX_AGE));
     if (i_rst_n && BOUND && granted_r && !answered_r && !dead_r) begin
-      answer_bound_a : assert (age_r < 8'(MAX_AGE));
+      answer_bound_a : assert (age_r < AGE_W'(MAX_AGE));
     end
   end
 
@@ -288,7 +343,9 @@ module fv_bank
       dead_r     <= 1'b0;
       age_r      <= '0;
     end else begin
-      if (pending_r || (granted_r && !answered_r && !dead_r)) age_r <= age_r + 1'b1;
+      if ((pending_r || (granted_r && !answered_r && !dead_r)) && age_r != AGE_W'(MAX_AGE)) begin
+        age_r <= age_r + 1'b1;
+      end
       if (|marked_gnt) begin
         pending_r <= 1'b0;
         granted_r <= 1'b1;
@@ -308,11 +365,13 @@ module fv_bank
         tracked_r    <= 1'b1;
         pending_r    <= 1'b1;
         age_r        <= '0;
-        track_we_r   <= i_push[i_track_slot].req.we;
-        track_iq_r   <= i_push[i_track_slot].req.meta.iq;
-        track_bank_r <= i_push[i_track_slot].bank;
+        track_we_r   <= push[i_track_slot].req.we;
+        track_iq_r   <= i_push_iq[i_track_slot];
+        track_bank_r <= i_push_bank[i_track_slot];
       end
     end
   end
+
+`include "fv_bank_inv.svh"
 
 endmodule

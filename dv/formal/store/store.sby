@@ -1,15 +1,23 @@
 [tasks]
+prove
 bmc
 
 [options]
-mode bmc
-depth 9
+prove: mode prove
+prove: depth 3
+bmc: mode bmc
+bmc: depth 10
 
 [engines]
-abc bmc3
+prove: smtbmc yices
+bmc: abc bmc3
 
 [script]
-read_slang -DFORMAL aly_pkg.sv aly_agu_pkg.sv aly_store_hold.sv aly_bank_queue.sv fv_bank.sv --top fv_bank -G MERGE=1
+prove: read_slang -DFORMAL aly_pkg.sv aly_agu_pkg.sv aly_store_hold.sv aly_bank_queue.sv fv_bank.sv --top fv_bank -G MERGE=1 -G BOUND=0 -G HELPERS=1
+bmc: read_slang -DFORMAL aly_pkg.sv aly_agu_pkg.sv aly_store_hold.sv aly_bank_queue.sv fv_bank.sv --top fv_bank -G MERGE=1 -G BOUND=0 -G HELPERS=1
+prove: chformal -assert -remove c:*seq_window_a c:*resolved_monotonic_a c:*held_in_order_a c:*cut_side_a c:*abort_cut_a c:*ordered_run_a
+bmc: chformal -assert2assume c:*_h
+bmc: chformal -assert -remove t:$check c:*seq_window_a c:*resolved_monotonic_a c:*held_in_order_a c:*cut_side_a c:*abort_cut_a c:*ordered_run_a %u %u %u %u %u %d
 prep -top fv_bank
 
 [files]
@@ -18,3 +26,4 @@ prep -top fv_bank
 ../../../rtl/mem/aly_store_hold.sv
 ../../../rtl/mem/aly_bank_queue.sv
 ../bank/fv_bank.sv
+../bank/fv_bank_inv.svh
