@@ -362,6 +362,149 @@ waits instead. The model fails when a full head passes its written value on, or
 when a partial head is written within two cycles of a subordinate write to its
 word, which is why only a partial head does so.
 
+Proofs
+------
+
+The bank queues and the store release (``aly_bank_queue`` with one
+``aly_store_hold`` per bank) are proved with SymbiYosys on the harness in
+``dv/formal/bank`` at a reduced size. Every size below is a parameter of the RTL
+or of the harness, and the sequence number width follows from the sizes as in the
+design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Proofs
+     - Design
+   * - Banks
+     - 2
+     - 8
+   * - Bank queue entries per bank
+     - 2
+     - 8
+   * - Held words per bank
+     - 2
+     - 4
+   * - Pushes per cycle
+     - 2
+     - 4
+   * - Store sequence number
+     - 5 bits
+     - 9 bits
+   * - Subordinate slot on each bank
+     - every second cycle
+     - every eighth cycle
+
+The harness drives only the request fields that the queues read: bank, write
+enable, word, whole or partial strobes, instruction index and merge count. A
+bank is taken from the queues in its subordinate slot and, after a partial write,
+for the write-back, and returns a response two cycles after the grant, with a
+double-bit error on any read. Every store word carries its element number in its
+data, and every store word of a run is ordered, or none is (an unordered word
+written ahead of an earlier ordered one would take its place in the write
+sequence). One request, a load or a store word, is tracked from its push.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``granted_once_a``, ``answered_once_a``, ``dropped_once_a``, ``cut_once_a``
+     - No duplication. The tracked request is granted at most once, only while it
+       waits and is not dropped, and in its own bank. It is answered once after its
+       grant, reported dropped once after an abort of its instruction, or reported
+       unperformed once after a cut
+   * - ``kept_pending_a``, ``kept_granted_a``
+     - No loss. While the tracked request waits for its grant or its answer it is
+       held in exactly one place: a queue entry, a held word, a read in the bank
+       pipe or a write whose answer is on its way
+   * - ``ordered_in_order_a``, ``ordered_distinct_a``
+     - Element order. The ordered words written in a cycle are the next elements,
+       each once
+   * - ``grant_bound_a``, ``answer_bound_a``
+     - Grant bound. The tracked request is granted within ``MAX_AGE`` cycles of its
+       push, and answered within ``MAX_AGE`` cycles of its grant
+
+``MAX_AGE`` is 2 x banks x (queue entries + held words) x (slot period + 2): the
+request can wait for a read and a write of every word queued or held in every bank,
+each held back by one subordinate slot and one write-back. It is 64 cycles at the
+proof size. The induction proofs carry strengthening invariants (names ending in
+``_h``, in ``fv_bank_inv.svh``) on the queue pointers and entry flags, the reads
+in the bank pipe, the held words and the place of the tracked request, and for
+ordered runs on the set of store words between the next write and the next push.
+They are proved in the same task as the properties. The bounded sequence proofs
+take them as assumptions only from the task that proves them with the same sizes
+and inputs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 28 12 10
+
+   * - Task
+     - Properties
+     - Method
+     - Result
+     - Time
+   * - ``bank/prove``
+     - No loss, no duplication, the queue and hold assertions other than the
+       sequence ones, and the invariants, with aborts and read errors
+     - 3-induction (yices)
+     - Unbounded
+     - 13 s
+   * - ``bank/order``
+     - Element order and ``ordered_run_a`` with the above, in runs without aborts
+       or read errors
+     - 2-induction (bitwuzla)
+     - Unbounded
+     - 356 s
+   * - ``store/prove``
+     - As ``bank/prove``, with later elements merged into held words
+     - 3-induction (yices)
+     - Unbounded
+     - 13 s
+   * - ``bank/bound``
+     - Grant bound, without aborts
+     - BMC (abc bmc3)
+     - Depth 68
+     - 99 s
+   * - ``bank/bmc``
+     - ``seq_window_a``, ``resolved_monotonic_a``, ``held_in_order_a``,
+       ``cut_side_a``, ``abort_cut_a``, ``ordered_run_a``, with aborts and read
+       errors
+     - BMC (abc bmc3)
+     - Depth 10
+     - 115 s
+   * - ``store/bmc``
+     - As ``bank/bmc``, with merging
+     - BMC (abc bmc3)
+     - Depth 10
+     - 99 s
+   * - ``bank/seq``
+     - As ``bank/bmc``
+     - pdr, one property at a time
+     - Undecided
+     - 
+
+``make formal`` runs every task but ``bank/seq``, and ``make formal-prove`` runs
+the three induction tasks and ``bank/seq`` outside CI. Times were measured one task
+at a time on one core of a shared machine.
+
+The grant bound is bounded, not proved. At depth 68 the first step at which the
+bound can be missed is checked, so the proof covers a request pushed in the first
+cycle after reset; a request pushed later is not covered. An abort freezes the
+store for three cycles, so aborts in a row would stall it without end, and the
+watchdog's own bound covers an aborted instruction instead. After a store word is
+lost to a fault no further store word is pushed until the flush, as the window
+does, so that one store's sequence stays within half its range.
+
+Element order is proved for runs without aborts and read errors. With them it is
+checked only by the bounded ``bank/bmc`` run of ``ordered_run_a``. The sequence
+properties need the window of store sequence numbers, which depends on every word
+being written in bounded time, so no invariant here carries them, and ``bank/seq``
+leaves them undecided and fails.
+
 Tests derived from the models
 -----------------------------
 

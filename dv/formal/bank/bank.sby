@@ -4,6 +4,7 @@ order
 bound
 seq
 bmc
+retire
 
 [options]
 prove: mode prove
@@ -15,6 +16,8 @@ bound: depth 68
 seq: mode prove
 bmc: mode bmc
 bmc: depth 10
+retire: mode bmc
+retire: depth 8
 
 [engines]
 prove: smtbmc yices
@@ -22,6 +25,7 @@ order: smtbmc bitwuzla
 bound: abc bmc3
 seq: abc --keep-going pdr
 bmc: abc bmc3
+retire: abc bmc3
 
 [script]
 prove: read_slang -DFORMAL aly_pkg.sv aly_agu_pkg.sv aly_store_hold.sv aly_bank_queue.sv fv_bank.sv --top fv_bank -G BOUND=0 -G HELPERS=1
@@ -29,6 +33,7 @@ order: read_slang -DFORMAL aly_pkg.sv aly_agu_pkg.sv aly_store_hold.sv aly_bank_
 bound: read_slang -DFORMAL aly_pkg.sv aly_agu_pkg.sv aly_store_hold.sv aly_bank_queue.sv fv_bank.sv --top fv_bank -G ABORT=0
 seq: read_slang -DFORMAL aly_pkg.sv aly_agu_pkg.sv aly_store_hold.sv aly_bank_queue.sv fv_bank.sv --top fv_bank -G BOUND=0 -G HELPERS=1
 bmc: read_slang -DFORMAL aly_pkg.sv aly_agu_pkg.sv aly_store_hold.sv aly_bank_queue.sv fv_bank.sv --top fv_bank -G BOUND=0 -G HELPERS=1
+retire: read_slang -DFORMAL aly_pkg.sv aly_agu_pkg.sv aly_store_hold.sv aly_bank_queue.sv fv_bank.sv --top fv_bank -G BOUND=0 -G RETIRE=1
 prove: chformal -assert -remove c:*seq_window_a c:*resolved_monotonic_a c:*held_in_order_a c:*cut_side_a c:*abort_cut_a c:*ordered_run_a c:*ordered_in_order_a c:*ordered_distinct_a
 order: chformal -assert -remove c:*seq_window_a c:*resolved_monotonic_a c:*held_in_order_a c:*cut_side_a c:*abort_cut_a
 bound: chformal -assert -remove t:$check c:*grant_bound_a c:*answer_bound_a %u %d
@@ -36,6 +41,7 @@ seq: chformal -assert2assume c:*_h
 seq: chformal -assert -remove t:$check c:*seq_window_a c:*resolved_monotonic_a c:*held_in_order_a c:*cut_side_a c:*abort_cut_a c:*ordered_run_a c:*ordered_in_order_a c:*ordered_distinct_a %u %u %u %u %u %u %u %d
 bmc: chformal -assert2assume c:*_h
 bmc: chformal -assert -remove t:$check c:*seq_window_a c:*resolved_monotonic_a c:*held_in_order_a c:*cut_side_a c:*abort_cut_a c:*ordered_run_a %u %u %u %u %u %d
+retire: chformal -assert -remove t:$check c:*entry_retires_a %d
 prep -top fv_bank
 
 [files]

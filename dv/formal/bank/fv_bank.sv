@@ -13,6 +13,7 @@ module fv_bank
     parameter  bit          ERRORS      = 1'b1,
     parameter  bit          HELPERS     = 1'b0,
     parameter  bit          ORDERED     = 1'b0,
+    parameter  bit          RETIRE      = 1'b0,
     localparam int unsigned PTR_W       = $clog2(DEPTH) + 1,
     localparam int unsigned BANK_W      = $clog2(BANKS),
     localparam int unsigned SLOT_W      = $clog2(SLOT_PERIOD),

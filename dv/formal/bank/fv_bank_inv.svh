@@ -96,6 +96,16 @@
                    dead_r == u_dut.g_bank[b].dead_r[e])))))
     end
 
+    // A store word whose read is granted in a flush cycle is issued with neither outcome, so its
+    // entry never retires. The invariants above let such an entry sit; RETIRE checks for it.
+    for (genvar e = 0; e < DEPTH; e++) begin : g_retire
+      always_ff @(posedge i_clk) begin
+        if (started && RETIRE && issued[e] && u_dut.g_bank[b].req_r[e].we) begin
+          entry_retires_a : assert (u_dut.g_bank[b].done_r[e] || u_dut.g_bank[b].drop_r[e]);
+        end
+      end
+    end
+
     for (genvar h = 0; h < HOLD; h++) begin : g_held
       `FV_HELPER(held_state_h, !held[h] || u_dut.g_bank[b].u_hold.state_r[h] != 2'd3)
       // a held word waiting for its read has exactly one read in the bank pipe
