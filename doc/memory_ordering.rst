@@ -482,25 +482,43 @@ and inputs.
      - Depth 10
      - 99 s
    * - ``bank/seq``
-     - As ``bank/bmc``
-     - pdr, one property at a time
-     - Undecided
-     - 
+     - As ``bank/bmc``, and element order with aborts and read errors
+     - pdr, one property at a time, the invariants of ``bank/prove`` assumed
+     - ``ordered_run_a`` proved, the other ten undecided
+     - 900 s limit
+   * - ``bank/retire``
+     - ``entry_retires_a``: an issued store entry has its outcome
+     - BMC (abc bmc3)
+     - Fails at step 4
+     - 6 s
 
-``make formal`` runs every task but ``bank/seq``, and ``make formal-prove`` runs
-the three induction tasks and ``bank/seq`` outside CI. Times were measured one task
-at a time on one core of a shared machine.
+``make formal`` runs every task but ``bank/seq`` and ``bank/retire``, and
+``make formal-prove`` runs the three induction tasks, ``bank/seq`` and
+``bank/retire`` outside CI. Times were measured one task at a time on one core of a
+shared machine.
+
+``bank/retire`` shows a fault of the bank queue. A flush in the cycle that a
+partial store word at a queue head has its read granted moves the issue pointer
+past the entry but gives it neither outcome, and the read returns to the hold, so
+the entry never retires. The bank then has one entry fewer for good, and after as
+many such flushes as it has entries it takes no further push. The other tasks let
+such an entry sit, so they still prove the rest.
 
 The grant bound is bounded, not proved. At depth 68 the first step at which the
 bound can be missed is checked, so the proof covers a request pushed in the first
-cycle after reset; a request pushed later is not covered. An abort freezes the
+cycle after reset, and a request pushed later is not covered. Each further step
+took over eight minutes. A 26-induction of a 24-cycle bound in ordered runs without
+aborts or read errors ended with a counterexample to induction in which every bank
+keeps moving, slowed only by subordinate slots and write-backs. That suggests a
+wait above 24 cycles at this size, but the trace was not reached from reset. An abort freezes the
 store for three cycles, so aborts in a row would stall it without end, and the
 watchdog's own bound covers an aborted instruction instead. After a store word is
 lost to a fault no further store word is pushed until the flush, as the window
 does, so that one store's sequence stays within half its range.
 
-Element order is proved for runs without aborts and read errors. With them it is
-checked only by the bounded ``bank/bmc`` run of ``ordered_run_a``. The sequence
+Element order is proved for runs without aborts and read errors. With them
+``ordered_run_a`` is proved by ``bank/seq``, and ``ordered_in_order_a`` and
+``ordered_distinct_a`` are left undecided. The sequence
 properties need the window of store sequence numbers, which depends on every word
 being written in bounded time, so no invariant here carries them, and ``bank/seq``
 leaves them undecided and fails.

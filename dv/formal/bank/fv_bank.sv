@@ -17,11 +17,10 @@ module fv_bank
     localparam int unsigned PTR_W       = $clog2(DEPTH) + 1,
     localparam int unsigned BANK_W      = $clog2(BANKS),
     localparam int unsigned SLOT_W      = $clog2(SLOT_PERIOD),
-    // element numbers of ordered words wrap, twice as wide as every word the queues can hold
+    // element numbers of store words wrap at twice every word the queues and holds can keep
     localparam int unsigned ELEM_W      = $clog2(BANKS * (DEPTH + HOLD)) + 1,
-    // A bank access waits for at most one subordinate slot and one write-back, a request for every
-    // read and write of the words queued and held ahead of it in every bank, and a push for the
-    // free entry it takes. The answer of a granted request follows within its response latency.
+    // A request waits for at most a read and a write of every word queued or held in every bank,
+    // each held back by one subordinate slot and one write-back.
     localparam int unsigned ACCESS_COST = SLOT_PERIOD + 2,
     parameter  int unsigned MAX_AGE     = 2 * BANKS * (DEPTH + HOLD) * ACCESS_COST,
     localparam int unsigned AGE_W       = $clog2(MAX_AGE + 1)
@@ -101,8 +100,8 @@ module fv_bank
     if (!ERRORS) assume (i_rsp_err == '0);
   end
 
-  // a store that loses a word faults and is flushed before another store word is pushed, so
-  // the sequence of one store never runs past half its range (the bound task only)
+  // with BOUND a store that loses a word faults and is flushed before another store word is
+  // pushed, so that the sequence of one store never runs past half its range
   logic faulted_r;
 
   always_ff @(posedge i_clk) begin
