@@ -452,35 +452,35 @@ and inputs.
        sequence ones, and the invariants, with aborts and read errors
      - 3-induction (yices)
      - Unbounded
-     - 13 s
+     - 6 s
    * - ``bank/order``
      - Element order and ``ordered_run_a`` with the above, in runs without aborts
        or read errors
      - 2-induction (bitwuzla)
      - Unbounded
-     - 356 s
+     - 133 s
    * - ``store/prove``
      - As ``bank/prove``, with later elements merged into held words
      - 3-induction (yices)
      - Unbounded
-     - 13 s
+     - 6 s
    * - ``bank/bound``
      - Grant bound, without aborts
      - BMC (abc bmc3)
      - Depth 68
-     - 99 s
+     - 46 s
    * - ``bank/bmc``
      - ``seq_window_a``, ``resolved_monotonic_a``, ``held_in_order_a``,
        ``cut_side_a``, ``abort_cut_a``, ``ordered_run_a``, with aborts and read
        errors
      - BMC (abc bmc3)
      - Depth 10
-     - 115 s
+     - 26 s
    * - ``store/bmc``
      - As ``bank/bmc``, with merging
      - BMC (abc bmc3)
      - Depth 10
-     - 99 s
+     - 29 s
    * - ``bank/seq``
      - As ``bank/bmc``, and element order with aborts and read errors
      - pdr, one property at a time, the invariants of ``bank/prove`` assumed
@@ -494,8 +494,10 @@ and inputs.
 
 ``make formal`` runs every task but ``bank/seq`` and ``bank/retire``, and
 ``make formal-prove`` runs the three induction tasks, ``bank/seq`` and
-``bank/retire`` outside CI. Times were measured one task at a time on one core of a
-shared machine.
+``bank/retire`` outside CI. The times are from one run of ``make formal`` with
+two tasks at a time on a shared machine, which took 396 s for all nine tasks of
+the target, and from single runs of the other two. Under load they were up to
+four times longer (``bank/order`` 356 s).
 
 ``bank/retire`` shows a fault of the bank queue. A flush in the cycle that a
 partial store word at a queue head has its read granted moves the issue pointer

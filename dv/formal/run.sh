@@ -50,10 +50,10 @@ one() {
     fi
   fi
   if [ $rc -eq 0 ] && grep -q 'DONE (PASS' "$log"; then
-    if [ "$mode" = bmc ]; then
-      echo "formal $proof: pass, $engine, bounded at depth $depth, $took s"
-    elif [ -n "$depth" ]; then
+    if [ "$mode" = prove ] && [ -n "$depth" ]; then
       echo "formal $proof: pass, $engine, unbounded by $depth-induction, $took s"
+    elif [ -n "$depth" ]; then
+      echo "formal $proof: pass, $engine, bounded at depth $depth, $took s"
     else
       echo "formal $proof: pass, $engine, unbounded, $took s"
     fi
