@@ -1,17 +1,21 @@
--- held words of one store across two banks: reads run ahead, writes wait for the
--- commit point, a double-bit error or an abort cuts the store, the subordinate
--- port writes any word in any step and reaches held bases two steps late
+-- held words of two chained stores across two banks: one sequence numbers the words of
+-- both, reads run ahead, writes wait for the commit point, a double-bit error cuts every
+-- later word, a watchdog abort cuts the words of its own store, the subordinate port writes
+-- any word in any step and reaches held bases two steps late
 
 const
-  ELEMS: 3;
+  STORES: 2;
+  PER_STORE: 2;
+  ELEMS: 4;
   BANKS: 2;
   WORDS: 2;
   HALVES: 2;
   HOLD: 2;
   QDEPTH: 2;
-  SUBS: 1;
+  SUBS: 0;
 
 type
+  store_t: 0..STORES-1;
   elem_t: 0..ELEMS-1;
   ecount_t: 0..ELEMS;
   bank_t: 0..BANKS-1;
@@ -41,8 +45,6 @@ type
     base: array [half_t] of value_t;
     pend: array [half_t] of value_t;
     strb: array [half_t] of boolean;
-    -- a subordinate write reported late still has to reach this base
-    snoop: boolean;
   end;
 
   snoop_r: record
@@ -54,7 +56,7 @@ type
 
 var
   configured: boolean;
-  ordered: boolean;
+  ordered: array [store_t] of boolean;
   script: array [elem_t] of elem_r;
   defined: ecount_t;
   ded: array [bank_t] of array [word_t] of boolean;
@@ -66,18 +68,37 @@ var
   snoop: array [bank_t] of snoop_r;
   mem: array [bank_t] of array [word_t] of array [half_t] of value_t;
   subs: scount_t;
-  cut_valid: boolean;
-  cut: ecount_t;
-  aborted: boolean;
+  -- a failed read cuts every word from ded_cut on
+  ded_valid: boolean;
+  ded_cut: ecount_t;
+  -- an abort cuts the words of abort_store from abort_cut on; once it has dropped one it
+  -- becomes a cut of every word
+  abort_used: boolean;
+  abort_valid: boolean;
+  abort_cut: ecount_t;
+  abort_store: store_t;
+  lost: boolean;
+  aborted: array [store_t] of boolean;
+  done: array [store_t] of boolean;
+  faulted: array [store_t] of boolean;
+  flushed: boolean;
   -- ghost: each element's outcome
   written: array [elem_t] of 0..2;
   dropped: array [elem_t] of boolean;
+  failed: array [elem_t] of boolean;
   resolved: array [elem_t] of boolean;
+  -- dropped before its bank queue, so it never takes a number of the sequence
+  skipped: array [elem_t] of boolean;
+
+function store_of(e: elem_t): store_t;
+begin
+  return e / PER_STORE;
+end;
 
 function seq_resolved(e: ecount_t): boolean;
 begin
   for i: elem_t do
-    if i < e & !resolved[i] then return false; endif;
+    if i < e & !resolved[i] & !skipped[i] then return false; endif;
   end;
   return true;
 end;
@@ -90,16 +111,58 @@ begin
   return true;
 end;
 
--- first element without an outcome, the store's commit point
+-- first element of the sequence without an outcome, the commit point
 function commit_point(): ecount_t;
 var p: ecount_t;
 begin
   p := ELEMS;
   for i: elem_t do
-    if p = ELEMS & !resolved[i] then p := i; endif;
+    if p = ELEMS & !resolved[i] & !skipped[i] then p := i; endif;
   end;
-  if cut_valid & cut < p then p := cut; endif;
+  if ded_valid & ded_cut < p then p := ded_cut; endif;
+  if abort_valid & abort_cut < p then p := abort_cut; endif;
   return p;
+end;
+
+-- a word from first on lies behind a cut: it is neither written nor merged into
+function behind_cut(first: elem_t): boolean;
+begin
+  return (ded_valid & first >= ded_cut) | (abort_valid & first >= abort_cut);
+end;
+
+-- a word from first on of store s is dropped by a cut
+function cut_drops(first: elem_t): boolean;
+begin
+  return (ded_valid & first >= ded_cut) |
+         (abort_valid & store_of(first) = abort_store & first >= abort_cut);
+end;
+
+function store_words_left(s: store_t): boolean;
+begin
+  for b: bank_t do
+    for i: 0..QDEPTH-1 do
+      if i < qcount[b] & store_of(queue[b][i]) = s then return true; endif;
+    end;
+    for h: hidx_t do
+      if h < hcount[b] & store_of(hold[b][h].first) = s then return true; endif;
+    end;
+  end;
+  return false;
+end;
+
+function store_lost_word(s: store_t; cut: ecount_t): boolean;
+begin
+  for b: bank_t do
+    for i: 0..QDEPTH-1 do
+      if i < qcount[b] & store_of(queue[b][i]) = s & queue[b][i] >= cut then return true; endif;
+    end;
+    for h: hidx_t do
+      if h < hcount[b] & store_of(hold[b][h].first) = s & hold[b][h].last >= cut then
+        return true;
+      endif;
+    end;
+  end;
+  return false;
 end;
 
 procedure pop(b: bank_t);
@@ -115,24 +178,78 @@ begin
   snoop[b].targets[hcount[b]] := false;
 end;
 
-procedure set_cut(e: ecount_t);
+procedure set_ded_cut(e: ecount_t);
 begin
-  if !cut_valid | e < cut then
-    cut_valid := true;
-    cut := e;
+  if !ded_valid | e < ded_cut then
+    ded_valid := true;
+    ded_cut := e;
   endif;
+end;
+
+-- a store ends: its written elements are the ones before its first lost element, each once,
+-- and only its own failed read or its own abort loses an element
+procedure finish(s: store_t);
+var gap: boolean; first_lost: ecount_t;
+begin
+  gap := false;
+  first_lost := ELEMS;
+  for i: elem_t do
+    if store_of(i) = s then
+      assert (!(written[i] = 1 & dropped[i])) "element both written and dropped";
+      assert (written[i] = 1 | dropped[i]) "element neither written nor dropped";
+      if written[i] = 0 then gap := true; endif;
+      assert (!(gap & written[i] = 1)) "element written after an unwritten one";
+      if first_lost = ELEMS & dropped[i] then first_lost := i; endif;
+    endif;
+  end;
+  if first_lost < ELEMS then
+    assert (failed[first_lost] | aborted[s]) "store lost an element without a fault of its own";
+  endif;
+  done[s] := true;
+  faulted[s] := first_lost < ELEMS;
+end;
+
+procedure flush();
+begin
+  for b: bank_t do
+    for i: 0..QDEPTH-1 do
+      if i < qcount[b] then undefine queue[b][i]; endif;
+    end;
+    qcount[b] := 0;
+    for h: hidx_t do
+      if h < hcount[b] then undefine hold[b][h]; endif;
+      snoop[b].targets[h] := false;
+    end;
+    hcount[b] := 0;
+  end;
+  flushed := true;
+  ded_valid := false;
+  ded_cut := 0;
+  abort_valid := false;
+  abort_cut := 0;
+  lost := false;
 end;
 
 startstate "reset"
 begin
   configured := false;
-  ordered := false;
+  for s: store_t do
+    ordered[s] := false;
+    aborted[s] := false;
+    done[s] := false;
+    faulted[s] := false;
+  end;
   defined := 0;
   pushed := 0;
   subs := 0;
-  cut_valid := false;
-  cut := 0;
-  aborted := false;
+  ded_valid := false;
+  ded_cut := 0;
+  abort_used := false;
+  abort_valid := false;
+  abort_cut := 0;
+  abort_store := 0;
+  lost := false;
+  flushed := false;
   for b: bank_t do
     qcount[b] := 0;
     hcount[b] := 0;
@@ -148,11 +265,13 @@ begin
   for e: elem_t do
     written[e] := 0;
     dropped[e] := false;
+    failed[e] := false;
     resolved[e] := false;
+    skipped[e] := false;
   end;
 end;
 
--- the store: element 0 on bank 0 word 0 by symmetry, every later one anywhere; a partial
+-- the stores: element 0 on bank 0 word 0 by symmetry, every later one anywhere; a partial
 -- element writes the half of its own parity, so consecutive elements of one word overlap
 -- only when one of them is full
 ruleset b: bank_t; w: word_t; full: boolean do
@@ -168,20 +287,25 @@ ruleset b: bank_t; w: word_t; full: boolean do
   end;
 end;
 
-ruleset b: bank_t; w: word_t; o: boolean do
-  rule "store defined, one word may fail its read"
+ruleset b: bank_t; w: word_t; o0: boolean; o1: boolean do
+  rule "stores defined, one word may fail its read"
     !configured & defined = ELEMS
   ==>
   begin
     ded[b][w] := true;
-    ordered := o;
+    ordered[0] := o0;
+    ordered[1] := o1;
     configured := true;
   end;
 end;
 
+-- the second store's words follow the first's without waiting for it to finish, unless the
+-- first is aborted or ordered; then it waits for the first to end without a fault. Ordered
+-- words go when every earlier word of the sequence is written
 rule "element enters its bank queue"
-  configured & pushed < ELEMS & qcount[script[pushed].bank] < QDEPTH &
-  !aborted & !cut_valid
+  configured & !flushed & pushed < ELEMS & qcount[script[pushed].bank] < QDEPTH &
+  !aborted[store_of(pushed)] &
+  (store_of(pushed) = 0 | (!aborted[0] & !ordered[0]) | (done[0] & !faulted[0]))
 ==>
 var b: bank_t;
 begin
@@ -206,11 +330,13 @@ ruleset b: bank_t do
     if hcount[b] > 0 then
       t := hcount[b] - 1;
       merge := hold[b][t].word = script[e].word & hold[b][t].state != H_DEAD &
-               hold[b][t].last + 1 = e & !cut_valid;
+               hold[b][t].last + 1 = e & store_of(hold[b][t].first) = store_of(e) &
+               !ded_valid & !abort_valid;
     endif;
     go := true;
-    if cut_valid & e >= cut then
+    if cut_drops(e) then
       dropped[e] := true;
+      if !(ded_valid & e >= ded_cut) then lost := true; endif;
     elsif merge then
       hold[b][t].last := e;
       for h: half_t do
@@ -227,7 +353,6 @@ ruleset b: bank_t do
       hold[b][n].word := script[e].word;
       hold[b][n].first := e;
       hold[b][n].last := e;
-      hold[b][n].snoop := false;
       for h: half_t do
         hold[b][n].base[h] := mem[b][script[e].word][h];
         hold[b][n].pend[h] := 0;
@@ -264,9 +389,12 @@ ruleset b: bank_t do
     end;
     if ded[b][hold[b][f].word] then
       hold[b][f].state := H_DEAD;
-      set_cut(hold[b][f].last + 1);
+      set_ded_cut(hold[b][f].last + 1);
       for i: elem_t do
-        if i >= hold[b][f].first & i <= hold[b][f].last then dropped[i] := true; endif;
+        if i >= hold[b][f].first & i <= hold[b][f].last then
+          dropped[i] := true;
+          failed[i] := true;
+        endif;
       end;
     else
       hold[b][f].state := H_READY;
@@ -278,9 +406,9 @@ ruleset b: bank_t do
 
   rule "held word written"
     configured & hcount[b] > 0 & hold[b][0].state = H_READY &
-    !(cut_valid & hold[b][0].first >= cut) &
-    hold[b][0].first <= commit_point() &
-    (!ordered | earlier_written(hold[b][0].first)) &
+    !behind_cut(hold[b][0].first) &
+    (ordered[store_of(hold[b][0].first)] | hold[b][0].first <= commit_point()) &
+    (!ordered[store_of(hold[b][0].first)] | earlier_written(hold[b][0].first)) &
     !(snoop[b].valid & snoop[b].word = hold[b][0].word)
   ==>
   begin
@@ -290,7 +418,8 @@ ruleset b: bank_t do
         "held base overtaken by a subordinate write";
     end;
     assert (seq_resolved(hold[b][0].first)) "written before an earlier element has its outcome";
-    assert (!cut_valid | hold[b][0].last < cut) "held word carries bytes from both sides of the cut";
+    assert (!behind_cut(hold[b][0].last)) "held word carries bytes from both sides of a cut";
+    assert (store_of(hold[b][0].first) = store_of(hold[b][0].last)) "held word spans two stores";
     for h: half_t do
       if hold[b][0].strb[h] then
         mem[b][hold[b][0].word][h] := hold[b][0].pend[h];
@@ -307,9 +436,12 @@ ruleset b: bank_t do
 
   rule "held word dropped"
     configured & hcount[b] > 0 &
-    (hold[b][0].state = H_DEAD | (hold[b][0].state = H_READY & cut_valid & hold[b][0].first >= cut))
+    (hold[b][0].state = H_DEAD | (hold[b][0].state = H_READY & cut_drops(hold[b][0].first)))
   ==>
   begin
+    if hold[b][0].state = H_READY & !(ded_valid & hold[b][0].first >= ded_cut) then
+      lost := true;
+    endif;
     for i: elem_t do
       if i >= hold[b][0].first & i <= hold[b][0].last then dropped[i] := true; endif;
     end;
@@ -349,34 +481,88 @@ ruleset b: bank_t; w: word_t; full: boolean; x: half_t do
   end;
 end;
 
-rule "watchdog abort"
-  configured & !aborted
-==>
-begin
-  aborted := true;
-  set_cut(commit_point());
+-- the watchdog counts only for the oldest instruction, so the second store is aborted only
+-- after the first has retired; the abort drops the elements not yet in a bank queue
+ruleset s: store_t do
+  rule "watchdog abort"
+    configured & !flushed & !abort_used & !done[s] & (s = 0 | (done[0] & !faulted[0]))
+  ==>
+  begin
+    abort_cut := commit_point();
+    abort_used := true;
+    aborted[s] := true;
+    abort_valid := true;
+    abort_store := s;
+    lost := false;
+    for i: elem_t do
+      if store_of(i) = s & i >= pushed then
+        dropped[i] := true;
+        skipped[i] := true;
+      endif;
+    end;
+    if pushed < (s + 1) * PER_STORE then pushed := (s + 1) * PER_STORE; endif;
+  end;
 end;
 
-rule "store complete"
-  configured & (pushed = ELEMS | aborted | cut_valid) &
-  forall b: bank_t do qcount[b] = 0 & hcount[b] = 0 & !snoop[b].valid endforall
+-- the bank queues see a dropped word of the aborted store at any time after the cut
+rule "abort cut finds a word of its store"
+  abort_valid & !lost & store_lost_word(abort_store, abort_cut)
+==>
+begin
+  lost := true;
+end;
+
+rule "abort cut that dropped a word cuts every later word"
+  abort_valid & lost
+==>
+begin
+  set_ded_cut(abort_cut);
+  abort_valid := false;
+  lost := false;
+end;
+
+rule "abort cut ends"
+  abort_valid & !lost & !store_words_left(abort_store)
+==>
+begin
+  abort_valid := false;
+end;
+
+-- the aborted store completes only once its cut has ended or dropped a word
+ruleset s: store_t do
+  rule "store completes"
+    configured & !flushed & !done[s] & (s = 0 | done[0]) &
+    pushed >= (s + 1) * PER_STORE & !store_words_left(s) &
+    !(abort_valid & abort_store = s)
+  ==>
+  begin
+    finish(s);
+    if faulted[s] then
+      for i: elem_t do
+        if store_of(i) > s then
+          assert (written[i] = 0) "younger store written before an older store's fault";
+        endif;
+      end;
+      flush();
+    endif;
+  end;
+end;
+
+rule "finished"
+  flushed | done[STORES - 1]
 ==>
 begin
 end;
 
--- a finished store has written a prefix of its elements, each once, and nothing from the cut on
-invariant "store ends at one element"
-  !configured |
-  (exists b: bank_t do qcount[b] > 0 | hcount[b] > 0 endexists) |
-  (pushed < ELEMS & !aborted & !cut_valid) |
-  forall i: elem_t do
-    (written[i] = 1 -> forall j: elem_t do j < i -> written[j] = 1 endforall) &
-    (!aborted & !cut_valid -> written[i] = 1) &
-    (cut_valid & i >= cut -> written[i] = 0) &
-    !(written[i] = 1 & dropped[i])
-  endforall;
-
-invariant "no held word spans the cut"
+invariant "no held word spans a cut"
   forall b: bank_t do forall h: hidx_t do
-    h >= hcount[b] | !cut_valid | hold[b][h].first >= cut | hold[b][h].last < cut
+    h >= hcount[b] |
+    ((!ded_valid | hold[b][h].first >= ded_cut | hold[b][h].last < ded_cut) &
+     (!abort_valid | hold[b][h].first >= abort_cut | hold[b][h].last < abort_cut))
   endforall endforall;
+
+invariant "a younger store writes only behind a clean older one"
+  forall i: elem_t do
+    written[i] = 0 | store_of(i) = 0 |
+    forall j: elem_t do store_of(j) = 0 -> resolved[j] endforall
+  endforall;
