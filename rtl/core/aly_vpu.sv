@@ -212,6 +212,8 @@ module aly_vpu
   logic                                 mem_checked_valid;
   logic     [                TAG_W-1:0] mem_checked_tag;
   logic     [               WINDOW-1:0] mem_clear;
+  logic     [               WINDOW-1:0] store_chainable;
+  logic     [               WINDOW-1:0] store_chain;
   logic                                 oldest_valid;
   logic     [                TAG_W-1:0] oldest_tag;
   vrf_wr_t                              ldu_wr;
@@ -284,6 +286,8 @@ module aly_vpu
       .i_mem_checked_valid(mem_checked_valid),
       .i_mem_checked_tag  (mem_checked_tag),
       .o_mem_clear        (mem_clear),
+      .i_store_chainable  (store_chainable),
+      .o_store_chain      (store_chain),
       .o_oldest_valid     (oldest_valid),
       .o_oldest_tag       (oldest_tag),
       .i_ldu_wr           (ldu_wr),
@@ -440,6 +444,8 @@ module aly_vpu
       .o_checked_valid(mem_checked_valid),
       .o_checked_tag  (mem_checked_tag),
       .i_mem_clear    (mem_clear),
+      .o_store_chainable(store_chainable),
+      .i_store_chain  (store_chain),
       .i_oldest_valid (oldest_valid),
       .i_oldest_tag   (oldest_tag),
       .i_flush        (flush),

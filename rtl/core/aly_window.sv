@@ -67,6 +67,8 @@ module aly_window
     input  logic              i_mem_checked_valid,
     input  logic [ TAG_W-1:0] i_mem_checked_tag,
     output logic [WINDOW-1:0] o_mem_clear,
+    input  logic [WINDOW-1:0] i_store_chainable,
+    output logic [WINDOW-1:0] o_store_chain,
     output logic              o_oldest_valid,
     output logic [ TAG_W-1:0] o_oldest_tag,
 
@@ -363,6 +365,20 @@ module aly_window
     for (int unsigned t = 0; t < WINDOW; t++) begin
       barrier[t] = |(older_r[t] & blocker);
       o_mem_clear[t] = valid_r[t] && !barrier[t] && !block;
+    end
+  end
+
+  // store barrier: a store's TCM words may also follow older stores that are past their
+  // address walk, TCM only and without a fault, because one store sequence in the bank queues
+  // keeps their words in order and cuts every later word at a fault
+  always_comb begin
+    logic [WINDOW-1:0] holder;
+    for (int unsigned t = 0; t < WINDOW; t++) begin
+      holder[t] = valid_r[t] && (fault_r[t] ||
+          (is_mem_r[t] && !checked_r[t] && !complete_r[t] && !i_store_chainable[t]));
+    end
+    for (int unsigned t = 0; t < WINDOW; t++) begin
+      o_store_chain[t] = valid_r[t] && !(|(older_r[t] & holder)) && !block;
     end
   end
 

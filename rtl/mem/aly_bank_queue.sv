@@ -42,36 +42,39 @@ module aly_bank_queue
 
   assign commit = i_push_go && !i_flush;
 
-  // every store word entering a queue takes the next number of one sequence over all banks;
-  // only one store is ever in the queues, because a store writes only after every older
-  // memory instruction is checked
+  // every store word entering a queue takes the next number of one sequence over all banks and
+  // over consecutive stores, whose words follow each other without waiting for the store before
   logic [ SEQ_W-1:0]             push_seq_r;
   logic [ SEQ_W-1:0]             push_seq_nxt;
   logic [PUSH_N-1:0][ SEQ_W-1:0] push_seq;
-  logic                          store_push;
 
   always_comb begin
     logic [SEQ_W-1:0] count;
-    count      = '0;
-    store_push = 1'b0;
+    count = '0;
     for (int unsigned k = 0; k < PUSH_N; k++) begin
       push_seq[k] = push_seq_r + count;
-      if (i_push[k].valid && i_push[k].req.we) begin
-        count      = count + SEQ_W'(1'b1);
-        store_push = commit;
-      end
+      if (i_push[k].valid && i_push[k].req.we) count = count + SEQ_W'(1'b1);
     end
     push_seq_nxt = push_seq_r + (commit ? count : '0);
   end
 
   // commit point: every store word numbered below resolved_r has its outcome, a write that will
-  // be performed or a clean read; cut_r ends the store, no word from it on is written
+  // be performed or a clean read. The failure cut drops every word from cut_seq_r on until the
+  // flush. The abort cut drops the words of the aborted instruction from abort_seq_r on, and
+  // every other word from there waits until it ends.
   logic [SEQ_W-1:0]             resolved_r;
   logic [SEQ_W-1:0]             resolved_nxt;
   logic [SEQ_W-1:0]             next_write_r;
   logic                         cut_valid_r;
-  logic                         cut_abort_r;
   logic [SEQ_W-1:0]             cut_seq_r;
+  logic                         abort_valid_r;
+  logic [SEQ_W-1:0]             abort_seq_r;
+  logic [IQ_IDX_W-1:0]          abort_iq_r;
+  logic                         lost_r;
+  logic [BANKS-1:0]             bank_left;
+  logic [BANKS-1:0]             bank_lost;
+  logic                         abort_push;
+  logic                         abort_end;
   logic                         abort_hold_r;
   logic                         abort_wait_r;
   logic                         abort_cut_r;
@@ -87,20 +90,32 @@ module aly_bank_queue
   logic [BANKS-1:0]             ded;
   logic [BANKS-1:0][SEQ_W-1:0]  ded_end;
   logic [BANKS-1:0][SEQ_W-1:0]  pop_span;
-  logic [BANKS-1:0]             hold_empty;
-  logic                         store_idle;
 
   // from the cycle after an abort the store is frozen for three cycles, and the cut is the commit
   // point of the frozen state, which reaches resolved_r two cycles later; the abort itself
   // arrives late in its cycle, so it stops nothing in that cycle
   assign store_stall = abort_hold_r || abort_wait_r || abort_cut_r;
 
-  // The aborted instruction completes only after its freeze and cut have ended. A later store
-  // pushes its words once the aborted one completed, and a cut still open would drop them.
-  assign o_drop_busy = store_stall || cut_abort_r;
+  // The aborted instruction completes only after its freeze and abort cut have ended, so its
+  // queue entry, which the cut names, is never reused while the cut stands.
+  assign o_drop_busy = store_stall || abort_valid_r;
 
-  // the cut from registered inputs: failed words, the abort, the cut so far, reduced by a tree
-  // of comparisons in the store's window of the sequence
+  // An abort cut that has dropped a word of its instruction turns into a failure cut, because
+  // that instruction will fault and no later word may be written before the flush. Otherwise it
+  // ends once no word of the instruction is left in a queue or a hold, and none is pushed.
+  always_comb begin
+    abort_push = 1'b0;
+    for (int unsigned k = 0; k < PUSH_N; k++) begin
+      if (i_push[k].valid && i_push[k].req.we && i_push[k].req.meta.iq == abort_iq_r) begin
+        abort_push = 1'b1;
+      end
+    end
+  end
+
+  assign abort_end = abort_valid_r && !lost_r && !store_stall && bank_left == '0 && !abort_push;
+
+  // the failure cut from registered inputs: failed words, a lost abort cut, the cut so far,
+  // reduced by a tree of comparisons in the window of the sequence
   localparam int unsigned CUT_N = 1 << $clog2(BANKS + 2);
   logic             cut_any;
   logic [SEQ_W-1:0] cut_nxt;
@@ -114,8 +129,8 @@ module aly_bank_queue
       valid[b] = ded_r[b];
       seq[b]   = ded_end_r[b];
     end
-    valid[BANKS]   = abort_cut_r;
-    seq[BANKS]     = resolved_r;
+    valid[BANKS]   = abort_valid_r && lost_r;
+    seq[BANKS]     = abort_seq_r;
     valid[BANKS+1] = cut_valid_r;
     seq[BANKS+1]   = cut_seq_r;
     for (int unsigned width = CUT_N / 2; width >= 1; width = width / 2) begin
@@ -135,7 +150,7 @@ module aly_bank_queue
 
   // first unresolved word, from per-bank results registered a cycle earlier: distances from
   // the last commit point, reduced by a tree
-  localparam int unsigned NEAR_N = 1 << $clog2(BANKS + 2);
+  localparam int unsigned NEAR_N = 1 << $clog2(BANKS + 3);
 
   always_comb begin
     logic [NEAR_N-1:0][SEQ_W-1:0] near;
@@ -145,6 +160,7 @@ module aly_bank_queue
     end
     near[BANKS] = push_snap_r - resolved_r;
     if (cut_valid_r && !earlier(cut_seq_r, resolved_r)) near[BANKS+1] = cut_seq_r - resolved_r;
+    if (abort_valid_r && !earlier(abort_seq_r, resolved_r)) near[BANKS+2] = abort_seq_r - resolved_r;
     for (int unsigned width = NEAR_N / 2; width >= 1; width = width / 2) begin
       for (int unsigned i = 0; i < width; i++) begin
         near[i] = near[2*i+1] < near[2*i] ? near[2*i+1] : near[2*i];
@@ -165,10 +181,6 @@ module aly_bank_queue
       for (int unsigned i = 0; i < width; i++) span[i] = span[2*i] + span[2*i+1];
     end
     span_sum = span[0];
-  end
-
-  always_comb begin
-    store_idle = !store_push && unres_valid == '0 && &hold_empty;
   end
 
   // ordered words: a held head is written when it is the next word of the store, or when it
@@ -222,8 +234,11 @@ module aly_bank_queue
       push_snap_r   <= '0;
       unres_valid_r <= '0;
       cut_valid_r   <= 1'b0;
-      cut_abort_r   <= 1'b0;
       cut_seq_r     <= '0;
+      abort_valid_r <= 1'b0;
+      abort_seq_r   <= '0;
+      abort_iq_r    <= '0;
+      lost_r        <= 1'b0;
       abort_hold_r  <= 1'b0;
       abort_wait_r  <= 1'b0;
       abort_cut_r   <= 1'b0;
@@ -234,7 +249,8 @@ module aly_bank_queue
       push_snap_r   <= push_seq_r;
       unres_valid_r <= '0;
       cut_valid_r   <= 1'b0;
-      cut_abort_r   <= 1'b0;
+      abort_valid_r <= 1'b0;
+      lost_r        <= 1'b0;
       abort_hold_r  <= 1'b0;
       abort_wait_r  <= 1'b0;
       abort_cut_r   <= 1'b0;
@@ -251,16 +267,23 @@ module aly_bank_queue
       abort_cut_r   <= abort_wait_r;
       ded_r         <= ded;
       ded_end_r     <= ded_end;
-      // a double-bit error ends the store after the failing word, an abort at the first word
-      // without an outcome; an aborted store that loses no word completes without a fault,
-      // so its cut ends when nothing of it is left
+      // a double-bit error cuts after the failing word, an abort at the first word without an
+      // outcome; an aborted instruction that loses no word completes without a fault
       cut_valid_r <= cut_any;
       cut_seq_r   <= cut_nxt;
-      if (abort_cut_r) cut_abort_r <= 1'b1;
-      if (ded_r != '0) cut_abort_r <= 1'b0;
-      if (cut_abort_r && store_idle && !store_stall && ded_r == '0) begin
-        cut_valid_r <= 1'b0;
-        cut_abort_r <= 1'b0;
+      if (i_drop) abort_iq_r <= i_drop_iq;
+      if (i_drop) begin
+        lost_r <= 1'b0;
+      end else if ((store_stall || abort_valid_r) && bank_lost != '0) begin
+        lost_r <= 1'b1;
+      end
+      if (abort_cut_r) begin
+        abort_valid_r <= 1'b1;
+        abort_seq_r   <= resolved_r;
+      end
+      if (abort_end || (abort_valid_r && lost_r)) begin
+        abort_valid_r <= 1'b0;
+        lost_r        <= 1'b0;
       end
     end
   end
@@ -322,6 +345,8 @@ module aly_bank_queue
     store_rsp_t                             hold_rsp;
     logic                                   hold_unres_valid;
     logic      [      SEQ_W-1:0]            hold_unres_seq;
+    logic                                   hold_abort_left;
+    logic                                   hold_abort_lost;
 
     assign o_free[b]  = free_r;
     assign issue_idx  = issue_ptr_r[IDX_W-1:0];
@@ -384,6 +409,7 @@ module aly_bank_queue
         .i_head_word     (head.word),
         .i_head_seq      (seq_r[issue_idx]),
         .i_head_joined   (head.meta.joined),
+        .i_head_iq       (head.meta.iq),
         .o_full          (hold_full),
         .o_conflict      (hold_conflict),
         .o_forward_ok    (hold_forward_ok),
@@ -398,6 +424,11 @@ module aly_bank_queue
         .i_stall         (store_stall),
         .i_cut_valid     (cut_valid_r),
         .i_cut_seq       (cut_seq_r),
+        .i_abort_valid   (abort_valid_r),
+        .i_abort_seq     (abort_seq_r),
+        .i_abort_iq      (abort_iq_r),
+        .o_abort_left    (hold_abort_left),
+        .o_abort_lost    (hold_abort_lost),
         .i_resolved      (resolved_r),
         .o_order_head    (order_head[b]),
         .o_order_first   (order_first[b]),
@@ -414,8 +445,7 @@ module aly_bank_queue
         .i_rsp           (i_tcm_rsp[b]),
         .o_store_rsp     (hold_rsp),
         .o_answer_busy   (answer_busy[b]),
-        .i_answer_busy   (|answer_busy),
-        .o_empty         (hold_empty[b])
+        .i_answer_busy   (|answer_busy)
     );
 
     // oldest word of the store without its outcome: a word in the hold waiting for its read,
@@ -454,7 +484,8 @@ module aly_bank_queue
       end
     end
 
-    // an abort drops the waiting entries of its instruction, a cut every later store word
+    // an abort drops the waiting entries of its instruction, the failure cut every later store
+    // word, the abort cut every later store word of the aborted instruction
     always_comb begin
       for (int unsigned e = 0; e < DEPTH; e++) begin
         logic [IDX_W-1:0] age;
@@ -463,7 +494,25 @@ module aly_bank_queue
         taken   = age == '0 && (queue_gnt || merge || alloc_full || forward);
         mark[e] = !i_flush && PTR_W'(age) < waiting && !taken &&
             ((i_drop && req_r[e].meta.iq == i_drop_iq) ||
-             (cut_valid_r && req_r[e].we && !earlier(seq_r[e], cut_seq_r)));
+             (cut_valid_r && req_r[e].we && !earlier(seq_r[e], cut_seq_r)) ||
+             (abort_valid_r && req_r[e].we && req_r[e].meta.iq == abort_iq_r &&
+              !earlier(seq_r[e], abort_seq_r)));
+      end
+    end
+
+    // words of the aborted instruction still here, and those the abort drops
+    always_comb begin
+      bank_left[b] = hold_abort_left;
+      bank_lost[b] = hold_abort_lost;
+      for (int unsigned a = 0; a < DEPTH; a++) begin
+        logic [IDX_W-1:0] e;
+        e = issue_idx + IDX_W'(a);
+        if (PTR_W'(a) < waiting && req_r[e].we && req_r[e].meta.iq == abort_iq_r) begin
+          bank_left[b] = 1'b1;
+          if (skip_r[e] || (abort_valid_r && !earlier(seq_r[e], abort_seq_r))) begin
+            bank_lost[b] = 1'b1;
+          end
+        end
       end
     end
 
@@ -642,9 +691,12 @@ module aly_bank_queue
   resolved_monotonic_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     resolved_nxt - resolved_r <= push_seq_r - resolved_r);
-  // an abort's cut is the commit point of the frozen store
-  abort_cut_a :
+  // one abort cut per abort, and a lost word only while the abort lasts
+  abort_cut_once_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    !abort_cut_r || (cut_any && !earlier(resolved_r, cut_nxt)));
+    !abort_cut_r || !abort_valid_r);
+  lost_in_abort_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    !lost_r || store_stall || abort_valid_r);
 
 endmodule

@@ -22,6 +22,8 @@ module aly_lsu
     output logic               o_checked_valid,
     output logic  [ TAG_W-1:0] o_checked_tag,
     input  logic  [WINDOW-1:0] i_mem_clear,
+    output logic  [WINDOW-1:0] o_store_chainable,
+    input  logic  [WINDOW-1:0] i_store_chain,
     input  logic               i_oldest_valid,
     input  logic  [ TAG_W-1:0] i_oldest_tag,
     input  logic               i_flush,
@@ -351,6 +353,7 @@ module aly_lsu
       .i_probe           (ld_push),
       .o_overlap         (overlap_slot),
       .i_mem_clear       (i_mem_clear),
+      .i_store_chain     (i_store_chain),
       .i_iq_fault        (iq_fault),
       .i_bank_free       (bank_free),
       .o_st_push         (st_push),
@@ -463,6 +466,7 @@ module aly_lsu
       .o_head_idx     (iq_head),
       .o_head_complete(head_complete),
       .o_store_busy   (iq_store_busy),
+      .o_chainable    (o_store_chainable),
       .o_check_valid  (check_valid),
       .o_check_tag    (check_tag)
   );

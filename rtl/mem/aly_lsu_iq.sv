@@ -65,6 +65,9 @@ module aly_lsu_iq
     output logic                o_head_complete,
     output logic                o_store_busy,
 
+    // stores whose words a younger store may follow in the bank queues
+    output logic [WINDOW-1:0] o_chainable,
+
     // loads checked at their last read
     output logic             o_check_valid,
     output logic [TAG_W-1:0] o_check_tag
@@ -319,6 +322,25 @@ module aly_lsu_iq
     o_store_busy = 1'b0;
     for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
       if (iq_valid_r[i] && iq_r[i].store) o_store_busy = 1'b1;
+    end
+  end
+
+  // a store past its address walk, with TCM words only and no fault, by window tag. An ordered
+  // scatter is left out: the bank queues count written words to find its next word, and words
+  // of a store behind it written first would be counted in its place
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      o_chainable <= '0;
+    end else begin
+      logic [WINDOW-1:0] chainable;
+      chainable = '0;
+      for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
+        if (iq_valid_r[i] && iq_r[i].store && iq_r[i].agu_done && !iq_r[i].axi &&
+            !iq_r[i].aborted && !i_fault_valid[i] && !o_ordered[i]) begin
+          chainable[iq_r[i].tag] = 1'b1;
+        end
+      end
+      o_chainable <= chainable;
     end
   end
 

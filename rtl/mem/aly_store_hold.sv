@@ -15,6 +15,7 @@ module aly_store_hold
     input  logic [TCM_WORD_AW-1:0] i_head_word,
     input  logic [      SEQ_W-1:0] i_head_seq,
     input  logic [     JOIN_W-1:0] i_head_joined,
+    input  logic [   IQ_IDX_W-1:0] i_head_iq,
     output logic                   o_full,
     output logic                   o_conflict,
     output logic                   o_forward_ok,
@@ -36,6 +37,11 @@ module aly_store_hold
     input  logic                 i_stall,
     input  logic                 i_cut_valid,
     input  logic [  SEQ_W-1:0]   i_cut_seq,
+    input  logic                 i_abort_valid,
+    input  logic [  SEQ_W-1:0]   i_abort_seq,
+    input  logic [ IQ_IDX_W-1:0] i_abort_iq,
+    output logic                 o_abort_left,
+    output logic                 o_abort_lost,
     input  logic [  SEQ_W-1:0]   i_resolved,
     output logic                 o_order_head,
     output logic [  SEQ_W-1:0]   o_order_first,
@@ -56,8 +62,7 @@ module aly_store_hold
     /* verilator lint_on UNUSEDSIGNAL */
     output store_rsp_t o_store_rsp,
     output logic       o_answer_busy,
-    input  logic       i_answer_busy,
-    output logic       o_empty
+    input  logic       i_answer_busy
 );
 
   localparam logic [1:0] ST_READ = 2'd0;
@@ -124,7 +129,6 @@ module aly_store_hold
   assign head_state = state_r[head_r];
   assign tail     = hold_r[tail_idx];
   assign o_full   = count_r == COUNT_W'(DEPTH);
-  assign o_empty  = count_r == '0;
   assign o_tail_idx = i_alloc_merge ? tail_idx : new_idx;
 
   // a later request to a held word waits for its write, except the next element of the same word
@@ -147,18 +151,26 @@ module aly_store_hold
     end
     o_forward_ok = o_commit_valid && !(&head.strb) && head.word == i_head_word && !behind;
     o_merge_ok = count_r != '0 && tail.word == i_head_word && state_r[tail_idx] != ST_DEAD &&
-        tail.last + SEQ_W'(1) == i_head_seq && !i_cut_valid &&
+        tail.last + SEQ_W'(1) == i_head_seq && tail.meta.iq == i_head_iq && !i_cut_valid &&
+        !i_abort_valid &&
         {1'b0, tail.meta.joined} + {1'b0, i_head_joined} < (JOIN_W + 1)'((1 << JOIN_W) - 1) &&
         !(count_r == COUNT_W'(1) && o_commit_valid);
   end
 
   // the oldest word leaves by its write, as dropped, or silently after its fault was reported
   // a failed word keeps the commit point below it until the cut it causes is in place
+  logic behind_cut;
+  logic behind_abort;
+
+  assign behind_cut   = i_cut_valid && !earlier(head.first, i_cut_seq);
+  assign behind_abort = i_abort_valid && !earlier(head.first, i_abort_seq);
   assign head_dead    = count_r != '0 && head_state == ST_DEAD && i_cut_valid;
-  // a dropped word still reading keeps its entry until the read is back
-  assign head_dropped = count_r != '0 && head_state == ST_READY && i_cut_valid &&
-      !earlier(head.first, i_cut_seq);
-  assign head_ready     = count_r != '0 && head_state == ST_READY && !head_dropped && !i_stall;
+  // a dropped word still reading keeps its entry until the read is back; a word of another
+  // instruction behind the abort cut waits
+  assign head_dropped = count_r != '0 && head_state == ST_READY &&
+      (behind_cut || (behind_abort && head.meta.iq == i_abort_iq));
+  assign head_ready     = count_r != '0 && head_state == ST_READY && !behind_cut && !behind_abort &&
+      !i_stall;
   assign o_commit_valid = head_ready && (head.ord ? i_order_ok : !earlier(i_resolved, head.first));
 
   // an ordered word goes in element order, which the queue decides over every bank
@@ -196,6 +208,20 @@ module aly_store_hold
       end
     end
     o_unresolved = found;
+  end
+
+  // words of the aborted instruction, and those of them behind its cut
+  always_comb begin
+    o_abort_left = 1'b0;
+    o_abort_lost = 1'b0;
+    for (int unsigned h = 0; h < DEPTH; h++) begin
+      logic [IDX_W-1:0] age;
+      age = IDX_W'(h) - head_r;
+      if (COUNT_W'(age) < count_r && hold_r[h].meta.iq == i_abort_iq) begin
+        o_abort_left = 1'b1;
+        if (i_abort_valid && !earlier(hold_r[h].first, i_abort_seq)) o_abort_lost = 1'b1;
+      end
+    end
   end
 
   // reads fill the base, a double-bit error ends the store at that word
@@ -318,7 +344,8 @@ module aly_store_hold
   // one word never carries bytes from both sides of a cut
   cut_side_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    !(o_commit_valid) || (!i_cut_valid || earlier(head.last, i_cut_seq)));
+    !(o_commit_valid) || ((!i_cut_valid || earlier(head.last, i_cut_seq)) &&
+      (!i_abort_valid || earlier(head.last, i_abort_seq))));
   held_in_order_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     !(count_r > COUNT_W'(1)) || (earlier(head.last, hold_r[head_r+IDX_W'(1)].first)));

@@ -21,6 +21,7 @@ module aly_stu
 
     // release
     input  logic       [   WINDOW-1:0]             i_mem_clear,
+    input  logic       [   WINDOW-1:0]             i_store_chain,
     input  mem_fault_t [ IQ_DEPTH-1:0]             i_iq_fault,
     input  logic       [TCM_BANKS-1:0][BQ_IDX_W:0] i_bank_free,
     output bank_push_t [AGU_SLOTS-1:0]             o_st_push,
@@ -324,6 +325,13 @@ module aly_stu
   assign o_st_push = release_push;
   assign risky_any = risky | risky_held_r;
 
+  // TCM words pass the barrier, or follow older stores in the one store sequence of the bank
+  // queues; an abort stops the following until its store has completed, because the cut of a
+  // store that lost words in this queue would not hold back the words behind them
+  logic [WINDOW-1:0] tcm_clear;
+
+  assign tcm_clear = i_mem_clear | (i_aborting ? '0 : i_store_chain);
+
   always_comb begin
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
       slot_drop[k]    = head_fault[k] ||
@@ -347,7 +355,7 @@ module aly_stu
       // with posted writes a TCM element waits for every AXI write still open
       slot_go[k] = SCNT_W'(k) < count_r &&
           (slot_follows[k] || slot_drop[k] ||
-           (i_mem_clear[entry.tag] && !risky_any[entry.req.meta.iq] && !entry.axi &&
+           (tcm_clear[entry.tag] && !risky_any[entry.req.meta.iq] && !entry.axi &&
             !(burst_open && burst_iq == entry.req.meta.iq) &&
             taken < i_bank_free[entry.bank] && !(i_posted && (axi_open || open_held_r != '0))));
     end
@@ -437,7 +445,7 @@ module aly_stu
     iq = head_entry[0].req.meta.iq;
     drop = head_fault[0] || (i_aborting && iq == i_abort_iq);
     o_st_maybe = count_r != '0 &&
-        (drop || (i_mem_clear[head_entry[0].tag] && !risky_any[iq] && !head_entry[0].axi));
+        (drop || (tcm_clear[head_entry[0].tag] && !risky_any[iq] && !head_entry[0].axi));
     o_abort_elem_valid = count_r != '0 && iq == i_abort_iq;
     o_abort_elem = head_entry[0].req.meta.elem;
     o_abort_field = head_entry[0].req.meta.field;
@@ -587,7 +595,8 @@ module aly_stu
     axi_release |-> i_mem_clear[head_entry[0].tag]);
   tcm_barrier_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    release_push[0].valid |-> i_mem_clear[head_entry[0].tag]);
+    release_push[0].valid |-> i_mem_clear[head_entry[0].tag] ||
+      (i_store_chain[head_entry[0].tag] && !i_aborting));
   burst_page_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     axi_release && !axi_start |-> run_addr[0][11:3] != '0);

@@ -121,6 +121,8 @@ module fv_window
       .i_mem_checked_valid(i_mem_checked_valid),
       .i_mem_checked_tag  (i_mem_checked_tag),
       .o_mem_clear        (mem_clear),
+      .i_store_chainable  ('0),
+      .o_store_chain      (),
       .o_oldest_valid     (oldest_valid),
       .o_oldest_tag       (oldest_tag),
       .i_ldu_wr           (i_ldu_wr),

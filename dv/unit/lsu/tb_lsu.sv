@@ -26,6 +26,8 @@ module tb_lsu;
   logic                                          checked_valid;
   logic       [       TAG_W-1:0]                 checked_tag;
   logic       [      WINDOW-1:0]                 mem_clear;
+  logic       [      WINDOW-1:0]                 store_chainable;
+  logic       [      WINDOW-1:0]                 store_chain;
   logic                                          flush;
   logic       [ PMP_REGIONS-1:0][           7:0] pmp_cfg;
   logic       [ PMP_REGIONS-1:0][PMP_ADDR_W-1:0] pmp_addr;
@@ -72,6 +74,8 @@ module tb_lsu;
       .o_checked_valid(checked_valid),
       .o_checked_tag  (checked_tag),
       .i_mem_clear    (mem_clear),
+      .o_store_chainable(store_chainable),
+      .i_store_chain  (store_chain),
       .i_oldest_valid (oldest_valid),
       .i_oldest_tag   (oldest_tag),
       .i_flush        (flush),
@@ -685,6 +689,19 @@ module tb_lsu;
       if (!inflight[k].checked) older_clear = 1'b0;
     end
     mem_clear <= rst_n ? clear : '0;
+  end
+
+  // store barrier: stores may also follow older stores that the unit calls chainable
+  always @(posedge clk) begin
+    bit older_chain;
+    logic [WINDOW-1:0] chain;
+    chain       = '0;
+    older_chain = !hold_clear;
+    foreach (inflight[k]) begin
+      if (older_chain) chain[inflight[k].tag] = 1'b1;
+      if (!inflight[k].checked && !store_chainable[inflight[k].tag]) older_chain = 1'b0;
+    end
+    store_chain <= rst_n ? chain : '0;
   end
 
   // oldest window entry: a long arithmetic instruction first when asked, then the oldest memory one

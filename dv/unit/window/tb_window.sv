@@ -142,6 +142,8 @@ module tb_window;
       .i_mem_checked_valid(checked_valid),
       .i_mem_checked_tag  (checked_tag),
       .o_mem_clear        (mem_clear),
+      .i_store_chainable  ('0),
+      .o_store_chain      (),
       .o_oldest_valid     (oldest_valid),
       .o_oldest_tag       (oldest_tag),
       .i_ldu_wr           (ldu_wr),
