@@ -347,8 +347,10 @@ bool StoreWatch::check_exact(const Expected& expected, const std::vector<size_t>
 
 void StoreWatch::check(const Expected& expected) {
   if (!expected.dump && store_answers_bound) {
-    // the store's writes are granted by its result and carry one issue queue entry, which a younger store can
-    // share only after that result; every entry among the writes granted so far is tried, oldest first
+    // the store's writes are granted by its result and carry one issue queue entry. Younger stores follow its
+    // words in the bank queues and may write before that result, on other entries, or on the same entry once
+    // the store has completed, so after all of its writes; every entry among the writes granted so far is
+    // tried, oldest first, and for each the longest run of its writes from the oldest on
     size_t granted = 0;
     while (granted < performed_.size() && performed_[granted].cycle <= expected.cycle) granted++;
     std::vector<unsigned> entries;
@@ -365,11 +367,16 @@ void StoreWatch::check(const Expected& expected) {
     }
     for (unsigned entry : entries) {
       if (solved) break;
-      group.clear();
+      std::vector<size_t> all;
       for (size_t i = 0; i < granted; i++)
-        if (performed_answers_[i].iq == entry) group.push_back(i);
-      solved = check_exact(expected, group, span, problem);
-      if (!solved) first_problem += (first_problem.empty() ? "" : "; ") + printed("issue queue entry %u: ", entry) + problem;
+        if (performed_answers_[i].iq == entry) all.push_back(i);
+      std::string own;
+      for (size_t n = all.size(); n > 0 && !solved; n--) {
+        group.assign(all.begin(), all.begin() + n);
+        solved = check_exact(expected, group, span, problem);
+        if (n == all.size()) own = problem;
+      }
+      if (!solved) first_problem += (first_problem.empty() ? "" : "; ") + printed("issue queue entry %u: ", entry) + own;
     }
     if (!solved) {
       mismatch(expected, "%s", first_problem.c_str());
@@ -455,11 +462,11 @@ void StoreWatch::check_values(const Expected& expected) {
   // where a run ends, so every split is tried
   std::map<unsigned, std::pair<uint64_t, uint64_t>> span;
   std::string problem;
-  auto solve = [&](size_t count) {
+  auto solve = [&](const std::vector<size_t>& picked) {
     span.clear();
     problem.clear();
     std::map<uint64_t, std::vector<BankWrite>> writes;
-    for (size_t i = 0; i < count; i++) {
+    for (size_t i : picked) {
       const BankWrite& write = performed_[i];
       if (!parts.count(write.addr)) {
         problem = printed("write to %#llx (strobe %02x, bank %u, cycle %llu) that the store does not write",
@@ -523,20 +530,38 @@ void StoreWatch::check_values(const Expected& expected) {
     return true;
   };
 
-  // the store's writes are granted by its result, but the next store can start writing before that result,
-  // so the longest run of writes from the oldest on that the store accounts for is taken
+  // the store's writes are granted by its result, but later stores follow its words in the bank queues and
+  // can write before that result: the writes to the store's own words are taken first, and failing that the
+  // longest run of writes from the oldest on that the store accounts for
   size_t granted = 0;
   while (granted < performed_.size() && performed_[granted].cycle <= expected.cycle) granted++;
+  auto prefix = [](size_t count) {
+    std::vector<size_t> picked;
+    for (size_t i = 0; i < count; i++) picked.push_back(i);
+    return picked;
+  };
+  std::vector<size_t> picked;
+  for (size_t i = 0; i < granted; i++)
+    if (parts.count(performed_[i].addr)) picked.push_back(i);
+  bool solved = solve(picked);
   size_t count = granted;
-  bool solved = solve(count);
-  while (!solved && count) solved = solve(--count);
   if (!solved) {
-    solve(granted);
+    picked = prefix(count);
+    solved = solve(picked);
+  }
+  while (!solved && count) {
+    picked = prefix(--count);
+    solved = solve(picked);
+  }
+  if (!solved) {
+    solve(prefix(granted));
     mismatch(expected, "%s", problem.c_str());
     return;
   }
-  performed_.erase(performed_.begin(), performed_.begin() + count);
-  performed_answers_.erase(performed_answers_.begin(), performed_answers_.begin() + count);
+  for (size_t k = picked.size(); k-- > 0;) {
+    performed_.erase(performed_.begin() + picked[k]);
+    performed_answers_.erase(performed_answers_.begin() + picked[k]);
+  }
 
   // ordered scatter: no byte of an element is taken before every earlier element is taken
   if (ordered && !expected.dump) {
