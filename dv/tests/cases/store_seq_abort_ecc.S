@@ -1,6 +1,6 @@
 # classes: int,mem,wdog,ecc
 # spike: no
-# the sweep of store_chain_abort.S with a double-bit error under the chained vse8.v's first word,
+# the sweep of store_seq_abort.S with a double-bit error under the chained vse8.v's first word,
 # in bank 1. The vse8.v traps there in every round (access fault at element 0, tval its address),
 # also when the first store's abort lands while that word's read is in flight and the abort
 # completes without an exception; a first store cut inside its own words traps first with tval 0.
