@@ -368,9 +368,10 @@ module aly_window
     end
   end
 
-  // store barrier: a store's TCM words may also follow older stores that are past their
-  // address walk, TCM only and without a fault, because one store sequence in the bank queues
-  // keeps their words in order and cuts every later word at a fault
+  // store barrier: a store's TCM words may also follow older stores that the memory pipeline
+  // reports as past their address walk, TCM only, unordered and without a fault, because one
+  // store sequence in the bank queues keeps their words in order and cuts every later word at
+  // a fault
   always_comb begin
     logic [WINDOW-1:0] holder;
     for (int unsigned t = 0; t < WINDOW; t++) begin

@@ -571,8 +571,9 @@ module aly_bank_queue
           if (mark[e]) skip_r[e] <= 1'b1;
         end
         if (skip && !i_flush) drop_r[issue_idx] <= 1'b1;
-        // a store word is done once the hold has it
-        if (alloc && !i_flush) done_r[issue_idx] <= 1'b1;
+        // a store word is done once the hold has it; one whose read is granted in a flush cycle
+        // is done too, because that read returns to the hold and never to the queue
+        if (alloc && (!i_flush || queue_gnt)) done_r[issue_idx] <= 1'b1;
         if (emit) done_r[free_idx] <= 1'b1;
         if (rsp_queue) done_r[rsp_idx] <= 1'b1;
         if (retire) begin
@@ -629,6 +630,12 @@ module aly_bank_queue
       end
     end
 
+    // a word of the aborted instruction is answered as dropped only once the loss is recorded,
+    // or in the cycle it leaves, so the abort cut never ends between a drop and its fault
+    abort_drop_lost_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      !(o_store_rsp[b].valid && o_store_rsp[b].dropped && abort_valid_r &&
+        o_store_rsp[b].meta.iq == abort_iq_r) || lost_r || bank_lost != '0);
     free_count_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       free_r == PTR_W'(DEPTH) - (write_ptr_r - free_ptr_r));

@@ -158,20 +158,34 @@ module aly_store_hold
   end
 
   // the oldest word leaves by its write, as dropped, or silently after its fault was reported
-  // a failed word keeps the commit point below it until the cut it causes is in place
-  logic behind_cut;
-  logic behind_abort;
+  // a failed word keeps the commit point below it until the cut it causes is in place. Every
+  // entry is compared with the cuts and the commit point side by side, and the head pointer
+  // only picks the results, because it starts the hold's longest paths
+  logic [DEPTH-1:0] entry_behind_abort;
+  logic [DEPTH-1:0] entry_aborted;
+  logic [DEPTH-1:0] entry_dropped;
+  logic [DEPTH-1:0] entry_ready;
+  logic [DEPTH-1:0] entry_committed;
 
-  assign behind_cut   = i_cut_valid && !earlier(head.first, i_cut_seq);
-  assign behind_abort = i_abort_valid && !earlier(head.first, i_abort_seq);
-  assign head_dead    = count_r != '0 && head_state == ST_DEAD && i_cut_valid;
   // a dropped word still reading keeps its entry until the read is back; a word of another
   // instruction behind the abort cut waits
-  assign head_dropped = count_r != '0 && head_state == ST_READY &&
-      (behind_cut || (behind_abort && head.meta.iq == i_abort_iq));
-  assign head_ready     = count_r != '0 && head_state == ST_READY && !behind_cut && !behind_abort &&
-      !i_stall;
-  assign o_commit_valid = head_ready && (head.ord ? i_order_ok : !earlier(i_resolved, head.first));
+  always_comb begin
+    for (int unsigned h = 0; h < DEPTH; h++) begin
+      logic behind_cut;
+      behind_cut            = i_cut_valid && !earlier(hold_r[h].first, i_cut_seq);
+      entry_behind_abort[h] = i_abort_valid && !earlier(hold_r[h].first, i_abort_seq);
+      entry_aborted[h]      = hold_r[h].meta.iq == i_abort_iq;
+      entry_dropped[h]      = state_r[h] == ST_READY &&
+          (behind_cut || (entry_behind_abort[h] && entry_aborted[h]));
+      entry_ready[h]        = state_r[h] == ST_READY && !behind_cut && !entry_behind_abort[h];
+      entry_committed[h]    = !earlier(i_resolved, hold_r[h].first);
+    end
+  end
+
+  assign head_dead      = count_r != '0 && head_state == ST_DEAD && i_cut_valid;
+  assign head_dropped   = count_r != '0 && entry_dropped[head_r];
+  assign head_ready     = count_r != '0 && entry_ready[head_r] && !i_stall;
+  assign o_commit_valid = head_ready && (head.ord ? i_order_ok : entry_committed[head_r]);
 
   // an ordered word goes in element order, which the queue decides over every bank
   assign o_order_head  = head_ready && head.ord;
@@ -217,9 +231,9 @@ module aly_store_hold
     for (int unsigned h = 0; h < DEPTH; h++) begin
       logic [IDX_W-1:0] age;
       age = IDX_W'(h) - head_r;
-      if (COUNT_W'(age) < count_r && hold_r[h].meta.iq == i_abort_iq) begin
+      if (COUNT_W'(age) < count_r && entry_aborted[h]) begin
         o_abort_left = 1'b1;
-        if (i_abort_valid && !earlier(hold_r[h].first, i_abort_seq)) o_abort_lost = 1'b1;
+        if (entry_behind_abort[h]) o_abort_lost = 1'b1;
       end
     end
   end
