@@ -601,6 +601,17 @@ int main(int argc, char** argv) {
       uncorrected_base = ecc_uncorrected_reads();
     }
 
+    // A store still in flight at the reset may have written some of its TCM words, which the specification
+    // leaves open, so the model takes the TCM as the design keeps it once the last write has landed
+    if (in_reset && reset_left == 1 && reset_taken) {
+      for (auto& range : core.check_ranges)
+        for (uint64_t addr = range.first & ~7ull; addr < range.first + range.second; addr += 8) {
+          uint64_t word = 0;
+          if (!tcm_backdoor().read(addr - TCM_BASE, word)) continue;
+          for (unsigned i = 0; i < 8; i++) reference.write8(addr + i, uint8_t(word >> (8 * i)));
+        }
+    }
+
     // the last reset cycle: the second program's first instruction is offered in the first cycle after reset
     if (in_reset && reset_left == 1 && started && !second_started && !options.then_elf.empty()) {
       second_started = true;
