@@ -251,6 +251,19 @@ or acknowledged on AXI. The barrier gates writes, not reads:
 * A store writes memory, and any AXI access is issued, only when no older memory
   instruction is unchecked.
 
+A second barrier, the store barrier, lets a store's TCM words follow older stores
+that cannot trap any more except through those words. It is clear for a store when
+no older instruction has faulted and every older unchecked memory instruction is a
+store that has finished its address walk, has only TCM elements, is not an ordered
+scatter, has no fault and is not aborted. The load-store unit reports such stores
+per window tag from registers, and the window forms the store barrier beside the
+write barrier from the same age matrix. Under it the words enter the bank queues
+behind the older stores' words in one store sequence, and a held word is written
+only when every earlier word of the sequence has its outcome, so a younger store
+never writes memory ahead of an older store's fault. AXI elements, loads and
+arithmetic wait for the write barrier as before. The rules of the store sequence are
+given in the memory ordering section.
+
 A load reports checked in the cycle its last read returns, when no element has
 faulted, and not after its last register write. Nothing later can make such a load
 trap: the watchdog stops counting for it, and its writes only drain the hold
@@ -348,7 +361,8 @@ up to two words a cycle from the beat at the head. The repeated word of an unali
 access shares a beat with two others, and that beat is then held for a second cycle.
 
 Stores read their data through the normal port allocation and hold checked
-element writes in the store data queue until the store may write memory.
+element writes in the store data queue until the store may write memory, under the
+write barrier or the store barrier.
 Unit-stride stores merge into whole words, so only the first and last words of a
 run need a read of their word. Consecutive TCM elements of one store that land in
 the same word leave the store data queue as one write, the later element's bytes

@@ -29,9 +29,20 @@ one store that land in the same 64-bit word leave as one write, the later
 element's bytes winning (strided, indexed, ordered and segment forms alike). An
 element whose address check faults is never in the queue, so it ends a merge. AXI
 elements are never merged. Each TCM word entering a bank queue takes the next
-number of one store sequence, and only one store has words in the bank queues at
-a time, because a store writes only when every older memory instruction is
-checked.
+number of one store sequence, which runs on from one store to the next.
+
+A store's TCM elements leave the store data queue when no older memory instruction
+is unchecked, or when every older unchecked one is a store that may be followed and
+no older instruction has faulted (the store barrier of the architecture). A store
+may be followed once its address walk is done, when it has no AXI element, is not an
+ordered scatter, has no fault and is not aborted. Its words are then all in the bank
+queues or the holds ahead of the words of the store behind it, so several stores can
+have words in the bank queues at a time. An ordered scatter is not followed because
+the bank queues find the turn of an ordered word by counting the words written before
+it, and words of a later store written first would be counted in their place. A load
+between two stores stops the second store until the load is checked. No store
+follows another from the cycle a watchdog abort is raised until the aborted
+instruction has completed. AXI elements always wait for the write barrier.
 
 Each bank holds up to four words of the store (``aly_store_hold``). A word enters
 the hold from the head of its bank queue: a partial word with a read of the SRAM,
@@ -45,7 +56,8 @@ its pending bytes, whole, with fresh check bits, and the bank refuses that write
 while the subordinate port holds the same word for its own read-modify-write or
 wrote it in the two cycles before.
 
-The commit point of the store is the first word without an outcome. A full word
+The commit point is the first word of the sequence without an outcome, whichever
+store it belongs to. A full word
 has its outcome when it enters the hold, a partial word when its read returns
 without a double-bit error. The commit point is computed from registered per-bank
 results and lags by two cycles, so it never passes a word early. A held word is
@@ -54,7 +66,9 @@ ordered scatter is written only when every earlier word of the store has been
 written, or is written in the same cycle in another bank. The words written in one
 cycle are a run of consecutive words of the sequence, up to four. A later request
 of a bank queue, load or store, that matches a held word waits until that word is
-written, unless it is the next word of the sequence and merges (rule M11). A full
+written, unless it is the next word of the sequence from the same instruction and
+merges (rule M11). A word of a later store never merges into a word of an earlier
+one, because each held word is answered for one instruction. A full
 store word is the other exception: it needs no read, so it takes an entry of its own
 behind the held copy and is written after it. A partial store word whose only held
 copy is a partial word at the head of the hold enters in the cycle that word is
@@ -137,13 +151,19 @@ the read has taken it.
 Faults, aborts and flush
 ------------------------
 
+The bank queues keep two cuts of the store sequence: a failure cut, which drops
+every word from it on, and an abort cut, which drops only the words of the aborted
+instruction from it on. A held word is written only when it lies before both.
+
 A held word whose read returns a double-bit error faults at its first element.
-That cuts the store after the word: every later held word drops its pending bytes
-and leaves without a write, every later word still in a bank queue is dropped, and
-the store data queue drops the rest. Earlier held words are written. Each dropped
-word is answered as a fault at its own element, so the instruction reports the
-lowest element that ended unperformed, and the window then flushes (rule M2). The
-base values of dropped words stay in memory as they are.
+That sets the failure cut after the word, or keeps an earlier one: every later held
+word drops its pending bytes and leaves without a write, every later word still in a
+bank queue is dropped, and the store data queue drops the rest of the store. Words of
+a later store are dropped alike, and the flush removes that store. Earlier held words
+are written. Each dropped word is answered as a fault at its own element, so the
+instruction reports the lowest element that ended unperformed, and the window then
+flushes (rule M2). The failure cut stays until the flush. The base values of dropped
+words stay in memory as they are.
 
 The store data queue compares its entries with the fault records of the cycle
 before, so its release starts from registers. A word of the failing store can
@@ -156,17 +176,38 @@ the record of its own cycle. A newly queued entry starts
 without a fault, so it never sees the record left by the instruction that held its
 issue-queue slot before.
 
-From the cycle after a watchdog abort, the store's words are frozen for three
-cycles, and the store is cut at the commit point of that frozen state. Held words before the cut are
-written, and every word from the cut on is dropped as above, together with the
-elements still in the address generator and the store data queue. The address
+From the cycle after a watchdog abort, the words in the bank queues and holds are
+frozen for three cycles, and the abort cut is set at the commit point of that frozen
+state, which can lie inside a later store. Held words before the cut are written.
+Words of the aborted instruction from the cut on are dropped as above, together with
+its elements still in the address generator and the store data queue. Words of later
+stores from the cut on wait, neither written nor merged into, while the abort cut
+stands.
+
+The abort cut ends in the first cycle in which no word of the aborted instruction is
+in any bank queue or hold and none is pushed, unless it has dropped one. A dropped
+word is recorded in the cycle it leaves its queue or hold, before its answer, so the
+cut never ends between the drop and the fault that the drop causes. An abort cut that
+has dropped a word of its instruction becomes a failure cut at the same word, because
+that instruction will fault, and a later store's word written before the flush would
+break the precise trap. Elements dropped in the store data queue or killed in the
+address generator take no number of the sequence and need no such record: a store
+is followed only once every element of it has left the store data queue, and no
+store follows another from the abort until the aborted one completes. A double-bit
+error under a word of a later store while an abort cut stands sets the failure cut at
+that word and leaves the abort cut as it is, so the later store faults at its own
+element.
+
+The address
 generator drops every op of the aborted instruction that waits in it at the abort or
 reaches it later, until the instruction retires or is flushed, so a later instruction
 on the same window tag loses none of its own. Granted reads
 finish, and AXI transactions still open are abandoned as for a timeout. The
 instruction faults at the first element not performed. If no element is left, it
-completes without an exception, but only after the freeze has passed and the cut has
-ended, so the cut never meets a word of a later store. The abort is counted and
+completes without an exception, but only after the freeze has passed and the abort
+cut has ended or become a failure cut, so an abort cut never names an issue-queue
+entry that a later instruction holds. The waiting words of later stores then go on.
+The abort is counted and
 sets the watchdog status as usual (rule M3). Nothing is retried, and no element
 before the cut is written twice on the resume from vstart.
 
@@ -274,6 +315,33 @@ of the plan.
        manager withdraws them, the target never sees the burst, no response comes
        and the quarantine never ends. The same holds for a burst whose target has
        taken the address and some beats.
+   * - M13
+     - An abort cut drops only the words of the aborted instruction. It ends when
+       no word of that instruction is left in a bank queue or hold and none is
+       pushed, and words of later stores behind it wait until then.
+     - Store S1 is aborted after its last word is held, while the first read of a
+       following store S2 is in flight, so the cut lies inside S2. A cut that drops
+       every later word makes S2 lose elements without a fault of its own, and a cut
+       that ends only when the queues are idle never ends, because S2's words stay
+       behind it.
+   * - M14
+     - A double-bit error sets a failure cut of its own and leaves an abort cut as
+       it is.
+     - With the abort cut inside S2 at element 2, element 2 reads clean and element
+       3 fails. A failure cut that replaces the abort cut at element 2 makes S2
+       fault at element 2, whose word is sound, instead of element 3.
+   * - M15
+     - An abort cut that has dropped a word of its instruction becomes a failure
+       cut and stays until the flush.
+     - S1's element 0 is dropped by the cut at 0 while S2's element 2 is held.
+       The cut ends once no S1 word is left, element 2 is written, and then S1
+       reports its fault, so a younger store wrote memory before an older trap.
+   * - M16
+     - No store follows another from the cycle of a watchdog abort until the
+       aborted instruction has completed.
+     - S1 is aborted with elements still in the store data queue, which are
+       dropped there and take no number of the sequence. S2 follows, the cut drops
+       nothing of S1 and ends, S2 is written, and S1 faults.
 
 The models also checked these rules of the plan, which held without change:
 reads issued before the write barrier with data held back, hold-buffer credits
@@ -326,22 +394,31 @@ graphs are acyclic, so this also shows that every run completes.
      - 47 to 60 s
 
    * - ``store_commit.m``, step level
-     - One store of 3 elements over 2 banks of 2 words of 2 halves, bank queues of
-       2, 2 held words per bank, one word with a double-bit error, ordered or not,
-       one watchdog abort and one subordinate write at any step, reaching held
-       bases one step late
-     - Commit point (no write before every earlier element has its outcome,
-       ordered words in element order), no held word across the cut, fresh base
-       under every written word, each element written at most once, a finished
-       store has written exactly the elements before its cut, deadlock
-     - 2,597,621
-     - 51 s on 2 threads
+     - Two stores of 2 elements each over 2 banks of 2 words of 2 halves, the
+       second following the first in the bank queues, bank queues of 2, 2 held
+       words per bank, one word with a double-bit error, each store ordered or not,
+       one watchdog abort at any step of the oldest store
+     - Commit point over both stores (no write before every earlier word of the
+       sequence has its outcome, ordered words in element order), no held word
+       across a cut or of two stores, each element written at most once, each store
+       ends with exactly the elements before its first lost one written and loses
+       an element only to its own failing read or abort, a younger store writes only
+       behind an older one that ends without a fault, deadlock
+     - STATES_SC
+     - TIME_SC
 
 Times are for the checker runs alone, measured on an 8-core machine shared with
 other builds (load average about 35), so they vary from run to run. ``make model``
 runs each checker on two threads (``MURPHI_THREADS``). On two threads at a load
 average of about 29 the three models took 279, 58 and 51 s, so the message model
 is the one nearest the 300-second limit.
+
+The store commit model leaves out the subordinate port. With one subordinate write
+of any word at any step, and also with one partial write to a single fixed word, it
+ran past five minutes. The held bases under subordinate writes, a partial word that
+takes the written value of the held word before it included, are checked by the bank
+pipeline model for the words of one store; the same rule applies when the two words
+belong to consecutive stores, and that case is run only by the top-level programs.
 
 The message model leaves out masks, segments, more than two instructions and more
 than one subordinate access. Its AXI part is one store burst on its own, so AXI
@@ -390,6 +467,12 @@ The tests marked planned do not exist yet. T9 needs the gather bound harness.
      - Planned
    * - T11
      - ``make test-axi``
+   * - T12
+     - ``dv/tests/cases/store_seq_abort.S``
+   * - T13
+     - ``dv/tests/cases/store_seq_abort_ecc.S``
+   * - T14
+     - ``dv/tests/cases/store_seq_dbe_first.S``
 
 The stimulus of each test is as follows.
 
@@ -470,3 +553,24 @@ The stimulus of each test is as follows.
        WSTRB = 0 and WLAST on the fourth, and the quarantine ends with the
        response.
      - ``make test-axi``
+   * - T12
+     - M13, M15, M16
+     - A vsse64.v of 64 full words in one bank followed by a vse8.v whose words
+       are in two other banks, aborted at every budget from 30 to 109 cycles. Some
+       aborts cut inside the first store, which traps with tval 0 and is resumed,
+       and some land after its last word is held while the vse8.v reads, and
+       complete without an exception. The vse8.v never traps and every abort counts
+       once in ERRCNT[9].
+     - ``make test-top``
+   * - T13
+     - M14
+     - The same with a double-bit error under the vse8.v's first word. The vse8.v
+       traps there at element 0 in every round, also when the abort of the first
+       store completes without an exception.
+     - ``make test-top``
+   * - T14
+     - M2
+     - A vsse32.v with one partial word per element and a double-bit error under
+       word 5, followed by a vse64.v and a vse8.v. The first store faults at
+       element 5 with nothing of the later stores in memory.
+     - ``make test-top``

@@ -1,4 +1,4 @@
-# classes: int,mem,wdog
+# classes: int,mem
 # spike: no
 # a store whose words a chained vse8.v follows in the bank queues, aborted by the watchdog at every
 # budget from 30 to 109 cycles. The first store (vsse64.v, 64 full words in bank 0) outlasts the

@@ -1,4 +1,4 @@
-# classes: int,mem,wdog,ecc
+# classes: int,mem,ecc
 # spike: no
 # the sweep of store_seq_abort.S with a double-bit error under the chained vse8.v's first word,
 # in bank 1. The vse8.v traps there in every round (access fault at element 0, tval its address),
