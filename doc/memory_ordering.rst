@@ -8,7 +8,7 @@ across banks, while the subordinate port takes its slot on every bank. This
 section gives the rules that keep traps precise, every element written exactly
 once and every word consistent for both ports. It refines the Memory system and
 Write barrier sections of the Alytus-VPU architecture and the section Accesses
-that meet on one word of the Alytus-VPU interface specification. Two Murphi
+that meet on one word of the Alytus-VPU interface specification. Three Murphi
 models check the rules.
 
 Normal operation
@@ -404,14 +404,15 @@ graphs are acyclic, so this also shows that every run completes.
        ends with exactly the elements before its first lost one written and loses
        an element only to its own failing read or abort, a younger store writes only
        behind an older one that ends without a fault, deadlock
-     - STATES_SC
-     - TIME_SC
+     - 6,573,475
+     - 39 s on 2 threads
 
 Times are for the checker runs alone, measured on an 8-core machine shared with
 other builds (load average about 35), so they vary from run to run. ``make model``
 runs each checker on two threads (``MURPHI_THREADS``). On two threads at a load
-average of about 29 the three models took 279, 58 and 51 s, so the message model
-is the one nearest the 300-second limit.
+average of about 29 the message and bank pipeline models took 279 and 58 s, and at
+a load average of about 10 the three models took 93, 15 and 39 s, so the message
+model is the one nearest the 300-second limit.
 
 The store commit model leaves out the subordinate port. With one subordinate write
 of any word at any step, and also with one partial write to a single fixed word, it
