@@ -186,7 +186,8 @@ stands.
 
 The abort cut ends in the first cycle in which no word of the aborted instruction is
 in any bank queue or hold and none is pushed, unless it has dropped one. A dropped
-word is recorded in the cycle it leaves its queue or hold, before its answer, so the
+word is recorded at the latest in the cycle it leaves its queue or hold, before its
+answer, so the
 cut never ends between the drop and the fault that the drop causes. An abort cut that
 has dropped a word of its instruction becomes a failure cut at the same word, because
 that instruction will fault, and a later store's word written before the flush would
@@ -194,8 +195,8 @@ break the precise trap. Elements dropped in the store data queue or killed in th
 address generator take no number of the sequence and need no such record: a store
 is followed only once every element of it has left the store data queue, and no
 store follows another from the abort until the aborted one completes. A double-bit
-error under a word of a later store while an abort cut stands sets the failure cut at
-that word and leaves the abort cut as it is, so the later store faults at its own
+error under a word of a later store while an abort cut stands sets the failure cut
+after that word and leaves the abort cut as it is, so the later store faults at its own
 element.
 
 The address
