@@ -698,6 +698,10 @@ module aly_bank_queue
   resolved_monotonic_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     resolved_nxt - resolved_r <= push_seq_r - resolved_r);
+  // an abort comes only after the one before has ended, because the aborted instruction is the
+  // oldest and completes only once the queues are no longer busy with its drop
+  drop_when_idle_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !i_drop || !o_drop_busy);
   // one abort cut per abort, and a lost word only while the abort lasts
   abort_cut_once_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

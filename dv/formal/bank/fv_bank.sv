@@ -28,6 +28,7 @@ module fv_bank
 );
 
   logic       [BANKS-1:0][PTR_W-1:0] free;
+  logic                              drop_busy;
   tcm_req_t   [BANKS-1:0]            tcm_req;
   logic       [BANKS-1:0]            tcm_ready;
   tcm_rsp_t   [BANKS-1:0]            tcm_rsp;
@@ -53,8 +54,14 @@ module fv_bank
       .i_tcm_ready   (tcm_ready),
       .i_tcm_rsp     (tcm_rsp),
       .o_load_rsp    (load_rsp),
-      .o_store_rsp   (store_rsp)
+      .o_store_rsp   (store_rsp),
+      .o_drop_busy   (drop_busy)
   );
+
+  // the load-store unit aborts one instruction at a time
+  always_comb begin
+    if (i_rst_n) assume (!(i_drop && drop_busy));
+  end
 
   // reset in the first cycle
   logic started = 1'b0;
