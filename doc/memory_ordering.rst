@@ -16,10 +16,14 @@ Normal operation
 
 Loads. A TCM load element takes a slot in the hold buffer when it passes the
 address generator and only then enters its bank queue, so a granted read always
-finds space for its data. An element whose word is held by an older store in the
-store data queue waits in the address generator until that store element has
-entered its bank queue. The bank may serve a load ahead of older queue entries for
-other words, never ahead of an older entry for the same word. Load data waits in
+finds space for its data. A segment load takes the slots of every field of a group
+at the first beat of its walk, because each word feeds the slots of the fields it
+holds, possibly before those fields' ops have taken them. A word of an aborted load
+never merges into a slot that a younger load has taken since. An element whose
+word is held by an older store in the store data queue waits in the address
+generator until that store element has entered its bank queue. The bank may serve
+a load ahead of older queue entries for other words, never ahead of an older entry
+for the same word. Load data waits in
 the hold buffer and is written to the register file in element order, only when
 no older memory instruction is unchecked. The slot is freed by that write.
 
@@ -59,7 +63,8 @@ wrote it in the two cycles before.
 The commit point is the first word of the sequence without an outcome, whichever
 store it belongs to. A full word
 has its outcome when it enters the hold, a partial word when its read returns
-without a double-bit error. The commit point is computed from registered per-bank
+without a double-bit error, or when the elements merged into it cover the whole
+word, whatever its read returned. The commit point is computed from registered per-bank
 results and lags by two cycles, so it never passes a word early. A held word is
 written only when the commit point has reached it (rule M1). A word of an
 ordered scatter is written only when every earlier word of the store has been
@@ -155,15 +160,44 @@ The bank queues keep two cuts of the store sequence: a failure cut, which drops
 every word from it on, and an abort cut, which drops only the words of the aborted
 instruction from it on. A held word is written only when it lies before both.
 
-A held word whose read returns a double-bit error faults at its first element.
-That sets the failure cut after the word, or keeps an earlier one: every later held
-word drops its pending bytes and leaves without a write, every later word still in a
-bank queue is dropped, and the store data queue drops the rest of the store. Words of
-a later store are dropped alike, and the flush removes that store. Earlier held words
-are written. Each dropped word is answered as a fault at its own element, so the
-instruction reports the lowest element that ended unperformed, and the window then
-flushes (rule M2). The failure cut stays until the flush. The base values of dropped
-words stay in memory as they are.
+A held word whose read returns a double-bit error is written whole, with fresh
+check bits and no fault, when the elements merged into it cover all eight bytes,
+whether they merged before the read returned or after. While the word is still
+partial it waits for the next word of the store sequence, and it faults at its
+first element once it is sealed, which is when that next word can no longer merge
+into it:
+
+- the next word has entered another bank queue, or belongs to a later store;
+- the next word reaches the head of the bank queue and cannot merge, because it is
+  for another word or the merge count of the word is full;
+- a later word has entered the hold of the bank;
+- a cut lies after the word;
+- the store data queue reports that nothing follows the words released so far,
+  because the store's last element has left it, the store's last beat arrived after
+  its elements had left, or an AXI element waits at its head.
+
+Such a fault is detected, for the report bound of the interface specification,
+in the cycle the sealed word faults, not in the cycle of its read.
+
+A held word with a failed read at or after a cut is dropped like any other word,
+so an error returned after the word was cut is never reported. A cut that lies
+after a word with a failed read, from a later word's fault in another bank, seals
+that word, and both fault; the instruction reports the lower element. A watchdog
+abort cuts the store at its commit point, which lies at or below a word with a
+failed read that is still partial, so that word is dropped and the abort reports
+it as the first element not performed. A word with a failed read of a later store
+behind an abort cut is not dropped by it. It waits while the abort cut stands, and
+faults once it is sealed and the cut has ended, or is dropped when the cut becomes a
+failure cut.
+
+A word that faults sets the failure cut after it, or keeps an earlier one: every
+later held word drops its pending bytes and leaves without a write, every later word
+still in a bank queue is dropped, and the store data queue drops the rest of the
+store. Words of a later store are dropped alike, and the flush removes that store.
+Earlier held words are written. Each dropped word is answered as a fault at its own
+element, so the instruction reports the lowest element that ended unperformed, and
+the window then flushes (rule M2). The failure cut stays until the flush. The base
+values of dropped words stay in memory as they are.
 
 The store data queue compares its entries with the fault records of the cycle
 before, so its release starts from registers. A word of the failing store can
@@ -202,8 +236,10 @@ element.
 The address
 generator drops every op of the aborted instruction that waits in it at the abort or
 reaches it later, until the instruction retires or is flushed, so a later instruction
-on the same window tag loses none of its own. Granted reads
-finish, and AXI transactions still open are abandoned as for a timeout. The
+on the same window tag loses none of its own. An aborted segment load faults at the
+first element after the last group whose field ops have all taken their slots, so a
+group that was walked but has fields without a slot is read again on the resume.
+Granted reads finish, and AXI transactions still open are abandoned as for a timeout. The
 instruction faults at the first element not performed. If no element is left, it
 completes without an exception, but only after the freeze has passed and the abort
 cut has ended or become a failure cut, so an abort cut never names an issue-queue
@@ -404,15 +440,16 @@ graphs are acyclic, so this also shows that every run completes.
        across a cut or of two stores, each element written at most once, each store
        ends with exactly the elements before its first lost one written and loses
        an element only to its own failing read or abort, a younger store writes only
-       behind an older one that ends without a fault, deadlock
-     - 6,573,475
-     - 39 s on 2 threads
+       behind an older one that ends without a fault, no word with a failed read
+       faults while its store's next element can still cover it, deadlock
+     - 6,911,087
+     - 27 s on 2 threads
 
 Times are for the checker runs alone, measured on an 8-core machine shared with
 other builds (load average about 35), so they vary from run to run. ``make model``
 runs each checker on two threads (``MURPHI_THREADS``). On two threads at a load
 average of about 29 the message and bank pipeline models took 279 and 58 s, and at
-a load average of about 10 the three models took 93, 15 and 39 s, so the message
+a load average of about 10 the three models took 43, 9 and 27 s, so the message
 model is the one nearest the 300-second limit.
 
 The store commit model leaves out the subordinate port. With one subordinate write
