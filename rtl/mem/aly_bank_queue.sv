@@ -49,6 +49,7 @@ module aly_bank_queue
   logic [ SEQ_W-1:0]             push_seq_nxt;
   logic [PUSH_N-1:0][ SEQ_W-1:0] push_seq;
   logic                          store_push;
+  logic                          cut_valid_r;
 
   always_comb begin
     logic [SEQ_W-1:0] count;
@@ -61,7 +62,10 @@ module aly_bank_queue
         store_push = commit;
       end
     end
-    push_seq_nxt = push_seq_r + (commit ? count : '0);
+    // A failure cut stands until the flush and drops every store word pushed under it, so such
+    // words take no new numbers, which keeps the sequence within its window however long the
+    // store data queue goes on releasing
+    push_seq_nxt = push_seq_r + (commit && !cut_valid_r ? count : '0);
   end
 
   // commit point: every store word numbered below resolved_r has its outcome, a write that will
@@ -73,7 +77,6 @@ module aly_bank_queue
   logic [SEQ_W-1:0]             next_write_r;
   logic                         seal_valid_r;
   logic [SEQ_W-1:0]             seal_seq_r;
-  logic                         cut_valid_r;
   logic [SEQ_W-1:0]             cut_seq_r;
   logic                         abort_valid_r;
   logic [SEQ_W-1:0]             abort_seq_r;
@@ -745,8 +748,9 @@ module aly_bank_queue
 
   // store words of one sequence stay within half of it, so every comparison is exact
   seq_window_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    push_seq_r - resolved_r < HALF && push_seq_r - next_write_r < HALF);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_seq_r - resolved_r < HALF);
+  write_window_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_seq_r - next_write_r < HALF);
   // the ordered words written in a cycle are the next ones of the store, without a gap
   for (genvar b = 0; b < BANKS; b++) begin : g_order
     ordered_run_a :

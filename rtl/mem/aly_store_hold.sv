@@ -384,9 +384,11 @@ module aly_store_hold
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     !(o_commit_valid) || ((!i_cut_valid || earlier(head.last, i_cut_seq)) &&
       (!i_abort_valid || earlier(head.last, i_abort_seq))));
+  // words under a failure cut share its number, and are dropped
   held_in_order_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    !(count_r > COUNT_W'(1)) || (earlier(head.last, hold_r[head_r+IDX_W'(1)].first)));
+    !(count_r > COUNT_W'(1)) || (earlier(head.last, hold_r[head_r+IDX_W'(1)].first)) ||
+      (i_cut_valid && !earlier(hold_r[head_r+IDX_W'(1)].first, i_cut_seq)));
   commit_rsp_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !commit_valid_r[TCM_RSP_LAT-1] || (i_rsp.valid && i_rsp.id[7:6] == 2'b11));
