@@ -15,6 +15,7 @@ module aly_store_hold
     input  logic [TCM_WORD_AW-1:0] i_head_word,
     input  logic [      SEQ_W-1:0] i_head_seq,
     input  logic [     JOIN_W-1:0] i_head_joined,
+    input  logic [   IQ_IDX_W-1:0] i_head_iq,
     output logic                   o_full,
     output logic                   o_conflict,
     output logic                   o_forward_ok,
@@ -38,6 +39,11 @@ module aly_store_hold
     input  logic                 i_stall,
     input  logic                 i_cut_valid,
     input  logic [  SEQ_W-1:0]   i_cut_seq,
+    input  logic                 i_abort_valid,
+    input  logic [  SEQ_W-1:0]   i_abort_seq,
+    input  logic [ IQ_IDX_W-1:0] i_abort_iq,
+    output logic                 o_abort_left,
+    output logic                 o_abort_lost,
     input  logic [  SEQ_W-1:0]   i_resolved,
     output logic                 o_order_head,
     output logic [  SEQ_W-1:0]   o_order_first,
@@ -58,8 +64,7 @@ module aly_store_hold
     /* verilator lint_on UNUSEDSIGNAL */
     output store_rsp_t o_store_rsp,
     output logic       o_answer_busy,
-    input  logic       i_answer_busy,
-    output logic       o_empty
+    input  logic       i_answer_busy
 );
 
   localparam logic [1:0] ST_READ = 2'd0;
@@ -129,7 +134,6 @@ module aly_store_hold
   assign head_state = state_r[head_r];
   assign tail     = hold_r[tail_idx];
   assign o_full   = count_r == COUNT_W'(DEPTH);
-  assign o_empty  = count_r == '0;
   assign o_tail_idx = i_alloc_merge ? tail_idx : new_idx;
   assign o_next_seq = tail.last + SEQ_W'(1);
 
@@ -153,20 +157,41 @@ module aly_store_hold
     end
     o_forward_ok = o_commit_valid && !(&head.strb) && head.word == i_head_word && !behind;
     o_merge_ok = count_r != '0 && tail.word == i_head_word && state_r[tail_idx] != ST_DEAD &&
-        tail.meta.iq == i_alloc_req.meta.iq &&
-        tail.last + SEQ_W'(1) == i_head_seq && !i_cut_valid &&
+        tail.last + SEQ_W'(1) == i_head_seq && tail.meta.iq == i_head_iq && !i_cut_valid &&
+        !i_abort_valid &&
         {1'b0, tail.meta.joined} + {1'b0, i_head_joined} < (JOIN_W + 1)'((1 << JOIN_W) - 1) &&
         !(count_r == COUNT_W'(1) && o_commit_valid);
   end
 
   // the oldest word leaves by its write, as dropped, or silently after its fault was reported
-  // a failed word keeps the commit point below it until the cut it causes is in place
-  assign head_dead    = count_r != '0 && head_state == ST_DEAD && i_cut_valid;
-  // a dropped word still reading keeps its entry until the read is back
-  assign head_dropped = count_r != '0 && (head_state == ST_READY || head_state == ST_BAD) &&
-      i_cut_valid && !earlier(head.first, i_cut_seq);
-  assign head_ready     = count_r != '0 && head_state == ST_READY && !head_dropped && !i_stall;
-  assign o_commit_valid = head_ready && (head.ord ? i_order_ok : !earlier(i_resolved, head.first));
+  // a failed word keeps the commit point below it until the cut it causes is in place. Every
+  // entry is compared with the cuts and the commit point side by side, and the head pointer
+  // only picks the results, because it starts the hold's longest paths
+  logic [DEPTH-1:0] entry_behind_abort;
+  logic [DEPTH-1:0] entry_aborted;
+  logic [DEPTH-1:0] entry_dropped;
+  logic [DEPTH-1:0] entry_ready;
+  logic [DEPTH-1:0] entry_committed;
+
+  // a dropped word still reading keeps its entry until the read is back; a word of another
+  // instruction behind the abort cut waits
+  always_comb begin
+    for (int unsigned h = 0; h < DEPTH; h++) begin
+      logic behind_cut;
+      behind_cut            = i_cut_valid && !earlier(hold_r[h].first, i_cut_seq);
+      entry_behind_abort[h] = i_abort_valid && !earlier(hold_r[h].first, i_abort_seq);
+      entry_aborted[h]      = hold_r[h].meta.iq == i_abort_iq;
+      entry_dropped[h]      = (state_r[h] == ST_READY || state_r[h] == ST_BAD) &&
+          (behind_cut || (entry_behind_abort[h] && entry_aborted[h]));
+      entry_ready[h]        = state_r[h] == ST_READY && !behind_cut && !entry_behind_abort[h];
+      entry_committed[h]    = !earlier(i_resolved, hold_r[h].first);
+    end
+  end
+
+  assign head_dead      = count_r != '0 && head_state == ST_DEAD && i_cut_valid;
+  assign head_dropped   = count_r != '0 && entry_dropped[head_r];
+  assign head_ready     = count_r != '0 && entry_ready[head_r] && !i_stall;
+  assign o_commit_valid = head_ready && (head.ord ? i_order_ok : entry_committed[head_r]);
 
   // an ordered word goes in element order, which the queue decides over every bank
   assign o_order_head  = head_ready && head.ord;
@@ -207,6 +232,20 @@ module aly_store_hold
     o_unresolved = found;
   end
 
+  // words of the aborted instruction, and those of them behind its cut
+  always_comb begin
+    o_abort_left = 1'b0;
+    o_abort_lost = 1'b0;
+    for (int unsigned h = 0; h < DEPTH; h++) begin
+      logic [IDX_W-1:0] age;
+      age = IDX_W'(h) - head_r;
+      if (COUNT_W'(age) < count_r && entry_aborted[h]) begin
+        o_abort_left = 1'b1;
+        if (entry_behind_abort[h]) o_abort_lost = 1'b1;
+      end
+    end
+  end
+
   // reads fill the base. A word that the store covers whole by the time its read returns, a
   // merge of this cycle included, ignores a double-bit error on that read
   assign fill_idx = i_rsp.id[IDX_W-1:0];
@@ -218,10 +257,12 @@ module aly_store_hold
 
   // A partial word with a failed read waits while a later element may still merge and cover it.
   // It faults at its first element once it is sealed: a word follows it in the hold, the next
-  // word of the sequence cannot merge into it, or a cut lies after it. Under a cut it is dropped.
+  // word of the sequence cannot merge into it, or a cut lies after it. Under a cut it is dropped,
+  // and behind an abort cut it waits, so it never answers beside a word that the cut drops.
   assign bad_fault = o_unresolved && state_r[unres_idx] == ST_BAD && !i_stall && !i_rsp.valid &&
       (unres_idx != tail_idx || ((i_seal || i_cut_valid) && !(i_alloc && i_alloc_merge))) &&
-      !(i_cut_valid && !earlier(hold_r[unres_idx].first, i_cut_seq));
+      !(i_cut_valid && !earlier(hold_r[unres_idx].first, i_cut_seq)) &&
+      !entry_behind_abort[unres_idx];
   // a write granted before a flush finishes unseen, like a read
   assign done     = i_rsp.valid && i_rsp.id[7:6] == 2'b11 && commit_valid_r[TCM_RSP_LAT-1];
   // A write is performed when the bank takes it, so it is answered in its grant cycle. The answer
@@ -341,10 +382,13 @@ module aly_store_hold
   // one word never carries bytes from both sides of a cut
   cut_side_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    !(o_commit_valid) || (!i_cut_valid || earlier(head.last, i_cut_seq)));
+    !(o_commit_valid) || ((!i_cut_valid || earlier(head.last, i_cut_seq)) &&
+      (!i_abort_valid || earlier(head.last, i_abort_seq))));
+  // words under a failure cut share its number, and are dropped
   held_in_order_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    !(count_r > COUNT_W'(1)) || (earlier(head.last, hold_r[head_r+IDX_W'(1)].first)));
+    !(count_r > COUNT_W'(1)) || (earlier(head.last, hold_r[head_r+IDX_W'(1)].first)) ||
+      (i_cut_valid && !earlier(hold_r[head_r+IDX_W'(1)].first, i_cut_seq)));
   commit_rsp_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !commit_valid_r[TCM_RSP_LAT-1] || (i_rsp.valid && i_rsp.id[7:6] == 2'b11));
