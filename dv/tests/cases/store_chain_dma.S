@@ -1,4 +1,5 @@
 # classes: int,mem
+# spike: no
 # two back-to-back narrow stores to one word, byte 0 and then byte 1, while the subordinate port writes
 # bytes 2 to 7 of the same word, started when the vector side is granted the word and delayed by 0 to
 # 7 cycles, so it lands while the word is held for the first store, for the second or between them.
