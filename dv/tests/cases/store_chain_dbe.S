@@ -1,10 +1,11 @@
-# classes: int,mem,ecc,idx,mask
+# classes: int,mem,ecc,idx,mask,axi
 # a double-bit error in the first of two back-to-back stores: the first store traps at the element of
 # the failing word and resumes, and nothing of the second store is written. The second store's address
 # is a base plus mcause << 8, zero on its first issue and 0x700 after the trap, so a write left from the
 # flushed first issue stays in memory for the final compare. The second store covers full words after
 # the failing one, the bytes the first store masks off, a partial word on the failing word itself, and
-# every word of an ordered scatter. Last, a double-bit error under a full-word store is replaced by it,
+# every word of an ordered scatter, and stores with AXI elements, which must not reach the bus before
+# the trap. Last, a double-bit error under a full-word store is replaced by it,
 # and a partial store right behind reads the new word without a fault
 #include "tb.inc"
 
@@ -131,6 +132,41 @@ case_f:
   vse16.v v16, (a5), v0.t
   expect_store_fault 6, 60
 
+  # an AXI store behind the failing store: it must not reach the bus before the trap
+  li s1, TCM + 0x13000
+  la s2, l2_buffer
+  inject TCM + 0x13010
+  li t0, 0
+  li a1, 64
+  vsetvli x0, a1, e8, m1, ta, mu
+case_g:
+  vse8.v v1, (s1), v0.t
+  slli a5, t0, 6
+  add a5, a5, s2
+  vsetivli x0, 4, e64, m1, ta, mu
+  vse64.v v2, (a5)
+  expect_store_fault 7, 62
+
+  # a scatter with elements in the TCM and on AXI behind the failing store
+  li s1, TCM + 0x13800
+  inject TCM + 0x13828
+  li t0, 0
+  vsetivli x0, 4, e64, m1, tu, mu
+  vid.v v26
+  vsll.vi v26, v26, 3
+  sub t1, s2, s1
+  addi t1, t1, 0x200
+  vmv.s.x v26, t1
+  li a1, 64
+  vsetvli x0, a1, e8, m1, ta, mu
+case_h:
+  vse8.v v1, (s1), v0.t
+  slli a5, t0, 6
+  add a5, a5, s1
+  vsetivli x0, 4, e64, m1, ta, mu
+  vsuxei64.v v3, (a5), v26
+  expect_store_fault 8, 64
+
   # full words over a failing word, then partial stores on it: no trap
   li s1, TCM + 0x12000
   inject TCM + 0x12018
@@ -148,12 +184,16 @@ case_f:
   vsetivli x0, 16, e8, m1, ta, mu
   addi s10, s1, 0x5a
   vse8.v v3, (s10)
-  expect_store_fault 6, 70
+  expect_store_fault 8, 70
 
   tb_pass
   tb_handler
   .section .data
-resume_table: .dword case_a, case_b, case_c, case_d, case_e, case_f, 0
+resume_table: .dword case_a, case_b, case_c, case_d, case_e, case_f, case_g, case_h, 0
+  .section .l2data, "aw"
+  .align 6
+l2_buffer:
+  .space 1024
   .section .tcm, "aw"
   .set n, 1
   .rept 128
