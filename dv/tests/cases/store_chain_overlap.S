@@ -2,7 +2,8 @@
 # back-to-back stores with nothing between them that meet on the same words: different widths and
 # offsets over one region, narrow stores to one byte, partial words around full words, complementary
 # and overlapping masks, strided and indexed stores over unit-stride ones, and a store whose data comes
-# from a slow divide between two others. Memory must end with the younger store's bytes on every word
+# from a slow divide between two others, and stores resumed from vstart with another store right
+# behind. Memory must end with the younger store's bytes on every word
 #include "tb.inc"
   tb_start
   li s0, TCM
@@ -164,6 +165,32 @@
   vsetivli x0, 8, e32, m1, ta, mu
   addi s9, s6, 32
   vse32.v v7, (s9)
+
+  # stores resumed from vstart, each with a store on its words right behind it
+  li s7, TCM + 0x8f00
+  vsetivli x0, 8, e8, m1, ta, mu
+  vid.v v29
+  vsll.vi v29, v29, 3
+  li a2, 64
+  vsetvli x0, a2, e8, m1, ta, mu
+  li t0, 13
+  csrw vstart, t0
+  vse8.v v1, (s7)
+  vse8.v v2, (s7), v0.t
+  vsetivli x0, 16, e32, m1, ta, mu
+  li t0, 9
+  csrw vstart, t0
+  addi s9, s7, 4
+  li t1, 12
+  vsse32.v v3, (s9), t1
+  vse32.v v4, (s7)
+  vsetivli x0, 8, e64, m1, ta, mu
+  li t0, 7
+  csrw vstart, t0
+  vsuxei8.v v5, (s7), v29, v0.t
+  li a2, 64
+  vsetvli x0, a2, e8, m1, ta, mu
+  vsoxei8.v v6, (s7), v28
 
   tb_pass
   tb_handler
