@@ -1,13 +1,15 @@
 # classes: int,mem,ecc
 # spike: no
-# a watchdog abort of a store with a second store right behind it, for every budget from 40 to 140 cycles,
-# so the abort lands before, during and after the first store's last words. The first store writes one
-# bank only, so it runs well past the harness's own register dumps, which the same budget must let through. Only the first store may be
-# aborted: it traps at the first element not performed (tval 0) and is resumed from there, or it
-# completes; the second store never traps by the watchdog. In the second form the second store's first
-# word holds a double-bit error, and it traps there (tval its first element) whenever the first store
-# completes. The second store's address is a base plus mcause << 10, so after a trap of the first store
-# it goes elsewhere and a write left from its flushed issue stays in memory for the final compare
+# a watchdog abort of a store with a second store right behind it, for every budget from 40 to 140
+# cycles, so the abort lands before, during and after the first store's last words. The first store
+# writes one bank only, so it runs well past the harness's own register dumps, which the same budget
+# must let through. Only the first store may be aborted: it traps at the first element not performed
+# (tval 0) and is resumed from there, or it completes; the second store never traps by the watchdog.
+# In the second form the second store's first word holds a double-bit error, and it traps there (tval
+# its first element) whenever the first store completes; in the fourth the error is on its second
+# word, and it traps at element 1. The second store's address is a base plus mcause << 10, so after a
+# trap of the first store it goes elsewhere and a write left from its flushed issue stays in memory
+# for the final compare
 #include "tb.inc"
 
   .equ BUDGET_FIRST, 40
@@ -248,6 +250,80 @@ next3:
   addi s3, s3, 1
   ble s3, s4, form3
 
+
+  # fourth form: the second form with the double-bit error on the narrow store's second word, which
+  # it writes in part, so its first word is clean and it traps at element 1
+  li s1, TCM + 0x13000
+  li s2, TCM + 0x14000
+  li s3, BUDGET_FIRST
+  li s5, 8
+form4:
+  li a1, 64
+  vsetvli x0, a1, e64, m8, ta, mu
+  vadd.vi v8, v8, 1
+  addi t5, s2, 8
+  li t6, TB_CTRL
+  sd t5, 0(t6)
+  set_budget s3
+  apb_read s10, 0x064
+  la t6, fault_count
+  ld s6, 0(t6)
+  li t0, 0
+first4:
+  vsse64.v v8, (s1), s11
+  slli a5, t0, 10
+  add a5, a5, s2
+  addi a5, a5, 1
+  vsetivli x0, 3, e8, m1, ta, mu
+second4:
+  vsse8.v v1, (a5), s5
+  la t6, fault_count
+  ld s7, 0(t6)
+  addi s6, s6, 1
+  beq s7, s6, 1f
+  tb_fail 40
+1:
+  trap_entry s7
+  ld t5, 0(a5)
+  la t6, first4
+  beq t5, t6, 3f
+  la t6, second4
+  beq t5, t6, 2f
+  tb_fail 41
+2:
+  ld t5, 8(a5)
+  addi t6, s2, 9
+  tb_expect_reg t5, t6, 42
+  andi a6, s7, 63
+  slli a6, a6, 4
+  la t6, fault_log
+  add a6, a6, t6
+  ld t5, 8(a6)
+  tb_expect t5, 1, 43
+  apb_read t5, 0x064
+  beq t5, s10, next4
+  la t6, quiet_aborts + 24
+  ld t5, 0(t6)
+  addi t5, t5, 1
+  sd t5, 0(t6)
+  j next4
+3:
+  ld t5, 8(a5)
+  tb_expect t5, 0, 44
+  resume_first s7, "vsetvli x0, a1, e64, m8, ta, mu"
+  vsse64.v v8, (s1), s11
+  la t6, fault_count
+  ld s6, 0(t6)
+  tb_expect_reg s6, s7, 45
+next4:
+  li t5, 4096
+  set_budget t5
+  li t6, TB_CTRL + 0x10
+  sd x0, 0(t6)
+  addi s2, s2, 32
+  addi s3, s3, 1
+  ble s3, s4, form4
+
   # aborts that ended without a trap of the first store, per form, in the log as program markers
   li t6, TB_CTRL + 0x18
   la t5, quiet_aborts
@@ -257,6 +333,8 @@ next3:
   sd t4, 0(t6)
   ld t4, 16(t5)
   sd t4, 0(t6)
+  ld t4, 24(t5)
+  sd t4, 0(t6)
   tb_pass
   log_trap
   tb_handler
@@ -264,7 +342,7 @@ next3:
 resume_table: .dword 0
   .align 3
 trap_pc_log: .space 1024
-quiet_aborts: .dword 0, 0, 0
+quiet_aborts: .dword 0, 0, 0, 0
   .section .tbcfg
   .ascii "watchdog 16\n"
   .ascii "watchdog_tcm\n"
