@@ -3,10 +3,10 @@
 # the failing word and resumes, and nothing of the second store is written. The second store's address
 # is a base plus mcause << 8, zero on its first issue and 0x700 after the trap, so a write left from the
 # flushed first issue stays in memory for the final compare. The second store covers full words after
-# the failing one, the bytes the first store masks off, a partial word on the failing word itself, and
-# every word of an ordered scatter, and stores with AXI elements, which must not reach the bus before
-# the trap. Last, a double-bit error under a full-word store is replaced by it,
-# and a partial store right behind reads the new word without a fault
+# the failing one, the bytes the first store masks off, a partial word on the failing word itself,
+# every word of an ordered scatter, or the rest of the failing word of a one-byte first store; or it
+# has AXI elements, which must not reach the bus before the trap. Last, a double-bit error under a
+# full-word store is replaced by it, and a partial store right behind reads the new word without a fault
 #include "tb.inc"
 
 .macro inject addr
@@ -167,6 +167,21 @@ case_h:
   vsuxei64.v v3, (a5), v26
   expect_store_fault 8, 64
 
+  # the first store writes one byte of the failing word and the second the other seven: the first
+  # store alone leaves the word partial, so it traps, and the second never covers it for the first
+  li s1, TCM + 0x14000
+  inject TCM + 0x14000
+  li t0, 0
+  vsetivli x0, 1, e8, m1, ta, mu
+case_i:
+  vse8.v v1, (s1)
+  slli a5, t0, 8
+  add a5, a5, s1
+  addi a5, a5, 1
+  vsetivli x0, 7, e8, m1, ta, mu
+  vse8.v v2, (a5)
+  expect_store_fault 9, 66
+
   # full words over a failing word, then partial stores on it: no trap
   li s1, TCM + 0x12000
   inject TCM + 0x12018
@@ -184,12 +199,12 @@ case_h:
   vsetivli x0, 16, e8, m1, ta, mu
   addi s10, s1, 0x5a
   vse8.v v3, (s10)
-  expect_store_fault 8, 70
+  expect_store_fault 9, 70
 
   tb_pass
   tb_handler
   .section .data
-resume_table: .dword case_a, case_b, case_c, case_d, case_e, case_f, case_g, case_h, 0
+resume_table: .dword case_a, case_b, case_c, case_d, case_e, case_f, case_g, case_h, case_i, 0
   .section .l2data, "aw"
   .align 6
 l2_buffer:
