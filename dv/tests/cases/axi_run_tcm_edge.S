@@ -1,7 +1,10 @@
 # classes: int,mem,axi
+# spike: no
 # unit-stride runs that meet the TCM: a load and a store whose first element group lies in an AXI
 # target just below the TCM and the rest in it, a load that starts in the TCM and goes on past its
 # end, and a load of eight unaligned groups, five words each, at a slow target
+# The AXI target just below the TCM lies outside the memory that Spike is given, so the program does
+# not run on Spike
 #include "tb.inc"
   tb_start
   li t6, 64

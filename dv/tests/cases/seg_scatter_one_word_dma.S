@@ -1,9 +1,11 @@
 # classes: int,mem,idx,seg
 # harness: --no-traffic
+# spike: no
 # vsuxseg3ei32 with vl = 32 and every index 0: fields 0 and 1 of each segment fill word A in bank 0,
 # field 2 the low half of word B in bank 1, so every segment writes B partially, each from the copy
 # of B that the segment before it writes. The subordinate port writes B whole soon after the vector
 # side first reaches it. Its upper half stays, and the lower half holds field 2 of segment 31
+# Spike has no model of the subordinate port, so the program does not run there
 #include "tb.inc"
   .equ WORD_A, TCM + 0x8000
   .equ WORD_B, TCM + 0x8008
