@@ -2,7 +2,8 @@
 # masked unit-stride, strided and indexed loads and stores right behind the instruction that writes
 # their mask, with none to five independent instructions between them and every older instruction
 # gone from the window. The old mask has no active element in chunks 1 and 2 and the new one has,
-# so an access that takes its chunks from the old mask skips elements that it must move
+# so an access that takes its chunks from the old mask skips elements that it must move. Last, mask
+# loads followed by 0 to 11 loops of scalar instructions before the accesses
 #include "tb.inc"
 
 # one case: old mask, empty window, new mask from a compare or a mask load, \gap other instructions,
@@ -54,6 +55,29 @@
   gaps "vlse8.v v12, (s1), s11, v0.t"
   gaps "vsuxei8.v v16, (s1), v24, v0.t"
   gaps "vluxei8.v v12, (s1), v24, v0.t"
+
+  # mask loads followed by scalar instructions only, so the access is allocated in the cycles
+  # around the mask load's completion
+  li s4, 0
+  li s5, 12
+1:
+  vsetvli x0, a1, e8, m2, ta, mu
+  vlm.v v0, (s2)
+  csrr t3, vl
+  vlm.v v0, (s3)
+  mv t4, s4
+2:
+  beqz t4, 3f
+  addi t4, t4, -1
+  j 2b
+3:
+  vse8.v v16, (s1), v0.t
+  vle8.v v12, (s1), v0.t
+  vsuxei8.v v16, (s1), v24, v0.t
+  csrr t3, vl
+  addi s1, s1, 256
+  addi s4, s4, 1
+  blt s4, s5, 1b
 
   tb_pass
   tb_handler
