@@ -7,9 +7,10 @@
 # (tval 0) and is resumed from there, or it completes; the second store never traps by the watchdog.
 # In the second form the second store's first word holds a double-bit error, and it traps there (tval
 # its first element) whenever the first store completes; in the fourth the error is on its second
-# word, and it traps at element 1. The second store's address is a base plus mcause << 10, so after a
-# trap of the first store it goes elsewhere and a write left from its flushed issue stays in memory
-# for the final compare
+# word, and it traps at element 1. The fifth adds a third store, an ordered scatter over the second
+# store's words. The later stores' addresses are a base plus mcause << 10, so after a trap of the
+# first store they go elsewhere and a write left from their flushed issue stays in memory for the
+# final compare
 #include "tb.inc"
 
   .equ BUDGET_FIRST, 40
@@ -324,6 +325,70 @@ next4:
   addi s3, s3, 1
   ble s3, s4, form4
 
+
+  # fifth form: the first form with an ordered scatter over the narrow store's words behind it
+  li s1, TCM + 0x1000
+  li s2, TCM + 0x1c000
+  li s3, BUDGET_FIRST
+  vsetivli x0, 4, e8, m1, ta, mu
+  vid.v v3
+  li t0, 5
+  vmul.vx v3, v3, t0
+form5:
+  li a1, 64
+  vsetvli x0, a1, e64, m8, ta, mu
+  vadd.vi v8, v8, 1
+  set_budget s3
+  apb_read s10, 0x064
+  la t6, fault_count
+  ld s6, 0(t6)
+  li t0, 0
+first5:
+  vsse64.v v8, (s1), s11
+  slli a5, t0, 10
+  add a5, a5, s2
+  addi a5, a5, 1
+  li a2, 19
+  vsetvli x0, a2, e8, m1, ta, mu
+  vse8.v v1, (a5)
+  addi a6, a5, -1
+  vsetivli x0, 4, e8, m1, ta, mu
+  vsoxei8.v v2, (a6), v3
+  la t6, fault_count
+  ld s7, 0(t6)
+  beq s7, s6, quiet5
+  addi s6, s6, 1
+  beq s7, s6, 1f
+  tb_fail 50
+1:
+  trap_entry s7
+  ld t5, 0(a5)
+  la t6, first5
+  beq t5, t6, 2f
+  tb_fail 51
+2:
+  ld t5, 8(a5)
+  tb_expect t5, 0, 52
+  resume_first s7, "vsetvli x0, a1, e64, m8, ta, mu"
+  vsse64.v v8, (s1), s11
+  la t6, fault_count
+  ld s6, 0(t6)
+  tb_expect_reg s6, s7, 53
+  j next5
+quiet5:
+  apb_read t5, 0x064
+  beq t5, s10, next5
+  la t6, quiet_aborts + 32
+  ld t5, 0(t6)
+  addi t5, t5, 1
+  sd t5, 0(t6)
+next5:
+  li t5, 4096
+  set_budget t5
+  addi s2, s2, 32
+  addi s3, s3, 1
+  ble s3, s4, form5
+
   # aborts that ended without a trap of the first store, per form, in the log as program markers
   li t6, TB_CTRL + 0x18
   la t5, quiet_aborts
@@ -335,6 +400,8 @@ next4:
   sd t4, 0(t6)
   ld t4, 24(t5)
   sd t4, 0(t6)
+  ld t4, 32(t5)
+  sd t4, 0(t6)
   tb_pass
   log_trap
   tb_handler
@@ -342,7 +409,7 @@ next4:
 resume_table: .dword 0
   .align 3
 trap_pc_log: .space 1024
-quiet_aborts: .dword 0, 0, 0, 0
+quiet_aborts: .dword 0, 0, 0, 0, 0
   .section .tbcfg
   .ascii "watchdog 16\n"
   .ascii "watchdog_tcm\n"
