@@ -121,8 +121,10 @@ Instruction flow
    Ties go to the oldest instruction.
 #. Units read their operands from the register file in the cycle after issue,
    write results, and report progress, flags, scalar results and faults.
-#. The oldest entry retires when it is complete. Retire updates the architectural
-   vtype, vl, vstart and vxsat and sends one result message in program order.
+#. The oldest entry retires when it is complete. A memory completion without a fault, a
+   trimmed vl or a scalar result retires the oldest entry in the cycle it arrives. Retire
+   updates the architectural vtype, vl, vstart and vxsat and sends one result message in
+   program order in the next cycle.
 
 Scoreboard and chaining
 -----------------------
@@ -282,7 +284,12 @@ field 0. Every access form sends only the chunks that hold an active element, an
 element being active when it lies in the body from vstart and, for a masked access,
 its mask bit is set. The window finds the first such chunk of the access at the head
 of the memory queue a cycle before the access is loaded, and when the mask is final
-by then the first op can issue in the cycle after the load. The issue decision and
+by then the first op can issue in the cycle after the load. An access allocated into
+an empty memory queue while the candidate is free is loaded in its allocation cycle
+instead, at chunk 0, when it is unmasked or its mask is final, so its first op can
+issue in the cycle after allocation. At allocation a mask counts as final only in a
+cycle without a memory completion, because an instruction that retires on its
+completion no longer counts as a writer of v0 in that cycle. The issue decision and
 the next chunk come from a per-chunk summary that the window registers from the
 value v0 takes after the cycle's writes, so an access whose mask becomes final
 issues in that cycle as before. Otherwise the access is
@@ -316,20 +323,28 @@ register write. A single-bit error is corrected and counted. A double-bit error
 becomes an access fault on that element.
 
 Segment accesses go by segment. The window sends one op per field for each group
-of segments, and the address generator collects the field ops of a group before it
-walks the group segment by segment. Each beat carries the words of one segment, up
-to four, so a segment requests once per 64-bit word that it touches and uses each
-bank at most once. A store merges the fields of a segment into each word before the
-write. A load word counts on the hold-buffer entry of the group's first field, and
-the load unit writes each field of the word into the entry of that field, so the
-group's fields are written back one register group after another once all its words
-have returned. The hold buffer has 16 entries, one per field op, so a group of up
-to eight fields and the group after it fit together, and the next group's field ops
-and walk run while the words of the group before it return and its fields are
-written. A word below EEW 64 is
-checked per 4-byte half, which no PMP boundary splits, so a fault is found at the
-first field of the failing half. A fault stops the access at that field. The fields
-before it in the same segment are performed, and vstart is the segment index. On AXI
+of segments, and the address generator walks the group segment by segment. Each
+beat carries the words of one segment, up to four, so a segment requests once per
+64-bit word that it touches and uses each bank at most once. A load walks the group
+under its field-0 op, which brings the indices, and each later field op only takes
+the hold-buffer entry of its field. The first beat of the walk is accepted only
+when the entries of every field of the group are free. A load word counts on the
+entry of field 0, and the load unit writes each field of the word into the entry of
+that field, which can happen before the field's op has taken the entry. Field 0 is
+written back once every word of the group has returned and the group's last field
+op has taken its entry, so that a watchdog abort never meets a group whose field 0
+is written while a later field has no entry. Each later field follows as soon as its
+op has taken its entry, in field order. A store sets its walk up at
+field 0, collects the data of each field from its op, and sends the walk under its
+last field op in the cycle that op arrives, merging the fields of a segment into
+each word before the write. The hold buffer has 16 entries, one per field op, so a
+group of up to eight fields and the group after it fit together. A word below EEW
+64 is checked per 4-byte half, which no PMP boundary splits, so a fault is found at
+the first field of the failing half. A fault stops the access at that field. The
+fields before it in the same segment are performed, and vstart is the segment
+index. When the walk of a load faults, the later field ops of its group still take
+their entries, because the fields below the fault are written from them, and the
+last of them ends the access. On AXI
 a load word is read as the smallest aligned transfer that holds its bytes, which can
 include bytes of the word outside the segment.
 
@@ -381,8 +396,8 @@ being written takes that write's value as its base in the same cycle instead of
 reading the SRAM again, so segments that meet on one word cost the bank one write
 each. A
 vector write that meets the subordinate's slot waits
-in the bank's write register and reaches the SRAM in the next cycle. A double-bit error on a read, an AXI error or timeout, or a watchdog
-abort ends the store at that element: later pending bytes are dropped, bases stay,
+in the bank's write register and reaches the SRAM in the next cycle. A double-bit error on the read of a word that the store leaves partial, an
+AXI error or timeout, or a watchdog abort ends the store at that element: later pending bytes are dropped, bases stay,
 and the fault reports that element as vstart. An AXI element waits until every
 earlier TCM word of its store is written, and a TCM element behind an AXI element
 waits for its response. The rules and their models are given in the memory
@@ -412,44 +427,52 @@ bank queue.
      - Issue handshake on the coprocessor port
    * - 4
      - Window entry allocated, after the instruction buffer, the commit, decode and the legality checks
+   * - 5
+     - EG op issued to the memory pipeline, from the candidate loaded in the allocation cycle
    * - 6
-     - EG op issued to the memory pipeline
-   * - 7
      - Index EG read from the register file, op captured by the address generator
-   * - 8
+   * - 7
      - Address generator stage 1 sets up the first active element
-   * - 9
+   * - 8
      - Stage 1 builds the beat
-   * - 10
+   * - 9
      - Stage 2 checks PMP, alignment and range and routes the element to the TCM
-   * - 11
+   * - 10
      - Stage 3 hands the beat over, a hold-buffer entry is allocated and the request enters its bank queue
-   * - 12
+   * - 11
      - Bank request granted, SRAM read
-   * - 14
+   * - 13
      - SECDED decode registered in the bank
-   * - 15
+   * - 14
      - Response register of the load unit
-   * - 16
+   * - 15
      - Realignment register, write on register-file write port 1
-   * - 17
+   * - 16
      - Load done recorded in the memory instruction queue
+   * - 17
+     - Completion reported to the window, which retires the instruction in the same cycle
    * - 18
-     - Completion reported to the window
-   * - 19
-     - Retire
-   * - 20
      - Result message on the coprocessor port
 
-A one-element scatter (vsuxei64.v at SEW 64, vl = 1) retires 19 cycles after its
+A one-element scatter (vsuxei64.v at SEW 64, vl = 1) retires 17 cycles after its
 issue under the same conditions. Its element reaches the store data queue from the
 address generator's third stage, is released to its bank queue in the next cycle and
 is written as a full word two cycles later, at its commit point. The store hold
-answers the write in the cycle the bank takes it, the memory instruction queue
-records the store done three cycles after that, and the instruction retires two
-cycles later. A partial word (vsuxei32.v at SEW 32) spends one more cycle on the read
-of its read-modify-write and one on the write, and retires after 21 cycles, as does
-an ordered scatter at SEW 8.
+answers the write in the cycle the bank takes it, the completion reaches the window
+three cycles after that and retires the instruction in that cycle, and the result
+message follows in the next cycle. A partial word (vsuxei32.v at SEW 32) spends one
+more cycle on the read of its read-modify-write and one on the write, and retires
+after 19 cycles, as does an ordered scatter at SEW 8.
+
+A one-segment gather of eight fields (vluxseg8ei64.v at SEW 16, vl = 1, n = 8)
+retires 30 cycles after its issue, against a budget of 30 (``make test-bound``). Its
+field-0 op is set up in cycle 8 and sends the walk beat with both words of the
+segment in cycle 9, the words return from their banks in cycle 14, and the field
+ops 1 to 7 leave stage 1 in cycles 10 to 16. The last of them reaches stage 3 in
+cycle 18 and closes the group, so the eight fields are written on write port 1 in
+cycles 19 to 26 and the instruction retires in cycle 29. The matching scatter of four fields
+(vsuxseg4ei64.v) retires after 21 cycles, because its walk goes out in the cycle
+its last field op reaches stage 1.
 
 Traps and flush
 ---------------
@@ -504,6 +527,6 @@ Where the vector specification leaves a choice, Alytus-VPU behaves as follows.
    * - Check order of one element
      - Misalignment (cause 4 or 6), then address bits at or above bit 40, then PMP, then bus errors and double-bit errors (cause 5 or 7).
    * - Double-bit error under a store
-     - A store faults on such a word only when its merged writes do not cover the whole word. A full-word write replaces the word and its check bits.
+     - A store faults on such a word only when its merged writes do not cover the whole word. A full-word write replaces the word and its check bits. Elements that merge into the held word after its read has returned count as well, so the fault waits until no later element can merge (memory ordering, Faults, aborts and flush).
    * - vstart width
      - 9 writable bits. CSR instructions leave vstart unchanged.

@@ -16,10 +16,14 @@ Normal operation
 
 Loads. A TCM load element takes a slot in the hold buffer when it passes the
 address generator and only then enters its bank queue, so a granted read always
-finds space for its data. An element whose word is held by an older store in the
-store data queue waits in the address generator until that store element has
-entered its bank queue. The bank may serve a load ahead of older queue entries for
-other words, never ahead of an older entry for the same word. Load data waits in
+finds space for its data. A segment load takes the slots of every field of a group
+at the first beat of its walk, because each word feeds the slots of the fields it
+holds, possibly before those fields' ops have taken them. A word of an aborted load
+never merges into a slot that a younger load has taken since. An element whose
+word is held by an older store in the store data queue waits in the address
+generator until that store element has entered its bank queue. The bank may serve
+a load ahead of older queue entries for other words, never ahead of an older entry
+for the same word. Load data waits in
 the hold buffer and is written to the register file in element order, only when
 no older memory instruction is unchecked. The slot is freed by that write.
 
@@ -47,7 +51,8 @@ wrote it in the two cycles before.
 
 The commit point of the store is the first word without an outcome. A full word
 has its outcome when it enters the hold, a partial word when its read returns
-without a double-bit error. The commit point is computed from registered per-bank
+without a double-bit error, or when the elements merged into it cover the whole
+word, whatever its read returned. The commit point is computed from registered per-bank
 results and lags by two cycles, so it never passes a word early. A held word is
 written only when the commit point has reached it (rule M1). A word of an
 ordered scatter is written only when every earlier word of the store has been
@@ -137,8 +142,34 @@ the read has taken it.
 Faults, aborts and flush
 ------------------------
 
-A held word whose read returns a double-bit error faults at its first element.
-That cuts the store after the word: every later held word drops its pending bytes
+A held word whose read returns a double-bit error is written whole, with fresh
+check bits and no fault, when the elements merged into it cover all eight bytes,
+whether they merged before the read returned or after. While the word is still
+partial it waits for the next word of the store sequence, and it faults at its
+first element once it is sealed, which is when that next word can no longer merge
+into it:
+
+- the next word has entered another bank queue;
+- the next word reaches the head of the bank queue and cannot merge, because it is
+  for another word or the merge count of the word is full;
+- a later word has entered the hold of the bank;
+- a cut lies after the word;
+- the store data queue reports that nothing follows the words released so far,
+  because the store's last element has left it, the store's last beat arrived after
+  its elements had left, or an AXI element waits at its head.
+
+Such a fault is detected, for the report bound of the interface specification,
+in the cycle the sealed word faults, not in the cycle of its read.
+
+A held word with a failed read at or after a cut is dropped like any other word,
+so an error returned after the word was cut is never reported. A cut that lies
+after a word with a failed read, from a later word's fault in another bank, seals
+that word, and both fault; the instruction reports the lower element. A watchdog
+abort cuts the store at its commit point, which lies at or below a word with a
+failed read that is still partial, so that word is dropped and the abort reports
+it as the first element not performed.
+
+A word that faults cuts the store after it: every later held word drops its pending bytes
 and leaves without a write, every later word still in a bank queue is dropped, and
 the store data queue drops the rest. Earlier held words are written. Each dropped
 word is answered as a fault at its own element, so the instruction reports the
@@ -162,8 +193,10 @@ written, and every word from the cut on is dropped as above, together with the
 elements still in the address generator and the store data queue. The address
 generator drops every op of the aborted instruction that waits in it at the abort or
 reaches it later, until the instruction retires or is flushed, so a later instruction
-on the same window tag loses none of its own. Granted reads
-finish, and AXI transactions still open are abandoned as for a timeout. The
+on the same window tag loses none of its own. An aborted segment load faults at the
+first element after the last group whose field ops have all taken their slots, so a
+group that was walked but has fields without a slot is read again on the resume.
+Granted reads finish, and AXI transactions still open are abandoned as for a timeout. The
 instruction faults at the first element not performed. If no element is left, it
 completes without an exception, but only after the freeze has passed and the cut has
 ended, so the cut never meets a word of a later store. The abort is counted and
@@ -333,9 +366,11 @@ graphs are acyclic, so this also shows that every run completes.
      - Commit point (no write before every earlier element has its outcome,
        ordered words in element order), no held word across the cut, fresh base
        under every written word, each element written at most once, a finished
-       store has written exactly the elements before its cut, deadlock
-     - 2,597,621
-     - 51 s on 2 threads
+       store has written exactly the elements before its cut, no word with a
+       failed read faults while the store's next element can still cover it,
+       deadlock
+     - 2,701,841
+     - 22 s on 1 thread
 
 Times are for the checker runs alone, measured on an 8-core machine shared with
 other builds (load average about 35), so they vary from run to run. ``make model``

@@ -19,6 +19,7 @@ module aly_window_issue
     input  logic  [WINDOW-1:0] i_complete,
     input  logic  [WINDOW-1:0] i_all_issued,
     input  logic  [WINDOW-1:0] i_complete_set,
+    input  logic               i_mem_done_valid,
     input  logic  [WINDOW-1:0] i_mem_clear,
     input  logic  [ TAG_W-1:0] i_head,
     input  logic  [WINDOW-1:0] i_head_oh,
@@ -41,6 +42,8 @@ module aly_window_issue
 );
 
   logic   [      UNITS-1:0]                   uq_push;
+  logic   [      UNITS-1:0]                   alloc_load;
+  logic   [      UNITS-1:0]                   seq_free;
   logic   [      UNITS-1:0]                   uq_pop;
   logic   [      UNITS-1:0]                   uq_valid;
   logic   [      UNITS-1:0][       TAG_W-1:0] uq_tag;
@@ -78,15 +81,26 @@ module aly_window_issue
   logic   [     WINDOW-1:0]                   mask_final;
   logic   [     WINDOW-1:0]                   mask_final_next;
   logic                                       alloc_mask_final;
+  logic                                       alloc_final;
   logic   [      UNITS-1:0][MAX_ELEMS_EG-1:0] elem_en;
   logic   [      UNITS-1:0][MAX_ELEMS_EG-1:0] mask_bits;
 
+  // a head that retires on its memory completion no longer counts as a v0 writer in that cycle,
+  // though its last write may still be in this cycle's v0 update, which the allocation's summary
+  // from v0 misses; such a mask is taken as final only from the next cycle
+  assign alloc_final = alloc_mask_final && !i_mem_done_valid;
+
   // queue of each new instruction
+  // a memory access allocated into an empty queue goes straight to the candidate register, a
+  // cycle ahead of the queue
   always_comb begin
     logic [2:0] queue;
     queue = unit_queue(i_alloc_insn.unit);
     for (int unsigned u = 0; u < UNITS; u++) begin
-      uq_push[u] = i_alloc && i_alloc_issues && (queue == 3'(u));
+      alloc_load[u] = (u == UQ_MEM) && i_alloc && i_alloc_issues && (queue == 3'(u)) &&
+          !uq_valid[u] && seq_free[u] &&
+          (!i_alloc_insn.mask_src || alloc_final);
+      uq_push[u] = i_alloc && i_alloc_issues && (queue == 3'(u)) && !alloc_load[u];
     end
   end
 
@@ -121,6 +135,11 @@ module aly_window_issue
         .i_load_tag   (uq_tag[u]),
         .i_load_insn  (i_entry_insn[uq_tag[u]]),
         .o_load_pop   (uq_pop[u]),
+        .i_alloc_load (alloc_load[u]),
+        .i_alloc_tag  (i_alloc_tag),
+        .i_alloc_insn (i_alloc_insn),
+        .o_free       (seq_free[u]),
+        .i_cand_insn  (i_entry_insn[cand[u].tag]),
         .i_issue      (issue[u]),
         .i_drop       (drop[u]),
         .i_skip       (skip[u]),
@@ -193,6 +212,8 @@ module aly_window_issue
           chunks_ok_r <= 1'b0;
         end else if (uq_pop[u]) begin
           chunks_ok_r <= !load_insn.mask_src || mask_final_next[uq_tag[u]];
+        end else if (alloc_load[u]) begin
+          chunks_ok_r <= 1'b1;
         end else if (cand[u].valid && !(issue[u] && last[u]) && !drop[u]) begin
           chunks_ok_r <= !cand[u].mask_src || mask_final_next[cand[u].tag];
         end else begin
@@ -203,8 +224,12 @@ module aly_window_issue
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
           chunks_r <= '0;
+        end else if (uq_pop[u]) begin
+          chunks_r <= load_chunks;
+        end else if (alloc_load[u]) begin
+          chunks_r <= alloc_chunks;
         end else begin
-          chunks_r <= uq_pop[u] ? load_chunks : cand_chunks;
+          chunks_r <= cand_chunks;
         end
       end
 
@@ -222,7 +247,7 @@ module aly_window_issue
       // both summaries are formed ahead of the pop, which is known late in the cycle, and the
       // head's own is the load summary, equal to the raw v0's under a final mask
       assign from_alloc = !uq_valid[u] || uq_pop[u];
-      assign head_final = from_alloc ? alloc_mask_final : mask_final[uq_tag[u]];
+      assign head_final = from_alloc ? alloc_final : mask_final[uq_tag[u]];
       assign head_chunks = from_alloc ? alloc_chunks : load_chunks;
 
       aly_window_skip u_head_skip (
