@@ -71,7 +71,6 @@ module fv_bank
       .i_flush       (i_flush),
       .i_drop        (i_drop),
       .i_drop_iq     (drop_iq),
-      .o_drop_busy   (),
       .i_push        (push),
       .i_push_ordered(push_ordered),
       .i_push_go     (i_push_go),

@@ -12,6 +12,7 @@
   localparam int unsigned SEQ_W = $clog2(BANKS * (DEPTH + HOLD)) + 2;
   localparam logic [1:0] ST_READ = 2'd0;
   localparam logic [1:0] ST_DEAD = 2'd2;
+  localparam logic [1:0] ST_BAD = 2'd3;
 
   // where the tracked request is: a waiting or an unanswered issued entry, a held word, or a
   // write whose answer is on its way
@@ -107,7 +108,8 @@
     end
 
     for (genvar h = 0; h < HOLD; h++) begin : g_held
-      `FV_HELPER(held_state_h, !held[h] || u_dut.g_bank[b].u_hold.state_r[h] != 2'd3)
+      // a word in the failed-read state exists only with read errors
+      `FV_HELPER(held_state_h, ERRORS || !held[h] || u_dut.g_bank[b].u_hold.state_r[h] != ST_BAD)
       // a held word waiting for its read has exactly one read in the bank pipe
       `FV_HELPER(held_read_h, !(held[h] && u_dut.g_bank[b].u_hold.state_r[h] == ST_READ) ||
                  fills[h] == 2'd1)
@@ -265,7 +267,7 @@
   // without aborts and read errors nothing is cut or dropped
   logic no_cut;
 
-  assign no_cut = !u_dut.cut_valid_r && !u_dut.cut_abort_r && u_dut.ded_r == '0 &&
+  assign no_cut = !u_dut.cut_valid_r && !u_dut.abort_valid_r && u_dut.ded_r == '0 &&
       !u_dut.abort_hold_r && !u_dut.abort_wait_r && !u_dut.abort_cut_r;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_quiet
