@@ -9,7 +9,9 @@ and the test or run that covers it. Rows 1 to 12 come from the first pass, rows
 store writes, same-word merging and the FP reduction order, and rows 25 to 34 from
 the review of the registered chunk summary, the sixteen-entry load hold buffer, the
 long AXI read bursts, the address generator's kill rule and a store sequence that
-spans consecutive stores. Sections named here are those of the Alytus-VPU
+spans consecutive stores, and rows 35 to 51 from the review and the models of the
+store sequence as built, the segment walk under field 0, the window's retire on a
+memory completion and a double-bit error under a store that covers its word. Sections named here are those of the Alytus-VPU
 architecture, the Alytus-VPU interface specification and the Memory ordering
 specification. A test marked planned does not exist yet.
 
@@ -354,15 +356,135 @@ specification. A test marked planned does not exist yet.
        watchdog fault of its own. A double-bit error in S2 under S1's cut has the same
        gap.
      - High
-     - The spanning sequence is not built: a store's words still enter the bank queues
-       only after the store before it has completed. The sequence needs the aborted
-       instruction kept with the cut, the cut ended when none of its words is left, and
-       a double-bit error cut that replaces it.
-     - Planned: both cases as top-level programs.
+     - The abort cut keeps the aborted instruction's issue-queue entry, drops only its
+       words and ends when none of them is left. A double-bit error sets a failure cut
+       of its own (row 35).
+     - ``make model`` (store commit), ``store_seq_abort.S``, ``store_seq_abort_ecc.S``,
+       ``store_chain_abort.S``.
    * - 34
      - The same change checked against the bank pipeline model, which has no commit
        point, instead of the store commit model.
      - Medium
-     - The store commit model gets a second store (2 + 2 elements) before the spanning
-       sequence is built.
-     - Planned: ``make model``.
+     - The store commit model has two stores of 2 + 2 elements, and the end of each
+       store is checked on its own.
+     - ``make model``.
+   * - 35
+     - With one cut register, a double-bit error in S2 replaces S1's abort cut at the
+       abort cut's word, so S2 faults at an element whose word was read clean.
+     - Medium
+     - Two cuts: a failure cut from the lowest failing word, and the abort cut that
+       drops only the aborted instruction's words. A head is written only when behind
+       neither.
+     - ``make model``, ``store_chain_abort.S`` (double-bit error on the second store's second word).
+   * - 36
+     - An abort cut that ends once no word of the aborted store is left also ends
+       after it has dropped one of them, so S2's held words are written before S1's
+       trap.
+     - High
+     - An abort cut that drops a word of its own instruction becomes a failure cut, with
+       the loss recorded in the cycle of the drop.
+     - ``make model``, ``store_seq_abort.S``, assertion ``abort_drop_lost_a``.
+   * - 37
+     - A store chained while an abort is in progress, after elements of the aborted
+       store were dropped in the store data queue, writes before the aborted store's
+       trap.
+     - High
+     - No store follows another from the abort until the aborted instruction
+       completes.
+     - ``make model``, assertion ``tcm_barrier_a``.
+   * - 38
+     - An unordered store chained behind an ordered scatter is written through the
+       commit point while the scatter's next ordered word waits for its turn, and that
+       word is never written (hang).
+     - High
+     - An ordered scatter is never followed by a chained store. The proofs keep every
+       word of a run ordered or none.
+     - ``make test-lsu``, ``store_seq_ordered.S``, ``store_chain_scatter.S``.
+   * - 39
+     - A flush in the cycle a partial store word's read is granted leaves its bank
+       queue entry with neither outcome, and after as many such flushes as the queue
+       has entries the bank takes no push (found by ``make formal``).
+     - Medium
+     - The entry retires when its read is granted in the flush cycle.
+     - ``make formal`` (bank tasks, ``entry_retires_a``).
+   * - 40
+     - After a double-bit error cut the store keeps pushing words that are dropped,
+       the commit point stays at the cut and the push sequence runs more than half its
+       range ahead, so sequence comparisons wrap (``seq_window_a``).
+     - Medium
+     - Store words pushed under a failure cut take no new numbers, and the cut drops
+       them.
+     - Generated programs ``reg_stecc`` (``make regress-store``), assertion ``seq_window_a``.
+   * - 41
+     - The two-store model leaves out the subordinate port's writes.
+     - Low
+     - Not changed, because one fixed subordinate write takes the model past five minutes.
+       The subordinate write rule rests on the bank pipeline model.
+     - ``make model`` (bank pipeline), ``store_chain_dma.S``.
+   * - 42
+     - A segment load walked under field 0: a watchdog abort inside a group's walk, or
+       between its walk and its last field op, loses fields 1 to nf - 1 of the walked
+       segments and reports vstart past them.
+     - High
+     - The fault position moves to the walk's end only at the group's last field op,
+       which also closes field 0's entry. An abort closes every entry of the load.
+     - ``tb_lsu`` abort sweep at every budget from 4 to 40 (``make test-lsu``), ``seg_abort_sweep.S``.
+   * - 43
+     - The assertion that a segment word merges only into its own entries contradicts
+       the case of an aborted load's late words landing in reserved entries.
+     - Medium
+     - A segment word never merges into another queue entry's hold entry. The
+       assertion is kept.
+     - ``seg_owner_a`` in every run, ``seg_abort_sweep.S``.
+   * - 44
+     - A segment load op without an active element has no walk beat to allocate field
+       0's entry.
+     - Low
+     - It sends one empty beat and reserves nothing.
+     - ``seg_field_faults.S``.
+   * - 45
+     - A segment store's last field op sends its walk beats in its first cycle, with
+       its own data bypassed into the word, which adds a path.
+     - Low
+     - None needed: the path is not the address generator's worst (``make synth-unit``).
+     - ``make synth-unit``.
+   * - 46
+     - Writing two fields a cycle, on the register file's second write port, is not in
+       the change.
+     - Question
+     - Not built: it needs the window's write-port reservation and a review of its
+       own.
+     - None.
+   * - 47
+     - An access allocated in the cycle its v0-writing load completes takes its
+       allocation-time chunk summary from v0 before that cycle's write.
+     - Medium
+     - A mask counts as final at allocation only in a cycle without a memory
+       completion.
+     - ``make formal`` (window, ``a_first_lowest``), ``mask_alloc_load.S``, ``a_chunks_current``.
+   * - 48
+     - The memory candidate loaded at allocation uses a second copy of the first-op
+       logic, which can drift from the queue path's copy.
+     - Medium
+     - One function serves both paths, and ``a_alloc_load_same`` checks the loaded
+       candidate against the entry's record.
+     - ``make test-window``, ``make test-top``.
+   * - 49
+     - Retire on the memory completion and the allocation-time candidate add logic
+       beside the window's worst paths.
+     - Low
+     - None needed: no new worst path in ``make synth-unit``.
+     - ``make synth-unit``, ``make pnr`` (window).
+   * - 50
+     - Once stores chain, a word of S2 could merge into S1's failing held word (S1
+       vse8 vl 1 to byte 0 of a word, S2 vse8 vl 7 to its bytes 1 to 7).
+     - High
+     - Merges join only words of the same store.
+     - ``store_chain_dbe.S``.
+   * - 51
+     - The cycle in which a double-bit error under a store counts as detected is not
+       stated once a failed word waits for later elements.
+     - Low
+     - It counts as detected when the sealed word faults (memory ordering, Faults,
+       aborts and flush).
+     - ``ecc_split_word_partial.S``, the fault report check of every top-level program.
