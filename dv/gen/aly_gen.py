@@ -11,6 +11,7 @@ NOACCESS_PAGE = TCM_BASE + 0x4000   # PMP region without permissions
 READONLY_PAGE = TCM_BASE + 0x5000   # PMP region with R only
 ECC_AREA = TCM_BASE + 0x6000        # words that get injected errors, loads only
 STORE_AREA = TCM_BASE + 0x8000      # 16 KiB, loads and stores
+PATTERN_AREA = TCM_BASE + 0xC000    # mask patterns and index tables of the stchain and segsp classes, loads only
 TB_CTRL = 0x03000000
 TB_APB = 0x03010000
 L2_OKAY = 0x80080000
@@ -18,14 +19,23 @@ L2_SLVERR = 0x20000000
 L2_DECERR = 0x21000000
 L2_HANG = 0x22000000
 WDOG_BUDGET = 65536
+WDOG_BUDGET_RESET = 4096
 TRAFFIC_RATES = (0.02, 0.05, 0.1)
+MASK_PATTERNS = 32
+INDEX_AREA = PATTERN_AREA + 64 * MASK_PATTERNS
+INDEX_KINDS = 6
+INDEX_TABLE = 512
+SPARSE_MASKS = [1, 2, 3, 4, 5, 6, 8, 9, 10, 11] + list(range(12, MASK_PATTERNS))
 
 ALL_CLASSES = [
     "int", "fixed", "mask", "mem", "vtype", "vstart", "illegal", "misalign", "pmp", "ecc",
-    "mul", "fp", "perm", "stride", "idx", "seg", "fof", "axi", "axihang",
+    "mul", "fp", "perm", "stride", "idx", "seg", "fof", "axi", "axihang", "stchain", "segsp", "stecc", "wdog",
 ]
 BUILT_CLASSES = ["int", "fixed", "mask", "mem", "vtype", "vstart", "illegal", "misalign", "pmp", "ecc"]
-NOT_ON_SPIKE = {"ecc", "axihang"}
+NOT_ON_SPIKE = {"ecc", "axihang", "stecc", "wdog"}
+# classes that run the store and segment sequences below; programs of the older classes draw exactly
+# the random numbers they drew before these were added, so the fixed seeds keep their programs
+SEQUENCE_CLASSES = {"stchain", "segsp", "stecc", "wdog"}
 
 # OP-V function codes (funct3, funct6) that run on a unit other than the ALU; funct3 0, 3, 4 are
 # OPIVV, OPIVI, OPIVX, 2 and 6 are OPMVV and OPMVX, 1 and 5 are OPFVV and OPFVF
@@ -579,16 +589,371 @@ class Program:
         self.emit("andi t5, t5, 1")
         self.emit(f"bnez t5, {poll}")
 
+    # store sequences and segment accesses
+
+    def faulting(self):
+        return bool({"stecc", "wdog"} & set(self.classes))
+
+    def set_exact(self, sew, lmul, avl):
+        rng = self.rng
+        self.emit(f"li t0, {avl}")
+        self.emit(f"vsetvli a0, t0, e{sew}, {lmul}, {rng.choice(['ta', 'tu'])}, {rng.choice(['ma', 'mu'])}")
+        self.sew, self.lmul, self.vill = sew, lmul, False
+
+    def sequence_vtype(self, lmuls=("mf2", "m1", "m2", "m4", "m8")):
+        rng = self.rng
+        while True:
+            sew, lmul = rng.choice(SEWS), rng.choice(lmuls)
+            if not (LMUL_VALUE[lmul] < 1 and sew > 64 * LMUL_VALUE[lmul]):
+                break
+        vlmax = int(512 * LMUL_VALUE[lmul] // sew)
+        avl = rng.choice([1, 2, 3, max(vlmax - 1, 1), vlmax, vlmax, rng.randrange(1, vlmax + 1)])
+        self.set_exact(sew, lmul, avl)
+        return sew, lmul, min(avl, vlmax)
+
+    def store_window(self, low=0x800, high=0x2c00):
+        return STORE_AREA + self.rng.randrange(low // 64, high // 64) * 64
+
+    def sparse_mask(self, dense=0.15):
+        pattern = 0 if self.rng.random() < dense else self.rng.choice(SPARSE_MASKS)
+        self.emit(f"li a5, {PATTERN_AREA + 64 * pattern:#x}")
+        self.emit("vlm.v v0, (a5)")
+
+    def index_table(self, reg, index_eew, sew):
+        rng = self.rng
+        kinds = [0, 0, 1, 2, 3] + ([4] if sew <= 16 else []) + ([5] if sew == 8 else [])
+        kind = rng.choice(kinds) if rng.random() < 0.95 else rng.randrange(INDEX_KINDS)
+        table = INDEX_AREA + (SEWS.index(index_eew) * INDEX_KINDS + kind) * INDEX_TABLE
+        self.emit(f"li a5, {table:#x}")
+        self.emit(f"vle{index_eew}.v v{reg}, (a5)")
+
+    def legal_eews(self, sew, lmul, fields=1):
+        emuls = {eew: eew / sew * LMUL_VALUE[lmul] for eew in SEWS}
+        return [eew for eew, emul in emuls.items() if 0.125 <= emul and max(1, emul) * fields <= 8]
+
+    def store_op(self, window, previous, sew, lmul, vl, masked, index_eew):
+        """One TCM store of the run at an offset next to or over the store before it; returns its span."""
+        rng = self.rng
+        kind = rng.random()
+        eew = rng.choice(self.legal_eews(sew, lmul))
+        fields = rng.randrange(2, 5)
+        if kind >= 0.82 and index_eew:
+            eew = sew
+        elif kind >= 0.82:
+            if self.legal_eews(sew, lmul, fields):
+                eew = rng.choice(self.legal_eews(sew, lmul, fields))
+            else:
+                kind = 0
+        elif 0.65 <= kind < 0.82:
+            eew = 8
+        size = eew // 8
+        regs = max(1, int(eew / sew * LMUL_VALUE[lmul]))
+        start, end = previous
+        offset = rng.choice([start, end, start + 8, end - 8, start + size, rng.randrange(0, 256), start - 8])
+        offset = max(0, min(offset, 1024)) // size * size
+        mask = ", v0.t" if masked and rng.random() < 0.8 else ""
+        self.emit(f"li a5, {window + offset:#x}")
+        if 0.5 <= kind < 0.65:
+            stride = rng.choice([size, 2 * size, 8, 24, -size, 0])
+            self.emit(f"li a4, {stride}")
+        self.label(resume=self.faulting())
+        if kind < 0.5:
+            self.emit(f"vse{eew}.v v{rng.randrange(8, 32, regs)}, (a5){mask}")
+            return offset, offset + vl * size
+        if kind < 0.65:
+            self.emit(f"vsse{eew}.v v{rng.randrange(8, 32, regs)}, (a5), a4{mask}")
+            return offset, offset + max(size, vl * stride)
+        if kind < 0.72:
+            self.emit(f"vsm.v v{rng.randrange(8, 32)}, (a5)")
+            return offset, offset + (vl + 7) // 8
+        if kind < 0.82:
+            whole = rng.choice([1, 2, 4, 8])
+            self.emit(f"vs{whole}r.v v{rng.randrange(8, 32, whole)}, (a5)")
+            return offset, offset + 64 * whole
+        if index_eew:
+            op = rng.choice(["vsoxei", "vsuxei"])
+            self.emit(f"{op}{index_eew}.v v{rng.randrange(8, 24, regs)}, (a5), v24{mask}")
+            return offset, offset + 512
+        self.emit(f"vsseg{fields}e{eew}.v v{rng.randrange(8, 33 - fields * regs, regs)}, (a5){mask}")
+        return offset, offset + vl * fields * eew // 8
+
+    def store_run(self, window):
+        """Back-to-back TCM stores of mixed widths and masks on overlapping and adjacent words."""
+        rng = self.rng
+        sew, lmul, vl = self.sequence_vtype()
+        index_eew = None
+        if rng.random() < 0.3:
+            eews = [eew for eew in self.legal_eews(sew, lmul) if eew / sew * LMUL_VALUE[lmul] <= 8]
+            index_eew = rng.choice(eews)
+            self.index_table(24, index_eew, sew)
+        masked = rng.random() < 0.6
+        if masked:
+            self.sparse_mask(dense=0.3)
+        span = (0, 0)
+        first_vl = vl
+        for _ in range(rng.randrange(2, 9)):
+            if rng.random() < 0.15:
+                # a new vl between stores, which is no memory instruction; it stays within the
+                # elements of the index table loaded above
+                vl = rng.choice([1, 2, max(first_vl - 1, 1), first_vl, rng.randrange(1, first_vl + 1)])
+                self.emit(f"li t0, {vl}")
+                self.emit(f"vsetvli a0, t0, e{sew}, {lmul}, ta, mu")
+            span = self.store_op(window, span, sew, lmul, vl, masked, index_eew)
+
+    def copy_loop(self, window):
+        """A loop of loads and stores that moves 2 to 5 blocks, from the load area or inside the store area."""
+        rng = self.rng
+        sew, lmul, vl = self.sequence_vtype(("m1", "m2", "m4", "m8"))
+        eews = self.legal_eews(sew, lmul)
+        load_eew, store_eew = rng.choice(eews), rng.choice(eews)
+        if rng.random() < 0.6:
+            store_eew = load_eew
+        masked = rng.random() < 0.3
+        if masked:
+            self.sparse_mask()
+        mask = ", v0.t" if masked else ""
+        if rng.random() < 0.5:
+            source = LOAD_AREA + 0x800 + self.offset(0x1000, 64)
+        else:
+            source = window + rng.choice([8, -8, 64, -64, 256, 24])
+        pairs = rng.choice([1, 1, 2])
+        self.emit(f"li a2, {rng.randrange(2, 6 if pairs == 1 else 4)}")
+        self.emit(f"li a3, {source:#x}")
+        self.emit(f"li a4, {window:#x}")
+        self.emit(f"slli a5, a0, {SEWS.index(load_eew)}")
+        loop = self.label()
+        for pair in range(pairs):
+            reg = 8 + 8 * pair
+            self.label(resume=self.faulting())
+            self.emit(f"vle{load_eew}.v v{reg}, (a3){mask}")
+            self.label(resume=self.faulting())
+            self.emit(f"vse{store_eew}.v v{reg}, (a4){mask}")
+            if pair + 1 < pairs:
+                self.emit("add a3, a3, a5")
+                self.emit("add a4, a4, a5")
+        self.emit("add a3, a3, a5")
+        self.emit("add a4, a4, a5")
+        self.emit("addi a2, a2, -1")
+        self.emit(f"bnez a2, {loop}")
+
+    def store_load_store(self, window):
+        """A store, a load of some of its words and a store over them again, the loaded data among them."""
+        rng = self.rng
+        sew, lmul, vl = self.sequence_vtype()
+        eews = self.legal_eews(sew, lmul)
+        masked = rng.random() < 0.5
+        if masked:
+            self.sparse_mask()
+        first = None
+        for step in range(rng.randrange(3, 6)):
+            eew = rng.choice(eews)
+            size = eew // 8
+            regs = max(1, int(eew / sew * LMUL_VALUE[lmul]))
+            offset = 0 if first is None else max(0, first + rng.choice([0, 0, 8, -8, size, 32, vl * size // 2]))
+            offset = offset // size * size
+            first = offset if first is None else first
+            mask = ", v0.t" if masked and rng.random() < 0.7 else ""
+            self.emit(f"li a5, {window + offset:#x}")
+            self.label(resume=self.faulting())
+            if step % 2:
+                self.emit(f"vle{eew}.v v16, (a5){mask}")
+            else:
+                # half the stores after a load write the group it loaded
+                reg = 16 if step and rng.random() < 0.5 else rng.randrange(8, 32, regs)
+                self.emit(f"vse{eew}.v v{reg}, (a5){mask}")
+
+    def scatter_after_stores(self, window):
+        """Unit-stride stores followed by ordered and unordered scatters on the same words."""
+        rng = self.rng
+        sew, lmul, vl = self.sequence_vtype(("mf2", "m1", "m2", "m4"))
+        index_eew = rng.choice([eew for eew in self.legal_eews(sew, lmul) if eew / sew * LMUL_VALUE[lmul] <= 8])
+        self.index_table(24, index_eew, sew)
+        masked = rng.random() < 0.5
+        if masked:
+            self.sparse_mask()
+        regs = max(1, int(LMUL_VALUE[lmul]))
+        for _ in range(rng.randrange(1, 4)):
+            self.emit(f"li a5, {window + self.offset(256, 8):#x}")
+            self.label(resume=self.faulting())
+            self.emit(f"vse{sew}.v v{rng.randrange(8, 24, regs)}, (a5)")
+        self.emit(f"li a5, {window:#x}")
+        for _ in range(rng.randrange(1, 4)):
+            op = rng.choice(["vsoxei", "vsuxei"])
+            mask = ", v0.t" if masked and rng.random() < 0.8 else ""
+            self.label(resume=self.faulting())
+            self.emit(f"{op}{index_eew}.v v{rng.randrange(8, 24, regs)}, (a5), v24{mask}")
+        if rng.random() < 0.5:
+            self.emit(f"li a5, {window + self.offset(256, 8):#x}")
+            self.label(resume=self.faulting())
+            self.emit(f"vse{sew}.v v{rng.randrange(8, 24, regs)}, (a5)")
+
+    def gen_stchain(self, window=None):
+        window = window or self.store_window()
+        kind = self.rng.random()
+        if kind < 0.4:
+            self.store_run(window)
+        elif kind < 0.6:
+            self.copy_loop(window)
+        elif kind < 0.8:
+            self.store_load_store(window)
+        else:
+            self.scatter_after_stores(window)
+
+    def segment_vtype(self, fields, eew, indexed):
+        """SEW and LMUL for a legal segment access of the given fields; the data EEW is SEW when indexed."""
+        rng = self.rng
+        for _ in range(20):
+            sew = eew if indexed or rng.random() < 0.7 else rng.choice(SEWS)
+            emul = rng.choice([0.125, 0.25, 0.5, 1, 1, 2, 2, 4])
+            value = emul * sew / eew
+            names = [name for name in LMULS if LMUL_VALUE[name] == value]
+            if max(1, emul) * fields <= 8 and names and not (value < 1 and sew > 64 * value):
+                return sew, names[0], emul
+        return eew, "m1", 1
+
+    def gen_segsp(self, window=None):
+        """A segment access of 2 to 8 fields, mostly under a sparse mask, from a vstart inside vl or not."""
+        rng = self.rng
+        fields = rng.randrange(2, 9)
+        eew = rng.choice(SEWS)
+        form = rng.choice(["unit", "unit", "stride", "index", "index", "first"])
+        store = form != "first" and (window is not None or rng.random() < 0.5)
+        sew, lmul, emul = self.segment_vtype(fields, eew, form == "index")
+        data_eew = sew if form == "index" else eew
+        regs = max(1, int(emul if form != "index" else LMUL_VALUE[lmul]))
+        vlmax = int(512 * LMUL_VALUE[lmul] // sew)
+        avl = rng.choice([1, 2, 3, max(vlmax - 1, 1), vlmax, vlmax, rng.randrange(1, vlmax + 1)])
+        self.set_exact(sew, lmul, avl)
+        vl = min(avl, vlmax)
+        segment = fields * data_eew // 8
+        index_eew = None
+        if form == "index":
+            eews = [e for e in SEWS if 0.125 <= e / sew * LMUL_VALUE[lmul] <= 8]
+            index_eew = rng.choice(eews)
+            self.index_table(24, index_eew, sew)
+        masked = rng.random() < 0.75
+        if masked:
+            self.sparse_mask()
+
+        # a PMP fault in the middle of a segment below the page without permissions
+        fault = "pmp" in self.classes and form != "index" and rng.random() < 0.25
+        if fault:
+            first = rng.randrange(1, vl + 1)
+            field = rng.randrange(1, fields)
+            address = NOACCESS_PAGE - first * segment + field * data_eew // 8
+        elif store or (form != "first" and rng.random() < 0.3):
+            address = (window or self.store_window()) + self.offset(128, 8)
+        elif form == "first":
+            address = NOACCESS_PAGE - rng.choice([0, 1, 3, vl // 2 + 1]) * segment
+        else:
+            address = LOAD_AREA + 0x800 + self.offset(0x2000, 8)
+        stride = rng.choice([segment, segment, segment + data_eew // 8, segment + 8, -segment, 2 * segment])
+        if rng.random() < 0.05:
+            stride = 0
+        self.emit(f"li a5, {address:#x}")
+        self.emit(f"li a4, {stride}")
+        if rng.random() < 0.4:
+            start = rng.choice([1, vl - 1, vl // 2, rng.randrange(0, vl + 3)])
+            self.emit(f"li t0, {start}")
+            self.emit("csrw vstart, t0")
+        high = 24 - fields * regs
+        reg = rng.randrange(regs, high + 1, regs)
+        mask = ", v0.t" if masked else ""
+        self.label(resume=self.faulting())
+        if form == "unit":
+            op = "vsseg" if store else "vlseg"
+            self.emit(f"{op}{fields}e{eew}.v v{reg}, (a5){mask}")
+        elif form == "stride":
+            op = "vssseg" if store else "vlsseg"
+            self.emit(f"{op}{fields}e{eew}.v v{reg}, (a5), a4{mask}")
+        elif form == "index":
+            op = rng.choice(["vsoxseg", "vsuxseg"] if store else ["vloxseg", "vluxseg"])
+            self.emit(f"{op}{fields}ei{index_eew}.v v{reg}, (a5), v24{mask}")
+        else:
+            self.emit(f"vlseg{fields}e{eew}ff.v v{reg}, (a5){mask}")
+            self.emit("csrr t2, vl")
+
+    def error_target(self):
+        """A sequence of stores into a window of its own, for an injected error or a short budget."""
+        rng = self.rng
+        window = self.store_window()
+        choices = [name for name in ("stchain", "segsp") if name in self.classes] or ["stchain"]
+        return window, rng.choice(choices)
+
+    def gen_stecc(self):
+        rng = self.rng
+        window, target = self.error_target()
+        # the words are written only after every store before them has drained, so that no earlier
+        # write replaces an injected word
+        self.emit("fence")
+        for _ in range(rng.randrange(1, 4)):
+            double = rng.random() < 0.8
+            self.emit(f"li t0, {window + self.offset(512, 8):#x}")
+            self.emit(f"li t1, {TB_CTRL + (0 if double else 8):#x}")
+            self.emit("sd t0, 0(t1)")
+        getattr(self, "gen_" + target)(window)
+        self.emit("fence")
+        self.emit(f"li t1, {TB_CTRL + 0x10:#x}")
+        self.emit("sd x0, 0(t1)")
+
+    def gen_wdog(self):
+        rng = self.rng
+        window, target = self.error_target()
+        # the harness dumps the registers at every fault with whole-register stores, which a budget
+        # below about 24 cycles aborts in turn, so the budget stays at 32 or more
+        self.emit(f"li t5, {rng.choice([32, 40, 48, 64, 96, 150])}")
+        self.emit(f"li t6, {TB_APB + 0x014:#x}")
+        self.emit("sw t5, 0(t6)")
+        getattr(self, "gen_" + target)(window)
+        self.emit(f"li t5, {WDOG_BUDGET_RESET}")
+        self.emit(f"li t6, {TB_APB + 0x014:#x}")
+        self.emit("sw t5, 0(t6)")
+
+    def sequence_data(self):
+        """Mask patterns and index tables, placed right after the random TCM data."""
+        rng = self.rng
+        out = []
+        for pattern in range(MASK_PATTERNS):
+            if pattern < 12:
+                bits = [set(range(512)), {0}, {511, 255, 127, 63}, {0, 31}, set(range(0, 512, 8)), set(range(0, 512, 17)),
+                        set(range(3, 512, 4)), set(range(0, 512, 2)), {0, 1, 2, 3}, {5}, {0, 511, 63, 64}, set()][pattern]
+            else:
+                density = rng.choice([4, 8, 16, 32])
+                bits = {bit for bit in range(512) if rng.randrange(density) == 0}
+            value = sum(1 << bit for bit in bits)
+            out.append("  .dword " + ", ".join(f"{(value >> (64 * i)) & ((1 << 64) - 1):#x}" for i in range(8)))
+        directive = {8: ".byte", 16: ".half", 32: ".word", 64: ".dword"}
+        for index_eew in SEWS:
+            limit = 256 if index_eew == 8 else 512
+            count = INDEX_TABLE * 8 // index_eew
+            for kind in range(INDEX_KINDS):
+                same = rng.randrange(0, limit // 8) * 8
+                few = [rng.randrange(0, limit // 8) * 8 for _ in range(4)]
+                values = []
+                for i in range(count):
+                    values.append([rng.randrange(0, limit // 8) * 8, same, i * 8 % limit, rng.choice(few),
+                                   rng.randrange(0, limit // 2) * 2, rng.randrange(0, limit)][kind])
+                for first in range(0, count, 16):
+                    out.append(f"  {directive[index_eew]} " + ", ".join(str(v) for v in values[first:first + 16]))
+        return out
+
     # program
 
     def body(self):
         rng = self.rng
         weights = {name: 1.0 for name in self.classes}
         weights.update({c: w for c, w in {"int": 4, "mem": 3, "vtype": 1.5, "fixed": 2, "mask": 1.5, "illegal": 0.5,
-                                            "misalign": 0.4, "pmp": 0.6, "ecc": 0.4, "axihang": 0.05}.items()
+                                            "misalign": 0.4, "pmp": 0.6, "ecc": 0.4, "axihang": 0.05,
+                                            "stchain": 4, "segsp": 4, "stecc": 0.6, "wdog": 0.6}.items()
                         if c in self.classes})
         names = list(weights)
         self.set_vtype(reserved=0)
+        if SEQUENCE_CLASSES & set(self.classes):
+            # random data in the groups that the store sequences write out
+            self.emit(f"li a5, {LOAD_AREA + 0x1000:#x}")
+            for reg in (8, 16, 24):
+                self.emit(f"vl8re64.v v{reg}, (a5)")
+                self.emit("addi a5, a5, 512")
         for _ in range(self.length):
             choice = rng.choices(names, [weights[n] for n in names])[0]
             if choice == "vtype" or (self.vill and rng.random() < 0.7):
@@ -713,6 +1078,8 @@ class Program:
         emit("  .section .tcm, \"aw\"")
         for _ in range(0xC000 // 64):
             emit("  .dword " + ", ".join(f"{self.rng.getrandbits(64):#x}" for _ in range(8)))
+        if SEQUENCE_CLASSES & set(self.classes):
+            out.extend(self.sequence_data())
         emit("")
         emit("  .section .tbcfg")
         emit(f"  .ascii \"region {L2_SLVERR:#x} 0x1000000 slverr\\n\"")
@@ -721,6 +1088,9 @@ class Program:
         if "axi" in self.classes:
             # a strided AXI store of 512 elements, one write at a time, can outlast the reset budget
             emit(f"  .ascii \"wdog_budget {WDOG_BUDGET}\\n\"")
+        if "wdog" in self.classes:
+            # a short budget aborts TCM accesses at an element that only the design knows
+            emit("  .ascii \"watchdog_tcm\\n\"")
         # subordinate traffic of every burst kind beside the program, at a rate of its own
         emit(f"  .ascii \"traffic_rate {self.rng.choice(TRAFFIC_RATES)}\\n\"")
         emit("")
