@@ -873,38 +873,67 @@ class Program:
             self.emit(f"vlseg{fields}e{eew}ff.v v{reg}, (a5){mask}")
             self.emit("csrr t2, vl")
 
-    def error_target(self):
-        """A sequence of stores into a window of its own, for an injected error or a short budget."""
+    def long_store_run(self, window):
+        """A store of 256 or 512 narrow elements that takes a bank slot per element, then stores chained behind it."""
+        rng = self.rng
+        sew, lmul = rng.choice([8, 16]), rng.choice(["m4", "m8"])
+        vl = int(512 * LMUL_VALUE[lmul] // sew)
+        self.set_exact(sew, lmul, vl)
+        kind = rng.choice(["stride", "index", "segment"] if lmul == "m4" else ["stride", "index"])
+        if kind == "index":
+            self.index_table(24, sew, sew)
+        masked = rng.random() < 0.3
+        if masked:
+            self.sparse_mask(dense=0.5)
+        mask = ", v0.t" if masked else ""
+        self.emit(f"li a5, {window:#x}")
+        self.emit(f"li a4, {rng.choice([8, 2 * sew // 8])}")
+        self.label(resume=self.faulting())
+        if kind == "stride":
+            self.emit(f"vsse{sew}.v v8, (a5), a4{mask}")
+        elif kind == "index":
+            self.emit(f"{rng.choice(['vsoxei', 'vsuxei'])}{sew}.v v8, (a5), v24{mask}")
+        else:
+            self.emit(f"vsseg2e{sew}.v v8, (a5){mask}")
+        for _ in range(rng.randrange(1, 4)):
+            self.emit(f"li a5, {window + self.offset(512, 8):#x}")
+            self.label(resume=self.faulting())
+            self.emit(f"vse{sew}.v v{rng.choice([8, 16])}, (a5)")
+
+    def error_target(self, long_share):
+        """Stores into a window of their own, for an injected error or a short budget."""
         rng = self.rng
         window = self.store_window()
+        if rng.random() < long_share:
+            return window, self.long_store_run
         choices = [name for name in ("stchain", "segsp") if name in self.classes] or ["stchain"]
-        return window, rng.choice(choices)
+        return window, getattr(self, "gen_" + rng.choice(choices))
 
     def gen_stecc(self):
         rng = self.rng
-        window, target = self.error_target()
+        window, target = self.error_target(0.3)
         # the words are written only after every store before them has drained, so that no earlier
         # write replaces an injected word
         self.emit("fence")
-        for _ in range(rng.randrange(1, 4)):
+        for _ in range(rng.randrange(1, 5)):
             double = rng.random() < 0.8
-            self.emit(f"li t0, {window + self.offset(512, 8):#x}")
+            self.emit(f"li t0, {window + self.offset(256, 8):#x}")
             self.emit(f"li t1, {TB_CTRL + (0 if double else 8):#x}")
             self.emit("sd t0, 0(t1)")
-        getattr(self, "gen_" + target)(window)
+        target(window)
         self.emit("fence")
         self.emit(f"li t1, {TB_CTRL + 0x10:#x}")
         self.emit("sd x0, 0(t1)")
 
     def gen_wdog(self):
         rng = self.rng
-        window, target = self.error_target()
+        window, target = self.error_target(0.6)
         # the harness dumps the registers at every fault with whole-register stores, which a budget
         # below about 24 cycles aborts in turn, so the budget stays at 32 or more
         self.emit(f"li t5, {rng.choice([32, 40, 48, 64, 96, 150])}")
         self.emit(f"li t6, {TB_APB + 0x014:#x}")
         self.emit("sw t5, 0(t6)")
-        getattr(self, "gen_" + target)(window)
+        target(window)
         self.emit(f"li t5, {WDOG_BUDGET_RESET}")
         self.emit(f"li t6, {TB_APB + 0x014:#x}")
         self.emit("sw t5, 0(t6)")
