@@ -1,5 +1,5 @@
-# generated programs on the design and on Spike, outside CI: make regress, make regress-fresh,
-# make regress-all, make test-fred, make test-sparse
+# generated programs on the design and on Spike, outside CI: make regress, make regress-store,
+# make regress-fresh, make regress-all, make test-fred, make test-sparse
 
 REGRESS_SEEDS ?= dv/tests/cases/regress_seeds.txt
 REGRESS_BUILD := $(TB_BUILD)/regress
@@ -17,7 +17,10 @@ REGRESS_FRESH_BUILD := $(TB_BUILD)/regress-fresh/$(REGRESS_FRESH_BASE)
 REGRESS_RUN = python3 $(TB_DIR)/run_top.py --bin $(TB_TOP_BIN) --cases $(TB_CASES) --gen $(TB_GEN) \
 	--ld $(TB_LD) --cc $(RISCV_CC) --jobs $(REGRESS_JOBS) --spike $(SPIKE) --no-directed --resume
 
-.PHONY: regress regress-fresh regress-all regress-clean test-fred test-sparse
+# the fixed-seed records of the store sequence and segment classes alone
+REGRESS_STORE_ONLY := ^reg_(stchain|segsp|segpmp|stmix|stecc|wdog)_
+
+.PHONY: regress regress-store regress-fresh regress-all regress-clean test-fred test-sparse
 
 # programs that passed with the same harness binary keep their result, so an interrupted run
 # goes on where it stopped; the bound sweep is make test-bound-full, never a prerequisite here
@@ -26,6 +29,12 @@ regress: $(TB_TOP_BIN)
 	{ $(REGRESS_RUN) --build $(REGRESS_BUILD) --seeds $(REGRESS_SEEDS); echo $$? > $(REGRESS_BUILD)/status; } \
 		| tee $(TB_BUILD)/regress.log
 	@exit $$(cat $(REGRESS_BUILD)/status)
+
+regress-store: $(TB_TOP_BIN)
+	@mkdir -p $(TB_BUILD)/regress-store
+	{ $(REGRESS_RUN) --build $(TB_BUILD)/regress-store --seeds $(REGRESS_SEEDS) --only '$(REGRESS_STORE_ONLY)'; \
+		echo $$? > $(TB_BUILD)/regress-store/status; } | tee $(TB_BUILD)/regress-store.log
+	@exit $$(cat $(TB_BUILD)/regress-store/status)
 
 regress-fresh: $(TB_TOP_BIN)
 	@mkdir -p $(REGRESS_FRESH_BUILD)
@@ -53,7 +62,7 @@ regress-all:
 	exit $$status
 
 regress-clean:
-	rm -rf $(REGRESS_BUILD) $(TB_BUILD)/regress-fresh
+	rm -rf $(REGRESS_BUILD) $(TB_BUILD)/regress-fresh $(TB_BUILD)/regress-store
 
 # FP reduction cycles from issue to retire, printed by fred_cycles
 test-fred: $(TB_TOP_BIN)
