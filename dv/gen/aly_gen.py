@@ -817,7 +817,9 @@ class Program:
         fields = rng.randrange(2, 9)
         eew = rng.choice(SEWS)
         form = rng.choice(["unit", "unit", "stride", "index", "index", "first"])
-        store = form != "first" and (window is not None or rng.random() < 0.5)
+        # with a window of its own the access mostly stores there, and a load reads what the error
+        # or budget sequence set up
+        store = form != "first" and rng.random() < (0.7 if window else 0.5)
         sew, lmul, emul = self.segment_vtype(fields, eew, form == "index")
         data_eew = sew if form == "index" else eew
         regs = max(1, int(emul if form != "index" else LMUL_VALUE[lmul]))
@@ -841,7 +843,7 @@ class Program:
             first = rng.randrange(1, vl + 1)
             field = rng.randrange(1, fields)
             address = NOACCESS_PAGE - first * segment + field * data_eew // 8
-        elif store or (form != "first" and rng.random() < 0.3):
+        elif store or window or (form != "first" and rng.random() < 0.3):
             address = (window or self.store_window()) + self.offset(128, 8)
         elif form == "first":
             address = NOACCESS_PAGE - rng.choice([0, 1, 3, vl // 2 + 1]) * segment
