@@ -33,8 +33,8 @@ ALL_CLASSES = [
 ]
 BUILT_CLASSES = ["int", "fixed", "mask", "mem", "vtype", "vstart", "illegal", "misalign", "pmp", "ecc"]
 NOT_ON_SPIKE = {"ecc", "axihang", "stecc", "wdog"}
-# classes that run the store and segment sequences below; programs of the older classes draw exactly
-# the random numbers they drew before these were added, so the fixed seeds keep their programs
+# classes that run the store and segment sequences below. A program without them draws exactly the
+# random numbers it drew before they were added, so the fixed seeds keep their programs
 SEQUENCE_CLASSES = {"stchain", "segsp", "stecc", "wdog"}
 
 # OP-V function codes (funct3, funct6) that run on a unit other than the ALU; funct3 0, 3, 4 are
@@ -693,8 +693,8 @@ class Program:
         first_vl = vl
         for _ in range(rng.randrange(2, 9)):
             if rng.random() < 0.15:
-                # a new vl between stores, which is no memory instruction; it stays within the
-                # elements of the index table loaded above
+                # a new vl between stores, never above the first, so the index table loaded above
+                # still covers every element
                 vl = rng.choice([1, 2, max(first_vl - 1, 1), first_vl, rng.randrange(1, first_vl + 1)])
                 self.emit(f"li t0, {vl}")
                 self.emit(f"vsetvli a0, t0, e{sew}, {lmul}, ta, mu")
