@@ -532,6 +532,12 @@ module aly_window
   a_ldu_behind_barrier :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ldu_wr_gnt |-> o_mem_clear[i_ldu_wr.tag]);
+  // the last op of an instruction marks it issued, which ends its hold on later writers
+  for (genvar u = 0; u < UNITS; u++) begin : g_issued_assert
+    a_issued_on_last_op :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || flush_r)
+      unit_valid[u] && unit_op[u].last && !flush_r |=> issued_r[$past(unit_op[u].tag)]);
+  end
 `else
   a_retire_advances :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
