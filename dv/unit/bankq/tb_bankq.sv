@@ -16,6 +16,10 @@ module tb_bankq;
   localparam int unsigned PATTERNS = 4;
   // directed: every group of four consecutive elements covers one failing word of bank 2
   localparam int unsigned PAT_SPLIT = 4;
+  // directed: clean full words, then a failing partial word of bank 2 and its next word in bank 3
+  localparam int unsigned PAT_WRAP = 5;
+  // cycles from the last push within which a failing word sealed by that push must fault
+  localparam int unsigned SEAL_BOUND = 16;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -104,6 +108,9 @@ module tb_bankq;
   int          seal_delay = -1;
   int          expect_bad = -1;
   bit          split_partial;
+  int unsigned wrap_pad;
+  longint      pushed_at;
+  longint      settle;
   int unsigned late_aborts;
 
   function automatic void fail(string msg);
@@ -305,6 +312,20 @@ module tb_bankq;
         ded[el.bank][el.word] = 1'b1;
         if (split_partial && e == n - 1) el.word = 40;
       end
+      if (pat == PAT_WRAP) begin
+        el.bank = 4 + e % 4;
+        el.word = e % WORDS;
+        el.strb = 8'hff;
+        if (e == wrap_pad) begin
+          el.bank = 2;
+          el.word = 20;
+          el.strb = 8'h0c;
+          ded[el.bank][el.word] = 1'b1;
+        end else if (e > wrap_pad) begin
+          el.bank = 3;
+          el.word = 21;
+        end
+      end
       elems.push_back(el);
     end
     ordered      = is_ordered;
@@ -315,6 +336,7 @@ module tb_bankq;
     guard        = 0;
     gap_left     = 0;
     seal_at      = -1;
+    pushed_at    = -1;
     abort_at     = !abort ? 0 : abort_delay >= 0 ? '1 : $urandom_range(n + 8);
     start        = cycle;
     while (answered < n) begin
@@ -353,6 +375,7 @@ module tb_bankq;
         push_go   = push[0].valid;
         push_seal = next == n && seal_delay < 0;
         if (next == n && seal_delay >= 0) seal_at = int'(guard) + 1 + seal_delay;
+        if (next == n && pushed_at < 0) pushed_at = cycle;
       end else if ($urandom_range(3) == 0) begin
         // a read of another instruction
         push[0].valid         = 1'b1;
@@ -389,7 +412,8 @@ module tb_bankq;
         break;
       end
     end
-    took = cycle - start;
+    took   = cycle - start;
+    settle = cycle - pushed_at;
     @(negedge clk);
     push  = '0;
     drop  = 1'b0;
@@ -406,7 +430,8 @@ module tb_bankq;
       if (commits[b].size() != 0) fail($sformatf("bank %0d wrote %0d words nobody answered", b, commits[b].size()));
     end
     // without an abort or a failing read every element is written
-    if (!abort && ded_pct == 0 && pat != PAT_SPLIT && first_bad < n) fail($sformatf("element %0d of a clean store not written", first_bad));
+    if (!abort && ded_pct == 0 && pat != PAT_SPLIT && pat != PAT_WRAP &&
+        first_bad < n) fail($sformatf("element %0d of a clean store not written", first_bad));
     if (expect_bad >= 0 && first_bad != expect_bad) begin
       fail($sformatf("store over failing words ends at element %0d, expected %0d", first_bad,
                      expect_bad));
@@ -482,6 +507,35 @@ module tb_bankq;
     push_gap   = 0;
     seal_delay = -1;
     expect_bad = -1;
+
+    // A failing partial word is numbered last before the sequence wraps, and its next word,
+    // numbered 0, goes to another bank, and the store unit's seal comes only after the bound.
+    // Nothing can merge into the failing word once that next word has entered the other bank, so
+    // it must fault within the bound.
+    sub_pct = 0;
+    for (int unsigned gap = 0; gap < 2; gap++) begin
+      int unsigned seq_words;
+      int unsigned pad;
+      seq_words = 1 << $bits(u_dut.push_seq_r);
+      pad = (seq_words - 1 - int'(u_dut.push_seq_r)) % seq_words;
+      while (pad > 32) begin
+        run_store(PAT_RANDOM, 32, 1'b0, 0, 0, 1'b0, took);
+        pad = (seq_words - 1 - int'(u_dut.push_seq_r)) % seq_words;
+      end
+      wrap_pad   = pad;
+      push_gap   = gap;
+      seal_delay = 4 * SEAL_BOUND;
+      expect_bad = int'(pad);
+      run_store(PAT_WRAP, pad + 2, 1'b0, 0, 0, 1'b0, took);
+      push_gap   = 0;
+      seal_delay = -1;
+      expect_bad = -1;
+      $display("tb_bankq: failing word before the sequence wraps, gap %0d: faulted %0d cycles after the last push, bound %0d",
+               gap, settle, SEAL_BOUND);
+      if (u_dut.push_seq_r != 1) fail($sformatf("sequence at %0d after the wrap, expected 1", u_dut.push_seq_r));
+      if (settle > SEAL_BOUND) fail("failing word not sealed by its next word in another bank");
+    end
+    sub_pct = 50;
 
     // throughput with the subordinate port in every slot: partial words need a read and a
     // write slot, full words and consecutive pairs one
