@@ -323,6 +323,110 @@
 
     `FV_HELPER(fifo_h, !order_quiet || fifo)
   end
+
+  // In every run the store words of a bank, held and then queued, keep sequence order, counted
+  // back from the number after the last one a push can give. Words pushed under a failure cut
+  // share numbers and are ordered only against the words before them. The order holds on the
+  // condition that every number in use lies in the window of the sequence: the unbounded tasks
+  // assume sequence_window_a and the bounded tasks check it.
+  localparam logic [SEQ_W-1:0] SEQ_HALF = SEQ_W'(1) << (SEQ_W - 1);
+
+  logic [SEQ_W-1:0] seq_top;
+  logic             in_window;
+  logic [BANKS-1:0] bank_window;
+  logic             in_window_all;
+
+  assign seq_top = u_dut.push_seq_r + SEQ_W'(PUSH_N);
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_sequence
+    logic in_window;
+    logic in_order;
+
+    always_comb begin
+      logic             seen;
+      logic [SEQ_W-1:0] last;
+      logic             word;
+      in_window = 1'b1;
+      in_order  = 1'b1;
+      seen      = 1'b0;
+      last      = '0;
+      word      = 1'b0;
+      for (int unsigned a = 0; a < HOLD; a++) begin
+        logic [H_IDX_W-1:0] h;
+        logic [  SEQ_W-1:0] first;
+        logic [  SEQ_W-1:0] final_seq;
+        logic               address;
+        h         = u_dut.g_bank[b].u_hold.head_r + H_IDX_W'(a);
+        first     = seq_top - u_dut.g_bank[b].u_hold.hold_r[h].first;
+        final_seq = seq_top - u_dut.g_bank[b].u_hold.hold_r[h].last;
+        address   = u_dut.g_bank[b].u_hold.hold_r[h].word[0];
+        if (H_CNT_W'(a) < u_dut.g_bank[b].u_hold.count_r) begin
+          if (first == '0 || first >= SEQ_HALF || final_seq == '0 || final_seq > first) begin
+            in_window = 1'b0;
+          end
+          if (seen && !(first < last || first <= SEQ_W'(PUSH_N))) in_order = 1'b0;
+          if (final_seq <= SEQ_W'(PUSH_N) && !u_dut.cut_valid_r) in_order = 1'b0;
+          if (!MERGE && final_seq != first) in_order = 1'b0;
+          if (!MERGE && seen && address == word && first == last - 1'b1 &&
+              first > SEQ_W'(PUSH_N)) begin
+            in_order = 1'b0;
+          end
+          seen     = 1'b1;
+          last     = final_seq;
+          word     = address;
+        end
+      end
+      for (int unsigned a = 0; a < DEPTH; a++) begin
+        logic [Q_IDX_W-1:0] e;
+        logic [  SEQ_W-1:0] first;
+        e     = u_dut.g_bank[b].issue_ptr_r[Q_IDX_W-1:0] + Q_IDX_W'(a);
+        first = seq_top - u_dut.g_bank[b].seq_r[e];
+        if (PTR_W'(a) < u_dut.g_bank[b].write_ptr_r - u_dut.g_bank[b].issue_ptr_r &&
+            u_dut.g_bank[b].req_r[e].we) begin
+          if (first == '0 || first >= SEQ_HALF) in_window = 1'b0;
+          if (seen && !(first < last || first <= SEQ_W'(PUSH_N))) in_order = 1'b0;
+          if (first <= SEQ_W'(PUSH_N) && !u_dut.cut_valid_r) in_order = 1'b0;
+          if (!MERGE && seen && u_dut.g_bank[b].req_r[e].word[0] == word &&
+              first == last - 1'b1 && first > SEQ_W'(PUSH_N)) begin
+            in_order = 1'b0;
+          end
+          seen     = 1'b1;
+          last     = first;
+          word     = u_dut.g_bank[b].req_r[e].word[0];
+        end
+      end
+      // without MERGE the last store word numbered is the last one the harness saw
+      if (!MERGE && seen && !u_dut.cut_valid_r && last == SEQ_W'(PUSH_N + 1) &&
+          word != last_word_r[b]) begin
+        in_order = 1'b0;
+      end
+    end
+
+    assign bank_window[b] = in_window;
+
+    `FV_HELPER(sequence_order_h, in_order)
+  end
+
+  always_comb begin
+    in_window_all = seq_top - u_dut.resolved_r >= SEQ_W'(PUSH_N) &&
+        seq_top - u_dut.resolved_r < SEQ_HALF &&
+        u_dut.push_seq_r - u_dut.push_snap_r <= SEQ_W'(PUSH_N) &&
+        u_dut.push_snap_r - u_dut.resolved_r <= u_dut.push_seq_r - u_dut.resolved_r;
+    if (u_dut.cut_valid_r && (seq_top - u_dut.cut_seq_r < SEQ_W'(PUSH_N) ||
+        seq_top - u_dut.cut_seq_r >= SEQ_HALF)) begin
+      in_window_all = 1'b0;
+    end
+    if (u_dut.abort_valid_r && (seq_top - u_dut.abort_seq_r < SEQ_W'(PUSH_N) ||
+        seq_top - u_dut.abort_seq_r >= SEQ_HALF)) begin
+      in_window_all = 1'b0;
+    end
+    in_window = in_window_all && &bank_window;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (started && HELPERS && i_rst_n) sequence_window_a : assert (in_window);
+  end
+
   `FV_HELPER(order_count_h, !order_quiet || (word_count == outstanding &&
              push_seq_r - u_dut.push_seq_r[ELEM_W-1:0] == elem_offset))
 
