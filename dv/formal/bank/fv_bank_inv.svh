@@ -286,6 +286,11 @@
 
   `FV_HELPER(no_cut_h, ABORT || ERRORS || no_cut)
 
+  // one abort at a time: its freeze, then its cut, and a lost word only while it lasts
+  `FV_HELPER(abort_stage_h, 3'(u_dut.abort_hold_r) + 3'(u_dut.abort_wait_r) +
+             3'(u_dut.abort_cut_r) + 3'(u_dut.abort_valid_r) <= 3'd1 &&
+             (!u_dut.lost_r || u_dut.store_stall || u_dut.abort_valid_r))
+
   // in ordered runs each bank holds and queues its store words in sequence order
   for (genvar b = 0; b < BANKS; b++) begin : g_fifo
     logic fifo;
