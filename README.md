@@ -35,21 +35,31 @@ This build integrates every unit: dispatch, the window, the register file, the
 integer ALU, the multiplier and divider, the FPU with its reduction adder, the
 permutation unit, the memory pipeline with the TCM, the AXI manager and the APB
 registers. Partial-word TCM stores are pipelined: reads of partial words run ahead
-into per-bank held words, each store keeps a commit point, and consecutive elements
-of a store that land in one word are merged before release. Ordered scatters write
-up to four words a cycle as a run across banks, and a vector write that meets the
-subordinate port's slot waits one cycle in the bank's write register instead of
-losing its turn. Segment loads and stores request each 64-bit word a segment touches
-once, and the sixteen-entry load hold buffer lets the next group of segments be
-walked while the previous group is written. Every memory access passes over the
-chunks of an instruction that hold no active element, a strided op steps straight to
-its next group of four with an active element, and the window takes these decisions
-from a chunk summary registered from v0. The address generator checks its beats in a
-second stage and hands them to the queues from the registers of a third. Unit-stride AXI loads and stores
-move their runs of words in INCR bursts of up to eight 128-bit beats, split at 4 KiB
-boundaries and at words without an active byte.
-A watchdog abort ends with the aborted instruction: the address generator's kill and
-the bank queues' cut never outlive it. Everything that is missing or short of its
+into per-bank held words, the stores in the bank queues share one commit point, and
+consecutive elements of a store that land in one word are merged before release.
+Back-to-back TCM stores follow one another into the bank queues: a store's words may
+enter them once every older unchecked memory instruction is a TCM store whose address
+walk is done and whose words have all left the store data queue. A double-bit error
+sets a failure cut that drops every later word, and a watchdog abort sets a cut that
+drops only the aborted store's words while younger stores' words wait behind it. A
+store that covers a TCM word whole writes it whole even when the word's read returned
+a double-bit error. Ordered scatters write up to four words a cycle as a run across
+banks, and a vector write that meets the subordinate port's slot waits one cycle in
+the bank's write register instead of losing its turn. Segment loads and stores
+request each 64-bit word a segment touches once. A segment load walks under its
+field-0 op and reserves its fields' entries in the sixteen-entry load hold buffer,
+and each field is written as soon as its entry closes. A segment store sets its walk
+up at field 0. Every memory access passes over the chunks of an instruction that
+hold no active element, a strided op steps straight to its next group of four with
+an active element, and the window takes these decisions from a chunk summary
+registered from v0. A memory access allocated into an empty memory queue is loaded
+into the memory candidate in its allocation cycle, and a memory completion without a
+fault retires in its own cycle. The address generator checks its beats in a second
+stage and hands them to the queues from the registers of a third. Unit-stride AXI
+loads and stores move their runs of words in INCR bursts of up to eight 128-bit
+beats, split at 4 KiB boundaries and at words without an active byte. A watchdog
+abort ends with the aborted instruction: the address generator's kill and the bank
+queues' cut never outlive it. Everything that is missing or short of its
 target is in the known-issues list below.
 
 ## Release status
@@ -82,7 +92,7 @@ make test          # unit testbenches, model self-tests, top-level programs, the
 make lint          # Verilator -Wall and slang
 make elab          # elaboration check for latches, loops and driver faults
 make coverage      # line and branch coverage per unit against 90%, and the test plan's cover points
-make formal        # bounded proofs of the AXI manager, the bank queues, the store release and the window
+make formal        # proofs of the AXI manager, the bank queues, the store release and the window
 make formal-prove  # unbounded proofs of the bank queues at a reduced size (outside CI)
 make mutants       # the planted faults of dv/mutants/mutants.tsv against their tests
 make synth         # whole-design synthesis and timing at the slow corner
@@ -97,6 +107,7 @@ make test-stream   # cycles per EG of back-to-back TCM stores and of a TCM copy 
 make test-axi-cycles  # cycles of a 512-byte unit-stride load and store from the L2 model
 make regress       # generated programs of the fixed seeds against the reference model and Spike (outside CI)
 make regress-fresh # generated programs from fresh seeds, the seed base printed (outside CI)
+make regress-store # the store sequence, segment, error and watchdog records of the fixed seeds alone (outside CI)
 make regress-all   # make regress, make regress-fresh and make test-bound-full, each result printed
 make model         # Murphi models of the memory ordering rules (outside CI)
 make spike-check   # top-level programs compared with Spike (outside CI)
@@ -142,23 +153,23 @@ traffic rates.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Clock, whole design at the ASAP7 slow corner (synthesis estimate with wires, clock tree and port buffers, before placement) | 2.60 ns | met by the estimate with 37 ps to spare, 1,122,437 cells (133,951 registers), 178,694 um2, with aly_tcm kept as a module, on the build before the abort completion change. By ideal clocks and fan-out wires, before any buffering, the worst path per unit is in the table below | `make synth` |
+| Clock, whole design at the ASAP7 slow corner (synthesis estimate with wires, clock tree and port buffers, before placement) | 2.60 ns | met by the estimate with 2 ps to spare, 1,151,262 cells (135,401 registers), 181,180 um2, with aly_tcm kept as a module. By ideal clocks and fan-out wires, before any buffering, the worst path per unit is in the table below | `make synth` |
 | Units placed and routed alone at 2.60 ns, slow and fast corners | no negative slack, no DRC, every net routed, routed netlist equal to RTL | 12 units clean, aly_lsu not routed (table below) | `make pnr` |
-| Synthesized whole-design netlist from unknown register values | every control output known after reset | every control output known after reset and for 16 idle cycles (1,122,437 cells) | `make gate-reset` |
-| Synthesized whole-design netlist on the top-level harness | one program passes | `chain_alu.S` passes (7,225 cycles, 55 s) with the checks of an RTL run. Twelve more programs passed on the same harness build, run one at a time by `dv/tb/run_top.py` with its time limit raised: `mask_ops`, `widen_narrow`, `dbe_mid_load`, `axi_errors`, `stride_seg`, `scatter_narrow_patterns`, `fred_order`, `flush_restore`, `perm_gather` (32,721 cycles, 224 s, the longest), `smoke_unit_stride`, `ecc_resume` and `fp_edge_fma`. The netlist is that of `make synth` above, before the abort completion change and the AXI write bursts | `make gate-top` |
+| Synthesized whole-design netlist from unknown register values | every control output known after reset | every control output known after reset and for 16 idle cycles (1,122,437 cells), on the netlist of an earlier build, before the abort completion change, the AXI write bursts and this build's memory pipeline changes | `make gate-reset` |
+| Synthesized whole-design netlist on the top-level harness | one program passes | `chain_alu.S` passes (7,225 cycles, 55 s) with the checks of an RTL run. Twelve more programs passed on the same harness build, run one at a time by `dv/tb/run_top.py` with its time limit raised: `mask_ops`, `widen_narrow`, `dbe_mid_load`, `axi_errors`, `stride_seg`, `scatter_narrow_patterns`, `fred_order`, `flush_restore`, `perm_gather` (32,721 cycles, 224 s, the longest), `smoke_unit_stride`, `ecc_resume` and `fp_edge_fma`. The netlist is that of an earlier build, before the abort completion change, the AXI write bursts and this build's memory pipeline changes | `make gate-top` |
 | Fault report, worst cycles after the later of becoming oldest and detection | 16 | 3 cycles (WCL_FAULT, worst over the run) | `make test-top` |
 | Watchdog abort, worst cycles over the budget, hung AXI target | 32 | 29 cycles (worst over the run) | `make test-top` |
 | AXI transactions in flight | 8 reads, 8 writes | 8 reads, 8 writes (`axi_backpressure.S`) | `make test-top` |
 | Matrix-vector product, FMA lanes busy from first load to last commit | 85% | 94.4% (FMA_BUSY 1024 of 1085 cycles, in the top-level run of `matvec_fp64.S`) | `make test-matvec` |
-| Indexed access wholly in TCM, cycles from issue to retire | ceil(8n/7) + 20 for every n | every class meets it at its largest n but 21 narrow scatters to one bank. Over the CI set (every class at its largest n, at every n up to 16 and at its last worst case) 801 checks pass and 906 classes are listed as missing at some n (below) | `make test-bound` |
-| Narrow scatters in distinct words of one bank (512 SEW-8 elements) | design figure ceil(16n/7) + 20 = 1191 | every such class meets it (worst 604 cycles against 606 at n 256) | `make test-bound` |
-| One active element, issue to retire, subordinate port in its slot | 22 | gather 19 to 20 cycles, scatter 19 to 22 cycles (stage tables in the architecture, Indexed access) | `make test-bound-full` |
-| Masked strided access, first and last element of one chunk active, issue to retire | | vlse8 20, vsse8 17, vlse16 14 cycles | `make test-sparse` |
-| Back-to-back TCM stores and a TCM copy loop, 16 EGs each | | eight vse64 of 16 EGs 203 cycles (1.59 cycles per EG), eight vle64 and vse64 pairs 326 cycles (2.55 cycles per EG) | `make test-stream` |
-| Unit-stride AXI, 512 bytes, L2 latency 20, no stalls | | vle64 69 cycles, vse64 160 cycles (441 with one burst per element group), measured on the AXI write path's own branch before it was joined | `make test-axi-cycles` |
+| Indexed access wholly in TCM, cycles from issue to retire | ceil(8n/7) + 20 for every n | every segment class (1,120 of them) meets it at every n measured. Over the CI set (every class at its largest n, at every n up to 16 and at the variant of its worst case in the last full sweep) 1,318 checks pass; 8 one-field classes miss by 1 or 2 cycles at n 4 to 13 and 24 narrow scatters to one bank meet only the design figure (below). The full sweep adds sparse and last-element masks: 1,314 checks pass, and of the 1,280 classes 1,248 meet at every n of both runs, with the same 8 and 24 listed | `make test-bound`, `make test-bound-full` |
+| Narrow scatters in distinct words of one bank (512 SEW-8 elements) | design figure ceil(16n/7) + 20 = 1191 | every such class meets it (worst 602 cycles against 606 at n 256) | `make test-bound-full` |
+| One active element, issue to retire, subordinate port in its slot | 22 | gather 19 to 20 cycles, scatter 17 to 20 cycles (stage tables in the architecture, Indexed access) | `make test-bound-full` |
+| Masked strided access, first and last element of one chunk active, issue to retire, with the harness core taking every transfer at once | | vlse8 14, vsse8 15, vluxei8 14, vsuxei8 15, vlse64 14, vsse64 13 cycles | `make test-sparse` |
+| Back-to-back TCM stores and a TCM copy loop, 16 EGs each | | eight vse64 of 16 EGs 144 cycles (1.12 cycles per EG, 1.59 before stores chained), eight vle64 and vse64 pairs 307 cycles (2.40 cycles per EG), where each store waits for the load before it to be checked | `make test-stream` |
+| Unit-stride AXI, 512 bytes, L2 latency 20, no stalls | | vle64 67 cycles, vse64 158 cycles | `make test-axi-cycles` |
 | FP sums, issue to retire, SEW 64 LMUL 8 vl 64 and SEW 32 LMUL 8 vl 128, with the harness core taking every transfer at once | | vfredusum 329 and 649, vfredosum 329 and 649, vfredmin 23 and 23, vfredmax 23 and 23, vfwredusum 649 and vfwredosum 649 (SEW 32) cycles | `make test-fred` |
-| Top-level programs | | 150 programs: 149 passed, 1 known failure (`axi_burst_unaligned_store`), on the simulator's build (worst fault report 3 cycles, worst watchdog abort 29 cycles over budget) | `make test-top` |
-| Generated programs against the reference model and Spike | | on this build's RTL, 204 programs from fresh seeds (base 88182500) ran and passed, compared with the reference model and Spike, and 204 more (base 88061900) passed on the joined build before the AXI write bursts. The 1,020 fixed-seed programs ran and passed on the RTL this build started from (4,656 s on 2 jobs), not on this build. About 2 to 6 s a program with Spike | `make regress`, `make regress-fresh` |
+| Top-level programs | | 176 programs: 175 passed, 1 known failure (`axi_burst_unaligned_store`), on the simulator's build (worst fault report 3 cycles, worst watchdog abort 29 cycles over budget) | `make test-top` |
+| Generated programs against the reference model and Spike | | the 1,270 fixed-seed programs ran and passed (1,020 of the older records against the reference model and Spike, and 250 of the store sequence, segment, error-injection and watchdog records, whose error and watchdog programs run against the reference model alone), 869 s on 4 jobs, on this build's logic before the window's issued-flag assertion was added. 207 programs from fresh seeds (seed base 89500000) passed as well. About 1 to 10 s a program | `make regress`, `make regress-store`, `make regress-fresh` |
 | Directed programs against Spike | | 132 programs run, 84 compared with Spike commit by commit, all agree, on an earlier build; the other 48 are not run on Spike (ecc, axihang and axierr classes, programs that run after a reset, programs that read harness counters). Not rerun on this build | `make spike-check` |
 | Line and branch coverage, per unit | 90% | every unit at 90% or more of lines and branches; all units 99.0% of lines and 98.8% of branches (5,392 of 5,446 and 3,059 of 3,096). The permutation unit is at 100.0% and 99.7%: the canonical-NaN branch of aly_perm_combine is no longer reached since FP minima and maxima reduce on order keys, and its floor is recorded at 99.7% | `make coverage` |
 | Test plan cover points | every point hit | 96 of 96 hit | `make coverage` |
@@ -173,15 +184,16 @@ any buffering (`make synth`, same run as above):
 
 | Unit | Worst slack ps | Path end |
 |---|---|---|
-| aly_fpu | -722 | FP32 divider remainder register |
-| aly_tcm | -569 | SRAM write data, from a bank queue's issue pointer |
-| aly_alu_cluster | -568 | result register, from the width decode register |
-| aly_ldu | -554 | bank queue write order, from a bank's issue pointer |
-| aly_perm | -465 | vcompress packing register |
-| aly_agu | -435 | PMP top-of-range register |
-| aly_vrf | -411 | lane read register, from the memory candidate register |
-| aly_window | -368 | memory look-ahead jump, from the load hold head |
-| aly_stu | -354 | store answer register, from a bank's issue pointer |
+| aly_agu | -874 | address route stage 2 register, from the group index register |
+| aly_ldu | -748 | AXI read burst count, from the address route stage 3 register |
+| aly_fpu | -579 | FP32 conversion result register |
+| aly_tcm | -566 | SRAM write data, from a bank queue's issue pointer |
+| aly_alu_cluster | -561 | result register, from the width decode register |
+| aly_stu | -517 | AXI write transaction register, from the store head register |
+| aly_dispatch | -425 | in-flight count, from the memory descriptor register |
+| aly_perm | -407 | vcompress packing register |
+| aly_lsu_iq | -344 | issue-queue entry, from the load response register |
+| aly_window | -336 | memory look-ahead jump, from the load hold head |
 
 Units placed and routed alone (`make pnr`, worst slack in ps with wires from the global routes):
 
@@ -195,9 +207,9 @@ Units placed and routed alone (`make pnr`, worst slack in ps with wires from the
 | aly_alu_cluster | 29,329 | 2,713 | 794.3 | 19.3 | 1258.4 | 14.2 | 0 | 0 | proved |
 | aly_fpu | 48,091 | 5,094 | 224.1 | 42.9 | 365.2 | 17.4 | 0 | 0 | proved |
 | aly_vrf_lane | 36,280 | 3,986 | 38.0 | 24.3 | 256.3 | 22.1 | 0 | 0 | proved |
-| aly_agu | 110,628 | 12,256 | 145.2 | 25.5 | 310.1 | 10.2 | 0 | 0 | proved |
-| aly_stu | 44,128 | 4,943 | 104.9 | 20.4 | 292.8 | 14.6 | 0 | 0 | proved |
-| aly_window | 119,984 | 12,784 | 23.3 | 33.0 | 248.4 | 9.9 | 0 | 0 | proved |
+| aly_agu | 101,025 | 11,582 | 201.2 | 22.4 | 338.7 | 12.1 | 0 | 0 | proved |
+| aly_stu | 53,287 | 6,097 | 8.4 | 13.1 | 239.1 | 10.4 | 0 | 0 | proved |
+| aly_window | 119,146 | 12,770 | 30.6 | 35.6 | 252.9 | 16.5 | 0 | 0 | proved |
 | aly_perm | 228,907 | 21,707 | 97.9 | 37.8 | 272.0 | 10.3 | 0 | 0 | proved |
 | aly_lsu | 423,245 (synthesized) | 48,649 (synthesized) | -381.7 (global route) | not run | not run | not run | not run | not run | 9 of 10 synthesis steps proved, the store unit undecided, layout step not run |
 
@@ -221,10 +233,15 @@ logic against their RTL, with the modules below them as black boxes, then the ro
 netlist against the synthesized one, register by register. Every step must end in a
 proof.
 Each row's equivalence is against the RTL it was synthesized from. The rows of aly_csr,
-aly_mul, aly_dispatch, aly_tcm_bank, aly_alu_cluster and aly_fpu were routed on this
-build's RTL, the others on their units' final RTL before the branches were joined
-(aly_lsu on the joined RTL), and the figures of aly_axi, aly_agu, aly_stu, aly_window,
-aly_vrf_lane and aly_perm are from one run each on a shared, loaded machine.
+aly_mul, aly_dispatch, aly_tcm_bank, aly_alu_cluster and aly_fpu were routed on the
+previous build's RTL, which this build does not change for them. The rows of aly_agu,
+aly_stu and aly_window were routed on this build's RTL (the window before an
+assertion was added), the others on their units' RTL of the previous build (aly_lsu
+on its joined RTL), and the figures of aly_axi, aly_vrf_lane and aly_perm are from one
+run each on a shared, loaded machine. The window's slow-corner slack moved between
+12.6 and 30.6 ps from one layout to the next on nearly the same logic, and aly_stu's
+fell from 104.9 to 8.4 ps with the store seal, a port-to-port path into the bank
+queues.
 
 ## Known issues
 
@@ -236,43 +253,45 @@ Features not built yet:
   stores move whole runs in bursts of up to eight beats.
 - An empty first chunk costs a cycle of its own when v0 becomes final only after the
   access is taken, and a strided segment walk still takes a cycle on each inactive
-  segment after its first active one.
+  segment after its first active one. Moving to the first active chunk in that cycle
+  would put the next v0's chunk summary and the chunk jump in front of the whole
+  memory candidate register, beside the window's worst input paths.
+- A segment load writes its fields one a cycle on the load unit's write port. Two
+  fields a cycle on the register file's second write port is not built.
+- A chained store never follows an ordered scatter, and a store behind an AXI store
+  or an aborted store waits until that store has completed.
 
 Targets missed:
 
-- Gather and scatter bound, ceil(8n/7) + 20 cycles at every n. At its largest n every
-  class meets it but 21 narrow scatters to distinct words of one bank, which need a
-  read and a write slot per element with one-port macros and meet the design figure
-  ceil(16n/7) + 20 (`make test-bound`). At smaller n, 906 classes are listed in
-  `dv/tests/bound_known.txt` with their worst case. Most are segment accesses of a
-  single segment per group: a segment of 3 to 8 fields is over by up to 6 cycles,
-  because its field ops are collected before its walk (nf - 1 cycles) and its fields
-  are written one a cycle on one write port. Segment gathers of two or more segments
-  improved with the sixteen-entry hold buffer (worst 53 cycles against 48 at n 24,
-  from 93 against 75 at n 48). Segment scatters are over by up to 4 cycles,
-  one-field gathers by 1 to 2 cycles at small n, and 17 one-field scatters by 1 to 3
-  cycles at small n, mostly ordered with sparse masks. Six 64-bit scatter classes
-  (sew 64 eew 8 nf 2 stride and word, eew 16 nf 1 bank, eew 16 nf 2 word, eew 64 nf 1
-  bank and eew 64 nf 2 word) were one cycle over at n 2 to 6 once the branches of
-  this build were joined, though each met on its own branch; the cause is not found.
-  `make test-bound-full` was not run on the joined build.
-- Back-to-back stores: a store's words enter the bank queues only when the store
-  before it has completed, so eight back-to-back 16-EG stores take 1.59 cycles per EG
-  and a copy loop 2.55 (`make test-stream`). A store sequence that spans consecutive
-  stores was designed and reviewed (design review rows 33 and 34) but not built.
+- Gather and scatter bound, ceil(8n/7) + 20 cycles at every n. Every segment class
+  and every one-field class but eight meets it at every n of the CI set and the full
+  sweep (`make test-bound`, `make test-bound-full`). The eight are listed in
+  `dv/tests/bound_known.txt` with their worst case: three SEW 64 gathers with sparse
+  masks (eew 8 one, eew 32 one and stride) at 36 cycles against 35 at n 13, because
+  stage 1 of the address generator spends a set-up cycle on every indexed op, so a
+  sparse gather of one-element chunks takes a beat every second cycle; and five
+  one-field scatters with random indices (sew 8 eew 32 and 64, sew 16 eew 16 and 32,
+  sew 32 eew 64) at n 4 to 6, worst 27 cycles against 25, whose elements meet in
+  distinct words of one bank, where a full word reaches the commit point two cycles
+  after its push and a write's answer waits two cycles when its bank returns another
+  response in its grant cycle. These five meet ceil(16n/7) + 20. This is the second
+  attempt at these classes. The 24 narrow scatters to distinct words of one bank are
+  listed as well and meet the design figure ceil(16n/7) + 20 (design review row 7).
 - Fault report: with two eight-field segment groups in the hold buffer and a
   double-bit error in the second, when every field EG of that group holds an earlier
   segment, all 16 EGs are still written: the result message comes 16 cycles after
   the fault record and 18 after the SRAM response (`seg_dbe_two_groups.S` measures the
   common case at 6 cycles from the error to done; the worst over `make test-top` is 3).
-- Clock by ideal clocks: the synthesis estimate meets 2.60 ns, but by ideal clocks
-  and fan-out wires before buffering every unit in the table above has negative
-  paths, the worst -722 ps in the FP32 divider. Units synthesized alone with no port
-  delay (`make synth-unit PORT_DELAY=0`) also report negative worst slack: the
-  permutation unit -354 ps (the FP sum's FP32-to-FP64 conversion into its adder
-  request, vcompress byte shifts -336 ps), aly_ldu_axi -240.7 ps (its push chain), the
-  window -421 ps (i_insn into the look-ahead register). These figures vary by 100 to
-  200 ps from one run to the next; the layouts above meet.
+- Clock by ideal clocks: the synthesis estimate meets 2.60 ns by 2 ps, but by ideal
+  clocks and fan-out wires before buffering every unit in the table above has
+  negative paths, the worst -874 ps in the address generator's route stage 2. Units
+  synthesized alone with no port delay (`make synth-unit PORT_DELAY=0`) also report
+  negative worst slack: the permutation unit -354 ps (the FP sum's FP32-to-FP64
+  conversion into its adder request, vcompress byte shifts -336 ps), aly_ldu -329.6
+  ps (its bank queues), aly_ldu_axi -240.7 ps (its push chain), the window -275.8 ps
+  (i_insn into the look-ahead register) and the address generator -14.7 ps (a queued
+  op copy into the stage 2 address). These figures vary by 100 to 200 ps from one run
+  to the next, and the layouts above meet.
 - `make pnr` on aly_lsu, the memory pipeline taken whole with its submodules kept
   (423,245 cells), misses at the slow corner by -381.7 ps after global routing, from
   a held-word head register of the load unit's bank queues to o_tcm_req with 423 ps
@@ -283,13 +302,16 @@ Targets missed:
   best figure is still that of the previous build's layout, -189.7 ps at the slow
   corner with every net routed and no DRC error. Nine of its equivalence steps end in
   a proof; the store unit's step is undecided (25 bits of o_finished open after
-  1,020 s on one thread). This is the second layout attempt of aly_lsu.
+  1,020 s on one thread). This is the second layout attempt of aly_lsu, on the
+  previous build's RTL. It was not run again on this build, whose address generator,
+  store unit and window were routed alone above.
 
 Verification gaps:
 
 - The synthesized netlist was run on 13 of the top-level programs (`make gate-top`), not on the whole suite,
   because a program takes 17 s to 4 minutes on it and up to 6 GB, and that netlist
-  was synthesized before the abort completion change and the AXI write bursts.
+  was synthesized on an earlier build, before the abort completion change, the AXI
+  write bursts and this build's memory pipeline changes.
 - `make formal` proves every property bounded: the AXI manager at depth 20, which
   covers one padded eight-beat burst and part of the next transaction, the bank
   queues and the store release at depth 9, which does not reach the 48-cycle grant
@@ -307,22 +329,21 @@ Verification gaps:
   return, so functions are written with one exit. `dv/coverage/known_figures.txt`
   holds the floor of each unit from CI runs of `make coverage`, and a run fails on a
   drop below it.
-- `make regress` (the 1,020 fixed seeds) and `make spike-check` were not run on
-  this build. The fixed seeds last ran, all passing, on the RTL this build started
-  from.
+- Generated programs of the error-injection and watchdog classes run against the
+  reference model alone, because Spike has neither. Their watchdog budgets stay at 32
+  cycles or more, because a shorter budget aborts the register dump that the harness
+  makes with whole-register stores at every fault.
 - The store checker binds to the bank queues, which the synthesized netlist does not
   keep, so on `make gate-top` stores are still matched by address and value.
-- A watchdog abort of an eight-field segment load with two groups in the hold buffer
-  has up to eight more EGs to drain than before the buffer grew; no directed program
-  covers it (design review row 28).
 
 Known failing tests (they stay in the suite and do not fail CI):
 
 - `axi_burst_unaligned_store` (`dv/tests/known_failures.txt`): a unit-stride AXI
   store whose element groups do not start on a word ends its burst at each shared
   word, so its 9-word run is two bursts instead of one of 5 beats.
-- 903 classes of the bound that miss at some n, listed with their worst cases in
-  `dv/tests/bound_known.txt` and reached by `make test-bound` (above).
+- 32 classes of the bound, listed with their worst cases in
+  `dv/tests/bound_known.txt` and reached by `make test-bound` (above): 24 narrow
+  scatters to one bank at their design figure and 8 one-field classes.
   `KNOWN_UNIT_FAILS` is empty.
 
 Weaknesses found while building:
@@ -342,3 +363,14 @@ Weaknesses found while building:
   harness core's commit timing.
 - The address generator's registered op copies cost about 10% of its area; the
   256-bit index is no longer copied (2.6% of the unit).
+- FLOG_INFO.SOURCE of a store trapped by the watchdog can read the double-bit error
+  source of a younger store that followed it into the bank queues, or of a younger
+  load, when that instruction's fault completes before the older trap's result
+  (`store_seq_abort_ecc.S` checks the trap through its handler log instead).
+- The store commit model has two stores of two elements each and leaves out the
+  subordinate port's writes, because one fixed subordinate write takes it past five
+  minutes. The subordinate write rule rests on the bank pipeline model and
+  `store_chain_dma.S`.
+- A failed partial store word faults only once nothing more can merge into it, so a
+  double-bit error under a store is detected when the word is sealed, up to the
+  store's last release after the SRAM response.
