@@ -18,6 +18,9 @@ L2_OKAY = 0x80080000
 L2_SLVERR = 0x20000000
 L2_DECERR = 0x21000000
 L2_HANG = 0x22000000
+BURST_AREA = 0x80400000            # a window of 16 KiB per unit-stride AXI access of the burst classes
+BURST_WINDOW = 0x4000
+BURST_WINDOWS = 256
 WDOG_BUDGET = 65536
 WDOG_BUDGET_RESET = 4096
 TRAFFIC_RATES = (0.02, 0.05, 0.1)
@@ -30,12 +33,14 @@ SPARSE_MASKS = [1, 2, 3, 4, 5, 6, 8, 9, 10, 11] + list(range(12, MASK_PATTERNS))
 ALL_CLASSES = [
     "int", "fixed", "mask", "mem", "vtype", "vstart", "illegal", "misalign", "pmp", "ecc",
     "mul", "fp", "perm", "stride", "idx", "seg", "fof", "axi", "axihang", "stchain", "segsp", "stecc", "wdog",
+    "burst", "burstodd", "bursterr",
 ]
 BUILT_CLASSES = ["int", "fixed", "mask", "mem", "vtype", "vstart", "illegal", "misalign", "pmp", "ecc"]
-NOT_ON_SPIKE = {"ecc", "axihang", "stecc", "wdog"}
+NOT_ON_SPIKE = {"ecc", "axihang", "stecc", "wdog", "bursterr"}
 # classes that run the store and segment sequences below. A program without them draws exactly the
 # random numbers it drew before they were added, so the fixed seeds keep their programs
 SEQUENCE_CLASSES = {"stchain", "segsp", "stecc", "wdog"}
+BURST_CLASSES = {"burst", "burstodd", "bursterr"}
 
 # OP-V function codes (funct3, funct6) that run on a unit other than the ALU; funct3 0, 3, 4 are
 # OPIVV, OPIVI, OPIVX, 2 and 6 are OPMVV and OPMVX, 1 and 5 are OPFVV and OPFVF
@@ -85,6 +90,8 @@ class Program:
         self.vill = True
         self.pmp = "pmp" in classes
         self.uses_ecc = False
+        self.windows = []
+        self.masks = []
 
     # helpers
 
@@ -968,6 +975,208 @@ class Program:
                     out.append(f"  {directive[index_eew]} " + ", ".join(str(v) for v in values[first:first + 16]))
         return out
 
+    # unit-stride AXI bursts
+
+    def gen_burst(self):
+        self.burst_access(errors=False, odd="burstodd" in self.classes)
+
+    def gen_burstodd(self):
+        self.burst_access(errors=False, odd=True)
+
+    def gen_bursterr(self):
+        self.burst_access(errors=True, odd="burstodd" in self.classes)
+
+    def burst_mask(self, vl):
+        rng = self.rng
+        kind = rng.choice(["random", "sparse", "runs", "first_empty", "last_only", "one", "none"])
+        if kind == "random":
+            return [rng.random() < 0.5 for _ in range(vl)]
+        if kind == "sparse":
+            return [rng.random() < 0.1 for _ in range(vl)]
+        if kind == "runs":
+            bits, value = [], rng.random() < 0.5
+            while len(bits) < vl:
+                bits += [value] * rng.randrange(1, 40)
+                value = not value
+            return bits[:vl]
+        if kind == "first_empty":
+            cut = rng.randrange(0, vl)
+            return [i >= cut and rng.random() < 0.8 for i in range(vl)]
+        if kind == "last_only":
+            return [i == vl - 1 for i in range(vl)]
+        if kind == "one":
+            one = rng.randrange(0, vl)
+            return [i == one for i in range(vl)]
+        return [False] * vl
+
+    def burst_access(self, errors, odd):
+        rng = self.rng
+        if len(self.windows) >= BURST_WINDOWS:
+            return
+        window = BURST_AREA + len(self.windows) * BURST_WINDOW
+        eew = rng.choice(SEWS)
+        size = eew // 8
+        lmul = rng.choice(["m1", "m2", "m4", "m8", "m8"])
+        vlmax = 512 * LMUL_REGS[lmul] // eew
+        vl = rng.choice([1, 2, 3, rng.randrange(1, vlmax + 1), max(vlmax - 1, 1), vlmax, vlmax])
+        store = rng.random() < 0.5
+        span = vl * size
+        # element groups start on a word unless odd
+        align = size if odd else 8
+        if rng.random() < 0.4:
+            # the run crosses the 4 KiB boundary in the middle of the window
+            base = window + 0x1000 - rng.randrange(1, max(span // align, 1) + 1) * align
+        else:
+            base = window + 0x800 + rng.randrange(0, 0x100 // align) * align
+        masked = rng.random() < 0.6
+        mask = self.burst_mask(vl) if masked else [True] * vl
+        vstart = rng.randrange(0, vl) if rng.random() < 0.15 else 0
+        active = [masked_on and i >= vstart for i, masked_on in enumerate(mask)]
+        source, dest = rng.choice([(8, 16), (16, 24), (24, 8)])
+
+        error = None
+        if errors:
+            block = (base + rng.randrange(0, span) * (rng.random() < 0.9)) & ~15
+            error = (block, 16 * rng.randrange(1, 4), rng.choice(["slverr", "decerr"]))
+        posted = store and rng.random() < 0.4
+        self.windows.append({"base": window, "ar": [], "aw": [], "prefix": False, "region": error})
+
+        self.emit(f"li t0, {vl}")
+        self.emit(f"vsetvli a0, t0, e{eew}, {lmul}, {rng.choice(['ta', 'tu'])}, {rng.choice(['ma', 'mu'])}")
+        self.sew, self.lmul, self.vill = eew, lmul, False
+        self.emit(f"li t0, {rng.getrandbits(64):#x}")
+        self.emit(f"vid.v v{source}")
+        self.emit(f"vxor.vx v{source}, v{source}, t0")
+        self.emit(f"li t6, {base:#x}")
+        if not store and not errors:
+            # data to read back, written from the word below the base by a store whose bursts are checked too
+            words = min(((base + span + 7) >> 3) - (base >> 3), 64)
+            self.emit(f"li t0, {words}")
+            self.emit("vsetvli x0, t0, e64, m8, ta, ma")
+            self.emit("li t0, -8")
+            self.emit("and t0, t6, t0")
+            self.emit(f"vse64.v v{source}, (t0)")
+            self.emit(f"li t0, {vl}")
+            self.emit(f"vsetvli a0, t0, e{eew}, {lmul}, {rng.choice(['ta', 'tu'])}, {rng.choice(['ma', 'mu'])}")
+            self.windows[-1]["aw"] += self.burst_requests(base & ~7, 8, [True] * words, False)
+        if posted:
+            self.emit("li t5, 3")
+            self.emit(f"li t4, {TB_APB + 0x004:#x}")
+            self.emit("sw t5, 0(t4)")
+        if errors:
+            self.emit("li t5, 1")
+            self.emit(f"li t4, {TB_APB + 0x020:#x}")
+            self.emit("sw t5, 0(t4)")
+        if masked:
+            self.masks.append(mask)
+            self.emit(f"la t5, burst_mask{len(self.masks) - 1}")
+            self.emit("vlm.v v0, (t5)")
+        if vstart:
+            self.emit(f"csrwi vstart, {vstart}" if vstart < 32 else f"li t5, {vstart}")
+            if vstart >= 32:
+                self.emit("csrw vstart, t5")
+        self.emit(f"{'vse' if store else 'vle'}{eew}.v v{source if store else dest}, (t6){', v0.t' if masked else ''}")
+
+        requests = self.burst_requests(base, size, active, not store)
+        fault = self.burst_fault(base, size, active, not store, error) if error else None
+        if fault and store and not posted:
+            requests = requests[:fault["burst"] + 1]
+        if fault and (posted or not store):
+            self.windows[-1]["prefix"] = True
+        self.windows[-1]["aw" if store else "ar"] += requests
+        if errors:
+            self.burst_flog(fault, store, posted)
+        if posted:
+            self.emit("fence")
+            self.emit("li t5, 2")
+            self.emit(f"li t4, {TB_APB + 0x004:#x}")
+            self.emit("sw t5, 0(t4)")
+
+    @staticmethod
+    def burst_words(base, size, active):
+        """Active byte lanes of each word, by word address."""
+        words = {}
+        for i, on in enumerate(active):
+            if on:
+                for byte in range(base + i * size, base + (i + 1) * size):
+                    words[byte & ~7] = words.get(byte & ~7, 0) | 1 << (byte & 7)
+        return words
+
+    @classmethod
+    def burst_requests(cls, base, size, active, read):
+        """Transfers of a unit-stride access by the burst rule, each (address, len, size, first word, last word)."""
+        words = cls.burst_words(base, size, active)
+        requests, run = [], []
+
+        def close():
+            while run:
+                first_block = run[0] >> 4
+                burst = [word for word in run if (word >> 4) - first_block < 8]
+                del run[:len(burst)]
+                if len(burst) == 1:
+                    requests.append((burst[0], 0, 3, burst[0], burst[0]))
+                else:
+                    requests.append((burst[0], (burst[-1] >> 4) - first_block, 4, burst[0], burst[-1]))
+
+        for word in sorted(words):
+            lanes = words[word]
+            if run and (word != run[-1] + 8 or word % 4096 == 0):
+                close()
+            if read and not (lanes & 0x0F and lanes & 0xF0):
+                close()
+                half = word + (4 if lanes & 0xF0 else 0)
+                requests.append((half, 0, 2, word, word))
+                continue
+            run.append(word)
+        close()
+        return requests
+
+    @classmethod
+    def burst_fault(cls, base, size, active, read, error):
+        """The faulting transfer, element and tval of an access into an error region, or None."""
+        low, length, kind = error
+        requests = cls.burst_requests(base, size, active, read)
+        elements = [i for i, on in enumerate(active) if on]
+        for index, (_, _, _, first, last) in enumerate(requests):
+            hit = [word for word in range(first, last + 8, 8) if low <= word < low + length]
+            if not hit:
+                continue
+            if read:
+                element = min(i for i in elements if low <= base + i * size < low + length)
+                inside = [i for i in elements if first <= base + i * size <= last + 7]
+            else:
+                inside = [i for i in elements if first <= base + i * size <= last + 7]
+                element = inside[0]
+            return {"burst": index, "element": element, "tval": base + element * size,
+                    "source": 6 if kind == "slverr" else 7, "written": len(inside),
+                    "after": len([i for i in elements if i >= element])}
+        return None
+
+    def burst_check(self, offset, expected, code, relation="bne"):
+        self.emit(f"li t6, {TB_APB + offset:#x}")
+        self.emit("lwu t5, 0(t6)")
+        self.emit(f"li t4, {expected:#x}")
+        self.emit(f"li a7, {code}")
+        self.emit(f"{relation} t5, t4, burst_fail")
+
+    def burst_flog(self, fault, store, posted):
+        code = 100 + len(self.windows) * 8
+        if not fault:
+            self.burst_check(0x020, 0, code)
+            return
+        cause = 7 if store else 5
+        self.burst_check(0x020, 1 | cause << 4 | fault["source"] << 8, code)
+        self.burst_check(0x024, fault["element"], code + 1)
+        self.burst_check(0x028, fault["tval"] & 0xFFFFFFFF, code + 2)
+        self.burst_check(0x02C, fault["tval"] >> 32, code + 3)
+        if not store:
+            self.burst_check(0x030, 0, code + 4)
+        elif not posted:
+            self.burst_check(0x030, fault["written"], code + 4)
+        else:
+            self.burst_check(0x030, fault["written"], code + 4, "bltu")
+            self.burst_check(0x030, fault["after"], code + 5, "bgtu")
+
     # program
 
     def body(self):
@@ -1042,6 +1251,14 @@ class Program:
         emit("  sd t0, 0(t1)")
         emit("1:")
         emit("  j 1b")
+        if BURST_CLASSES & set(self.classes):
+            emit("burst_fail:")
+            emit("  slli a7, a7, 1")
+            emit("  ori a7, a7, 1")
+            emit("  la t5, tohost")
+            emit("  sd a7, 0(t5)")
+            emit("2:")
+            emit("  j 2b")
         emit("")
         emit("trap_handler:")
         emit("  csrr t0, mcause")
@@ -1093,6 +1310,12 @@ class Program:
         for name in self.resume:
             emit(f"  .dword {name}")
         emit("  .dword 0")
+        for index, mask in enumerate(self.masks):
+            value = sum(1 << i for i, on in enumerate(mask) if on)
+            emit(f"burst_mask{index}:")
+            emit("  .byte " + ", ".join(str(value >> (8 * k) & 0xFF) for k in range((len(mask) + 7) // 8)))
+        if self.masks:
+            emit("  .align 3")
         emit("fault_count: .dword 0")
         emit("fault_log: .space 1024")
         emit("fp_edges:")
@@ -1122,6 +1345,14 @@ class Program:
         if "wdog" in self.classes:
             # a short budget aborts TCM accesses at an element that only the design knows
             emit("  .ascii \"watchdog_tcm\\n\"")
+        for window in self.windows:
+            if window["region"]:
+                low, length, kind = window["region"]
+                emit(f"  .ascii \"region {low:#x} {length:#x} {kind}\\n\"")
+            emit(f"  .ascii \"axi_window {window['base']:#x} {BURST_WINDOW:#x}{' prefix' if window['prefix'] else ''}\\n\"")
+            for channel in ("ar", "aw"):
+                for addr, length, size, _, _ in window[channel]:
+                    emit(f"  .ascii \"{channel} {addr:#x} {length} {size}\\n\"")
         # subordinate traffic of every burst kind beside the program, at a rate of its own
         emit(f"  .ascii \"traffic_rate {self.rng.choice(TRAFFIC_RATES)}\\n\"")
         emit("")

@@ -71,10 +71,12 @@ void L2Model::reset() {
   r_valid_ = b_valid_ = false;
 }
 
-void L2Model::check_expected(const char* channel, std::deque<Request>& expected, uint64_t addr, unsigned len, unsigned size) {
-  bool inside = false;
-  for (auto& [base, bytes] : expect_windows) inside |= addr >= base && addr < base + bytes;
-  if (!inside) return;
+void L2Model::check_expected(const char* channel, uint64_t addr, unsigned len, unsigned size) {
+  Window* window = nullptr;
+  for (auto& candidate : expect_windows)
+    if (addr >= candidate.base && addr < candidate.base + candidate.size) window = &candidate;
+  if (!window) return;
+  auto& expected = channel[1] == 'R' ? window->ar : window->aw;
   if (expected.empty()) {
     fail("axi %s %#llx len %u size %u: no further request expected in the window", channel, (unsigned long long)addr, len, size);
     return;
@@ -87,12 +89,13 @@ void L2Model::check_expected(const char* channel, std::deque<Request>& expected,
 }
 
 void L2Model::check_expected_left() {
-  if (!expect_ar.empty())
-    fail("axi AR %#llx len %u size %u expected but never sent (%zu left)", (unsigned long long)expect_ar.front().addr,
-         expect_ar.front().len, expect_ar.front().size, expect_ar.size());
-  if (!expect_aw.empty())
-    fail("axi AW %#llx len %u size %u expected but never sent (%zu left)", (unsigned long long)expect_aw.front().addr,
-         expect_aw.front().len, expect_aw.front().size, expect_aw.size());
+  for (auto& window : expect_windows) {
+    if (window.prefix) continue;
+    for (auto* left : {&window.ar, &window.aw})
+      if (!left->empty())
+        fail("axi %s %#llx len %u size %u expected but never sent (%zu left)", left == &window.ar ? "AR" : "AW",
+             (unsigned long long)left->front().addr, left->front().len, left->front().size, left->size());
+  }
 }
 
 void L2Model::check_request(const char* channel, uint64_t addr, unsigned len, unsigned size, unsigned burst) {
@@ -209,7 +212,7 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     burst.id = top->o_maxi_arid;
     burst.due = cycle + rng_.range(settings.latency_min, settings.latency_max);
     check_request("AR", burst.addr, burst.len, burst.size, burst.burst);
-    check_expected("AR", expect_ar, burst.addr, burst.len, burst.size);
+    check_expected("AR", burst.addr, burst.len, burst.size);
     note("axi AR %#llx len %u size %u", (unsigned long long)burst.addr, burst.len, burst.size);
     reads_.push_back(burst);
     if (kind_at(burst.addr) == L2Kind::kHang || kind_at(burst.addr) == L2Kind::kHangData) hung_issued.push_back(burst.addr);
@@ -236,7 +239,7 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     if (burst.after_error) posted_bursts++;
     if (close_pending_) error_open_ = close_pending_ = false;
     check_request("AW", burst.addr, burst.len, burst.size, burst.burst);
-    check_expected("AW", expect_aw, burst.addr, burst.len, burst.size);
+    check_expected("AW", burst.addr, burst.len, burst.size);
     note("axi AW %#llx len %u size %u", (unsigned long long)burst.addr, burst.len, burst.size);
     if (kind_at(burst.addr) == L2Kind::kHang || kind_at(burst.addr) == L2Kind::kHangData) hung_issued.push_back(burst.addr);
     writes_.push_back(burst);

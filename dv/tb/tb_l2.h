@@ -66,14 +66,20 @@ class L2Model {
   unsigned max_writes = 0;
 
   // address requests expected in a window, in order, each channel on its own; every request in the window
-  // must be the next one listed
+  // must be the next one listed. A prefix window may end with requests not sent, because the instruction
+  // faulted before it needed them
   struct Request {
     uint64_t addr;
     unsigned len;
     unsigned size;
   };
-  std::vector<std::pair<uint64_t, uint64_t>> expect_windows;
-  std::deque<Request> expect_ar, expect_aw;
+  struct Window {
+    uint64_t base;
+    uint64_t size;
+    bool prefix = false;
+    std::deque<Request> ar, aw;
+  };
+  std::vector<Window> expect_windows;
   void check_expected_left();
 
   // write bursts answered with an error, whose OKAY beats the target may still have performed
@@ -100,7 +106,7 @@ class L2Model {
   };
   static uint64_t beat_addr(const Burst& burst, unsigned beat);
   void check_request(const char* channel, uint64_t addr, unsigned len, unsigned size, unsigned burst);
-  void check_expected(const char* channel, std::deque<Request>& expected, uint64_t addr, unsigned len, unsigned size);
+  void check_expected(const char* channel, uint64_t addr, unsigned len, unsigned size);
   int resp_of(uint64_t addr) const;
 
   SparseMemory& memory_;

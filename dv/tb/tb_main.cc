@@ -42,8 +42,7 @@ struct ProgramConfig {
   int traffic = -1;
   double traffic_rate = -1;
   unsigned axi_burst_beats = AXI_BURST_BEATS;   // the write bursts the reference model expects
-  std::vector<std::pair<uint64_t, uint64_t>> expect_windows;   // AXI requests there must be those listed, in order
-  std::deque<L2Model::Request> expect_ar, expect_aw;               // chance per idle cycle that the subordinate traffic starts a transfer
+  std::vector<L2Model::Window> expect_windows;   // AXI requests there must be those listed after the window, in order
   int latency_min = -1, latency_max = -1;
   unsigned watchdog = 0;                  // the first access faults of the program are watchdog aborts to be timed
   unsigned min_reads = 0, min_writes = 0; // AXI transactions the program must have in flight at some point
@@ -120,15 +119,23 @@ ProgramConfig parse_config(const ElfImage& image) {
       words >> name >> count;
       config.witness.push_back({name, count});
     } else if (key == "axi_window") {
-      std::string base, size;
-      words >> base >> size;
-      config.expect_windows.push_back({std::stoull(base, nullptr, 0), std::stoull(size, nullptr, 0)});
+      std::string base, size, mode;
+      words >> base >> size >> mode;
+      L2Model::Window window;
+      window.base = std::stoull(base, nullptr, 0);
+      window.size = std::stoull(size, nullptr, 0);
+      window.prefix = mode == "prefix";
+      if (!mode.empty() && !window.prefix) fail("axi_window: unknown mode %s", mode.c_str());
+      config.expect_windows.push_back(window);
     } else if (key == "ar" || key == "aw") {
       std::string addr;
       L2Model::Request request{};
       words >> addr >> request.len >> request.size;
       request.addr = std::stoull(addr, nullptr, 0);
-      (key == "ar" ? config.expect_ar : config.expect_aw).push_back(request);
+      if (config.expect_windows.empty())
+        fail("tbcfg: %s request before any axi_window", key.c_str());
+      else
+        (key == "ar" ? config.expect_windows.back().ar : config.expect_windows.back().aw).push_back(request);
     } else if (key == "axi_burst_beats") {
       words >> config.axi_burst_beats;
     } else if (key == "traffic_rate") {
@@ -393,8 +400,6 @@ int main(int argc, char** argv) {
   }
   l2.read_once = config.read_once;
   l2.expect_windows = config.expect_windows;
-  l2.expect_ar = config.expect_ar;
-  l2.expect_aw = config.expect_aw;
   if (config.latency_min >= 0) {
     l2.settings.latency_min = config.latency_min;
     l2.settings.latency_max = config.latency_max;
