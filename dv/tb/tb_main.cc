@@ -41,6 +41,7 @@ struct ProgramConfig {
   uint64_t max_cycles = 0;
   int traffic = -1;
   double traffic_rate = -1;
+  uint64_t scratch_base = 0, scratch_size = 0;   // range of the random subordinate traffic, if not the default
   unsigned axi_burst_beats = AXI_BURST_BEATS;   // the write bursts the reference model expects
   std::vector<L2Model::Window> expect_windows;   // AXI requests there must be those listed after the window, in order
   int latency_min = -1, latency_max = -1;
@@ -140,6 +141,15 @@ ProgramConfig parse_config(const ElfImage& image) {
       words >> config.axi_burst_beats;
     } else if (key == "traffic_rate") {
       words >> config.traffic_rate;
+    } else if (key == "scratch") {
+      // WRAP bursts of 16 beats need a range of 128 aligned bytes
+      std::string base, size;
+      words >> base >> size;
+      config.scratch_base = std::stoull(base, nullptr, 0);
+      config.scratch_size = std::stoull(size, nullptr, 0);
+      if (config.scratch_size < 128 || (config.scratch_base | config.scratch_size) & 127 || !in_tcm(config.scratch_base) ||
+          !in_tcm(config.scratch_base + config.scratch_size - 1))
+        fail("scratch %s %s: not a TCM range of 128-byte blocks", base.c_str(), size.c_str());
     } else if (key == "wdog_budget") {
       std::string value;
       words >> value;
@@ -412,6 +422,10 @@ int main(int argc, char** argv) {
   sub.traffic = false;
   sub.saturate = options.saturate;
   if (config.traffic_rate >= 0) sub.traffic_probability = config.traffic_rate;
+  if (config.scratch_size) {
+    sub.scratch_base = config.scratch_base;
+    sub.scratch_size = config.scratch_size;
+  }
   StoreWatch store_watch(reference);
   BoundLog bound_log(reference, options.bound);
   store_watch.on_grant = [&sub](uint64_t word_addr) { sub.vector_grant(word_addr); };
