@@ -11,7 +11,7 @@
   .equ SLOW, 0x80130000
 
 # the log holds \info, \elem, \addr and \written, and is cleared afterwards
-  .macro expect_log info, elem, addr, written, code
+  .macro expect_log info, elem, addr, written, code, high=0
   apb_read s1, 0x020
   tb_check s1, \info, \code
   apb_read s1, 0x024
@@ -19,7 +19,7 @@
   apb_read s1, 0x028
   tb_check s1, \addr, \code + 2
   apb_read s1, 0x02C
-  tb_check s1, 0, \code + 3
+  tb_check s1, \high, \code + 3
   apb_read s1, 0x030
   tb_check s1, \written, \code + 4
   apb_write 0x020, 1
@@ -114,6 +114,16 @@
   expect_log 0x651, 2, (SLOW + 0x120), 0, 51
   clear_errors
 
+  # an older error above 4 GiB, younger load error found first
+  vsetivli x0, 8, e64, m1, ta, ma
+  inject 0x9008
+  li s3, 0x1234567800
+  vle64.v v6, (s3)
+  vle64.v v7, (s0)
+  tb_expect_fault 12, 5, 1, 55
+  expect_log 0x751, 4, 0x34567820, 0, 56, 0x12
+  clear_errors
+
   # an older error in the TCM resumed after the handler clears both errors: the younger error is
   # flushed with the younger load and never reported
   inject 0x9020
@@ -122,7 +132,7 @@
 resumed:
   vle64.v v13, (s4)
   vle64.v v14, (s0)
-  tb_expect_fault 11, 5, 2, 60
+  tb_expect_fault 13, 5, 2, 60
   expect_log 0x551, 2, (TCM + 0x9020), 0, 61
   vsetivli x0, 8, e64, m1, ta, ma
   vmv.x.s a0, v14
@@ -140,4 +150,5 @@ resume_table: .dword resumed, 0
   .ascii "region 0x80121000 0x1000 hang\n"
   .ascii "region 0x80130120 0x10 slverr\n"
   .ascii "region 0x80130000 0x10 slverr\n"
+  .ascii "region 0x1234567820 0x10 decerr\n"
   .ascii "latency 30 40\n"
