@@ -39,6 +39,18 @@
   case 0x80140000, 0x9000, 0, 0x651, 4, 0x80140020, 2, 10
   case 0x80150000, 0x9000, 0, 0x751, 4, 0x80150020, 4, 20
   case 0x80140000, 0x9008, 1, 0x651, 4, 0x80140020, 6, 30
+
+  # the same behind a precise store whose first burst fails
+  li t5, TCM + 0x9000
+  li t6, TB_CTRL
+  sd t5, 0(t6)
+  li s3, 0x80160000
+  vse64.v v8, (s3)
+  vle64.v v7, (s0)
+  tb_expect_fault 8, 5, 0, 40
+  expect_log 0x671, 0, 0x80160000, 41
+  li t6, TB_CTRL + 0x10
+  sd x0, 0(t6)
   tb_finish
   tb_handler
   .section .data
@@ -46,4 +58,5 @@ resume_table: .dword 0
   .section .tbcfg
   .ascii "region 0x80140020 0x10 slverr\n"
   .ascii "region 0x80150020 0x10 decerr\n"
+  .ascii "region 0x80160000 0x10 slverr\n"
   .ascii "latency 30 40\n"
