@@ -51,6 +51,19 @@
   expect_log 0x671, 0, 0x80160000, 41
   li t6, TB_CTRL + 0x10
   sd x0, 0(t6)
+
+  # the same behind a misaligned strided load that faults on element 1
+  li t5, TCM + 0x9000
+  li t6, TB_CTRL
+  sd t5, 0(t6)
+  li s3, TCM + 0x9100
+  li s4, 0x101
+  vlse64.v v6, (s3), s4
+  vle64.v v7, (s0)
+  tb_expect_fault 10, 5, 0, 50
+  expect_log 0x241, 1, (TCM + 0x9201), 51
+  li t6, TB_CTRL + 0x10
+  sd x0, 0(t6)
   tb_finish
   tb_handler
   .section .data
