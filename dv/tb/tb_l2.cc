@@ -67,6 +67,7 @@ void L2Model::reset() {
   reads_.clear();
   writes_.clear();
   error_open_ = close_pending_ = false;
+  first_error_at = 0;
   ar_pending_ = aw_pending_ = w_pending_ = false;
   r_valid_ = b_valid_ = false;
 }
@@ -214,8 +215,11 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     check_request("AR", burst.addr, burst.len, burst.size, burst.burst);
     check_expected("AR", burst.addr, burst.len, burst.size);
     note("axi AR %#llx len %u size %u", (unsigned long long)burst.addr, burst.len, burst.size);
+    if (kind_at(burst.addr) == L2Kind::kHang || kind_at(burst.addr) == L2Kind::kHangData) {
+      hung_issued.push_back(burst.addr);
+      burst.hung = true;
+    }
     reads_.push_back(burst);
-    if (kind_at(burst.addr) == L2Kind::kHang || kind_at(burst.addr) == L2Kind::kHangData) hung_issued.push_back(burst.addr);
     for (unsigned beat = 0; beat <= burst.len && !read_once.empty(); beat++) {
       uint64_t addr = beat_addr(burst, beat) & ~((1ull << burst.size) - 1);
       for (auto& [base, size] : read_once)
@@ -241,7 +245,10 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     check_request("AW", burst.addr, burst.len, burst.size, burst.burst);
     check_expected("AW", burst.addr, burst.len, burst.size);
     note("axi AW %#llx len %u size %u", (unsigned long long)burst.addr, burst.len, burst.size);
-    if (kind_at(burst.addr) == L2Kind::kHang || kind_at(burst.addr) == L2Kind::kHangData) hung_issued.push_back(burst.addr);
+    if (kind_at(burst.addr) == L2Kind::kHang || kind_at(burst.addr) == L2Kind::kHangData) {
+      hung_issued.push_back(burst.addr);
+      burst.hung = true;
+    }
     writes_.push_back(burst);
     if (writes_.size() > max_writes) max_writes = writes_.size();
     if (writes_.size() > MAXI_OUTSTANDING) fail("axi: %zu writes in flight", writes_.size());
@@ -299,6 +306,7 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
   if (r_valid_ && top->o_maxi_rready) {
     Burst& burst = reads_.front();
     beats_read++;
+    if (resp_of(beat_addr(burst, burst.beat)) != RESP_OKAY && !burst.hung && !first_error_at) first_error_at = cycle;
     if (burst.beat == burst.len)
       reads_.pop_front();
     else
@@ -312,6 +320,7 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     writes_.pop_front();
     b_valid_ = false;
     if (failed.resp != RESP_OKAY) failed_bursts.push_back(failed.serial);
+    if (failed.resp != RESP_OKAY && !failed.hung && !first_error_at) first_error_at = cycle;
     if (failed.resp != RESP_OKAY && posted) {
       error_open_ = true;
       for (auto& burst : writes_)

@@ -86,6 +86,7 @@ class L2Model {
   std::vector<uint64_t> failed_bursts;
   uint64_t beats_read = 0;
   uint64_t beats_written = 0;
+  uint64_t first_error_at = 0;   // first SLVERR or DECERR handshake since the harness last cleared it
   bool idle() const { return reads_.empty() && writes_.empty(); }
 
  private:
@@ -103,6 +104,7 @@ class L2Model {
     bool after_error = false;
     bool released = false;    // its target hung and answered late; the manager has abandoned it
     bool held_beat = false;   // the one beat after the release that may still carry data
+    bool hung = false;        // sent to a target that did not answer then; its late response is no detection
   };
   static uint64_t beat_addr(const Burst& burst, unsigned beat);
   void check_request(const char* channel, uint64_t addr, unsigned len, unsigned size, unsigned burst);

@@ -46,6 +46,7 @@ struct ProgramConfig {
   std::vector<L2Model::Window> expect_windows;   // AXI requests there must be those listed after the window, in order
   int latency_min = -1, latency_max = -1;
   unsigned watchdog = 0;                  // the first access faults of the program are watchdog aborts to be timed
+  bool axi_fault_latency = false;         // AXI error faults must be reported within the fault report limit
   unsigned min_reads = 0, min_writes = 0; // AXI transactions the program must have in flight at some point
   double ready_probability = -1, valid_probability = -1;
   bool eager = false;                     // the core offers, commits and takes results at once
@@ -99,6 +100,8 @@ ProgramConfig parse_config(const ElfImage& image) {
       words >> config.min_reads >> config.min_writes;
     } else if (key == "stalls") {
       words >> config.ready_probability >> config.valid_probability;
+    } else if (key == "axi_fault_latency") {
+      config.axi_fault_latency = true;
     } else if (key == "reset_noise") {
       config.reset_noise = true;
     } else if (key == "reset_on_trap") {
@@ -483,6 +486,7 @@ int main(int argc, char** argv) {
                                             {"reset_trap_held", 0}, {"reset_buffer_full", 0}};
   uint64_t committed_at[32] = {};
   uint64_t last_result = 0, access_faults = 0;
+  uint64_t axi_fault_reports = 0, axi_fault_worst = 0;
   int64_t worst_over = 0, best_over = 0;
   bool result_shown = false;
   queue_preload();
@@ -603,6 +607,16 @@ int main(int argc, char** argv) {
         }
         access_faults++;
       }
+      // an AXI error is detected at its response handshake, which the harness sees at the port
+      if (top->o_cp_result_valid && top->o_cp_result_exc && !result_shown && l2.first_error_at &&
+          (top->o_cp_result_cause == 5 || top->o_cp_result_cause == 7)) {
+        uint64_t oldest = std::max(committed_at[top->o_cp_result_id & 31], last_result);
+        uint64_t latency = cycle - std::max(oldest, l2.first_error_at);
+        note("AXI fault reported %llu cycles after its error response or becoming oldest", (unsigned long long)latency);
+        axi_fault_worst = std::max(axi_fault_worst, latency);
+        axi_fault_reports++;
+      }
+      if (top->o_cp_result_valid && top->i_cp_result_ready) l2.first_error_at = 0;
       result_shown = top->o_cp_result_valid && !top->i_cp_result_ready;
       if (top->o_cp_result_valid && top->i_cp_result_ready && top->o_cp_result_exc) l2.close_error();
       if (top->o_cp_result_valid && top->i_cp_result_ready) last_result = cycle;
@@ -767,6 +781,13 @@ int main(int argc, char** argv) {
     if (core.mirror_issues_at_edge < config.mirror_edge)
       fail("%llu vector memory issues at the PMP setup edge, expected at least %u", (unsigned long long)core.mirror_issues_at_edge,
            config.mirror_edge);
+  }
+  if (axi_fault_reports) {
+    std::printf("axi fault report latency: worst %llu cycles over %llu faults\n", (unsigned long long)axi_fault_worst,
+                (unsigned long long)axi_fault_reports);
+    if (config.axi_fault_latency && axi_fault_worst > FAULT_REPORT_LIMIT)
+      fail("AXI fault reported %llu cycles after the later of its error response and becoming oldest, above %u",
+           (unsigned long long)axi_fault_worst, FAULT_REPORT_LIMIT);
   }
   if (l2.posted_bursts) std::printf("posted writes: %llu bursts performed behind a failed one\n", (unsigned long long)l2.posted_bursts);
   if (apb.irq_checks) std::printf("interrupt level checked at %llu IRQ_STATUS reads\n", (unsigned long long)apb.irq_checks);
