@@ -47,6 +47,7 @@ struct ProgramConfig {
   int latency_min = -1, latency_max = -1;
   unsigned watchdog = 0;                  // the first access faults of the program are watchdog aborts to be timed
   bool axi_fault_latency = false;         // AXI error faults must be reported within the fault report limit
+  bool tcm_fault_latency = false;         // and double-bit errors, from the macro read that returned them
   unsigned min_reads = 0, min_writes = 0; // AXI transactions the program must have in flight at some point
   double ready_probability = -1, valid_probability = -1;
   bool eager = false;                     // the core offers, commits and takes results at once
@@ -102,6 +103,8 @@ ProgramConfig parse_config(const ElfImage& image) {
       words >> config.ready_probability >> config.valid_probability;
     } else if (key == "axi_fault_latency") {
       config.axi_fault_latency = true;
+    } else if (key == "tcm_fault_latency") {
+      config.tcm_fault_latency = true;
     } else if (key == "reset_noise") {
       config.reset_noise = true;
     } else if (key == "reset_on_trap") {
@@ -487,6 +490,7 @@ int main(int argc, char** argv) {
   uint64_t committed_at[32] = {};
   uint64_t last_result = 0, access_faults = 0;
   uint64_t axi_fault_reports = 0, axi_fault_worst = 0;
+  uint64_t dbe_reads_seen = 0, last_dbe_read_at = 0, dbe_fault_reports = 0, dbe_fault_worst = 0;
   int64_t worst_over = 0, best_over = 0;
   bool result_shown = false;
   queue_preload();
@@ -615,6 +619,20 @@ int main(int argc, char** argv) {
         note("AXI fault reported %llu cycles after its error response or becoming oldest", (unsigned long long)latency);
         axi_fault_worst = std::max(axi_fault_worst, latency);
         axi_fault_reports++;
+      }
+      // a double-bit error is timed from the last macro read that returned one, so a younger access's read
+      // can only shorten the figure
+      if (ecc_uncorrected_reads() != dbe_reads_seen) {
+        dbe_reads_seen = ecc_uncorrected_reads();
+        last_dbe_read_at = cycle;
+      }
+      if (top->o_cp_result_valid && top->o_cp_result_exc && !result_shown && last_dbe_read_at > last_result &&
+          in_tcm(top->o_cp_result_tval) && (top->o_cp_result_cause == 5 || top->o_cp_result_cause == 7)) {
+        uint64_t oldest = std::max(committed_at[top->o_cp_result_id & 31], last_result);
+        uint64_t latency = cycle - std::max(oldest, last_dbe_read_at);
+        note("TCM fault reported %llu cycles after the error was read or the instruction became oldest", (unsigned long long)latency);
+        dbe_fault_worst = std::max(dbe_fault_worst, latency);
+        dbe_fault_reports++;
       }
       if (top->o_cp_result_valid && top->i_cp_result_ready) l2.first_error_at = 0;
       result_shown = top->o_cp_result_valid && !top->i_cp_result_ready;
@@ -788,6 +806,13 @@ int main(int argc, char** argv) {
     if (config.axi_fault_latency && axi_fault_worst > FAULT_REPORT_LIMIT)
       fail("AXI fault reported %llu cycles after the later of its error response and becoming oldest, above %u",
            (unsigned long long)axi_fault_worst, FAULT_REPORT_LIMIT);
+  }
+  if (dbe_fault_reports) {
+    std::printf("tcm fault report latency: worst %llu cycles over %llu faults, from the macro read of the error\n",
+                (unsigned long long)dbe_fault_worst, (unsigned long long)dbe_fault_reports);
+    if (config.tcm_fault_latency && dbe_fault_worst > FAULT_REPORT_LIMIT)
+      fail("double-bit error reported %llu cycles after the later of its macro read and becoming oldest, above %u",
+           (unsigned long long)dbe_fault_worst, FAULT_REPORT_LIMIT);
   }
   if (l2.posted_bursts) std::printf("posted writes: %llu bursts performed behind a failed one\n", (unsigned long long)l2.posted_bursts);
   if (apb.irq_checks) std::printf("interrupt level checked at %llu IRQ_STATUS reads\n", (unsigned long long)apb.irq_checks);
