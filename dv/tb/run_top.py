@@ -378,6 +378,9 @@ def spike_dtb(args, elf):
 # worst figures the harness printed for each program, over the whole run
 WORST_FIGURES = [
     ("fault report latency", re.compile(r"^worst fault report latency: (\d+) cycles", re.M), "cycles"),
+    ("AXI error report latency at the ports", re.compile(r"^axi fault report latency: worst (\d+) cycles", re.M), "cycles"),
+    ("double-bit error report latency at the ports", re.compile(r"^tcm fault report latency: worst (\d+) cycles", re.M),
+     "cycles"),
     ("watchdog abort", re.compile(r"^watchdog bound: worst (-?\d+) cycles over budget", re.M), "cycles over budget"),
 ]
 
