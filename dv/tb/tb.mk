@@ -10,7 +10,7 @@ VERILATOR ?= verilator
 RISCV_CC ?= riscv64-unknown-elf-gcc
 SPIKE ?= spike
 TB_JOBS ?= $(shell nproc)
-TB_CLASSES ?= int,fixed,mask,mem,vtype,vstart,illegal,misalign,pmp,ecc,mul,fp,perm,stride,seg,fof,idx,axi,axierr
+TB_CLASSES ?= int,fixed,mask,mem,vtype,vstart,illegal,misalign,pmp,ecc,mul,fp,perm,stride,seg,fof,idx,axi,axierr,burst,bursterr,burstodd
 
 TB_RTL := -f rtl/aly_vpu.f $(wildcard dv/models/*.sv)
 TB_MODEL_SRCS := $(wildcard dv/model/*.cc)
