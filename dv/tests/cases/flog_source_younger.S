@@ -2,7 +2,8 @@
 # spike: no
 # an older AXI load that fails on element 4 and a younger TCM load whose element 0 holds a
 # double-bit error, which is found while the older load waits: the log names the older fault with
-# source 6 (SLVERR) or 7 (DECERR), its element and tval, and not the younger error's source
+# source 6 (SLVERR) or 7 (DECERR), its element and tval, and not the younger error's source, and
+# likewise behind a failing store, a misaligned load, a watchdog abort and a response timeout
 #include "tb.inc"
 
   .macro expect_log info, elem, addr, code
@@ -64,6 +65,37 @@
   expect_log 0x241, 1, (TCM + 0x9201), 51
   li t6, TB_CTRL + 0x10
   sd x0, 0(t6)
+
+  # the same behind a watchdog abort, source 9, and behind a response timeout, source 8
+  apb_write 0x018, 60000
+  apb_write 0x014, 200
+  li t5, TCM + 0x9000
+  li t6, TB_CTRL
+  sd t5, 0(t6)
+  li s3, 0x80170000
+  vle64.v v6, (s3)
+  vle64.v v7, (s0)
+  tb_expect_fault 12, 5, 0, 60
+  expect_log 0x951, 0, 0, 61
+  li t6, TB_CTRL + 0x10
+  sd x0, 0(t6)
+  tb_release 0x80170000
+  tb_wait_quarantine 1000, 62
+
+  apb_write 0x014, 4096
+  apb_write 0x018, 200
+  li t5, TCM + 0x9000
+  li t6, TB_CTRL
+  sd t5, 0(t6)
+  li s3, 0x80180000
+  vle64.v v6, (s3)
+  vle64.v v7, (s0)
+  tb_expect_fault 14, 5, 0, 70
+  expect_log 0x851, 0, 0x80180000, 71
+  li t6, TB_CTRL + 0x10
+  sd x0, 0(t6)
+  tb_release 0x80180000
+  tb_wait_quarantine 1000, 72
   tb_finish
   tb_handler
   .section .data
@@ -72,4 +104,6 @@ resume_table: .dword 0
   .ascii "region 0x80140020 0x10 slverr\n"
   .ascii "region 0x80150020 0x10 decerr\n"
   .ascii "region 0x80160000 0x10 slverr\n"
+  .ascii "region 0x80170000 0x1000 hang\n"
+  .ascii "region 0x80180000 0x1000 hang\n"
   .ascii "latency 30 40\n"
