@@ -378,6 +378,8 @@ def spike_dtb(args, elf):
 # worst figures the harness printed for each program, over the whole run
 WORST_FIGURES = [
     ("fault report latency", re.compile(r"^worst fault report latency: (\d+) cycles", re.M), "cycles"),
+    ("illegal instruction report latency at the ports",
+     re.compile(r"^illegal instruction report latency: worst (\d+) cycles", re.M), "cycles"),
     ("AXI error report latency at the ports", re.compile(r"^axi fault report latency: worst (\d+) cycles", re.M), "cycles"),
     ("double-bit error report latency at the ports", re.compile(r"^tcm fault report latency: worst (\d+) cycles", re.M),
      "cycles"),

@@ -490,6 +490,7 @@ int main(int argc, char** argv) {
   uint64_t committed_at[32] = {};
   uint64_t last_result = 0, access_faults = 0;
   uint64_t axi_fault_reports = 0, axi_fault_worst = 0;
+  uint64_t illegal_reports = 0, illegal_worst = 0;
   uint64_t dbe_reads_seen = 0, last_dbe_read_at = 0, dbe_fault_reports = 0, dbe_fault_worst = 0;
   int64_t worst_over = 0, best_over = 0;
   bool result_shown = false;
@@ -633,6 +634,12 @@ int main(int argc, char** argv) {
         note("TCM fault reported %llu cycles after the error was read or the instruction became oldest", (unsigned long long)latency);
         dbe_fault_worst = std::max(dbe_fault_worst, latency);
         dbe_fault_reports++;
+      }
+      // an illegal instruction is known at decode, before it can become oldest
+      if (top->o_cp_result_valid && top->o_cp_result_exc && !result_shown && top->o_cp_result_cause == 2) {
+        uint64_t latency = cycle - std::max(committed_at[top->o_cp_result_id & 31], last_result);
+        illegal_worst = std::max(illegal_worst, latency);
+        illegal_reports++;
       }
       if (top->o_cp_result_valid && top->i_cp_result_ready) l2.first_error_at = 0;
       result_shown = top->o_cp_result_valid && !top->i_cp_result_ready;
@@ -806,6 +813,13 @@ int main(int argc, char** argv) {
     if (config.axi_fault_latency && axi_fault_worst > FAULT_REPORT_LIMIT)
       fail("AXI fault reported %llu cycles after the later of its error response and becoming oldest, above %u",
            (unsigned long long)axi_fault_worst, FAULT_REPORT_LIMIT);
+  }
+  if (illegal_reports) {
+    std::printf("illegal instruction report latency: worst %llu cycles over %llu faults\n", (unsigned long long)illegal_worst,
+                (unsigned long long)illegal_reports);
+    if (illegal_worst > FAULT_REPORT_LIMIT)
+      fail("illegal instruction reported %llu cycles after it became oldest, above %u", (unsigned long long)illegal_worst,
+           FAULT_REPORT_LIMIT);
   }
   if (dbe_fault_reports) {
     std::printf("tcm fault report latency: worst %llu cycles over %llu faults, from the macro read of the error\n",
