@@ -13,7 +13,7 @@ import time
 
 SPIKE_MEMORY = "-m0x3000000:0x1000,0x3010000:0x1000,0x10000000:0x20000,0x80000000:0x1000000"
 SPIKE_ISA = "--isa=rv64gcv_zvl512b"
-NOT_ON_SPIKE = {"ecc", "axihang", "axierr", "stecc", "wdog"}
+NOT_ON_SPIKE = {"ecc", "axihang", "axierr", "stecc", "wdog", "bursterr"}
 MARKER_CYCLES, MARKER_BUSY = 0x4D56, 0x4D57
 MARKER_REDUCTION = 0x4652
 REDUCTION_SPANS = {
@@ -378,6 +378,11 @@ def spike_dtb(args, elf):
 # worst figures the harness printed for each program, over the whole run
 WORST_FIGURES = [
     ("fault report latency", re.compile(r"^worst fault report latency: (\d+) cycles", re.M), "cycles"),
+    ("illegal instruction report latency at the ports",
+     re.compile(r"^illegal instruction report latency: worst (\d+) cycles", re.M), "cycles"),
+    ("AXI error report latency at the ports", re.compile(r"^axi fault report latency: worst (\d+) cycles", re.M), "cycles"),
+    ("double-bit error report latency at the ports", re.compile(r"^tcm fault report latency: worst (\d+) cycles", re.M),
+     "cycles"),
     ("watchdog abort", re.compile(r"^watchdog bound: worst (-?\d+) cycles over budget", re.M), "cycles over budget"),
 ]
 

@@ -66,20 +66,27 @@ class L2Model {
   unsigned max_writes = 0;
 
   // address requests expected in a window, in order, each channel on its own; every request in the window
-  // must be the next one listed
+  // must be the next one listed. A prefix window may end with requests not sent, because the instruction
+  // faulted before it needed them
   struct Request {
     uint64_t addr;
     unsigned len;
     unsigned size;
   };
-  std::vector<std::pair<uint64_t, uint64_t>> expect_windows;
-  std::deque<Request> expect_ar, expect_aw;
+  struct Window {
+    uint64_t base;
+    uint64_t size;
+    bool prefix = false;
+    std::deque<Request> ar, aw;
+  };
+  std::vector<Window> expect_windows;
   void check_expected_left();
 
   // write bursts answered with an error, whose OKAY beats the target may still have performed
   std::vector<uint64_t> failed_bursts;
   uint64_t beats_read = 0;
   uint64_t beats_written = 0;
+  uint64_t first_error_at = 0;   // first SLVERR or DECERR handshake since the harness last cleared it
   bool idle() const { return reads_.empty() && writes_.empty(); }
 
  private:
@@ -97,10 +104,11 @@ class L2Model {
     bool after_error = false;
     bool released = false;    // its target hung and answered late; the manager has abandoned it
     bool held_beat = false;   // the one beat after the release that may still carry data
+    bool hung = false;        // sent to a target that did not answer then; its late response is no detection
   };
   static uint64_t beat_addr(const Burst& burst, unsigned beat);
   void check_request(const char* channel, uint64_t addr, unsigned len, unsigned size, unsigned burst);
-  void check_expected(const char* channel, std::deque<Request>& expected, uint64_t addr, unsigned len, unsigned size);
+  void check_expected(const char* channel, uint64_t addr, unsigned len, unsigned size);
   int resp_of(uint64_t addr) const;
 
   SparseMemory& memory_;

@@ -41,11 +41,13 @@ struct ProgramConfig {
   uint64_t max_cycles = 0;
   int traffic = -1;
   double traffic_rate = -1;
+  uint64_t scratch_base = 0, scratch_size = 0;   // range of the random subordinate traffic, if not the default
   unsigned axi_burst_beats = AXI_BURST_BEATS;   // the write bursts the reference model expects
-  std::vector<std::pair<uint64_t, uint64_t>> expect_windows;   // AXI requests there must be those listed, in order
-  std::deque<L2Model::Request> expect_ar, expect_aw;               // chance per idle cycle that the subordinate traffic starts a transfer
+  std::vector<L2Model::Window> expect_windows;   // AXI requests there must be those listed after the window, in order
   int latency_min = -1, latency_max = -1;
   unsigned watchdog = 0;                  // the first access faults of the program are watchdog aborts to be timed
+  bool axi_fault_latency = false;         // AXI error faults must be reported within the fault report limit
+  bool tcm_fault_latency = false;         // and double-bit errors, from the macro read that returned them
   unsigned min_reads = 0, min_writes = 0; // AXI transactions the program must have in flight at some point
   double ready_probability = -1, valid_probability = -1;
   bool eager = false;                     // the core offers, commits and takes results at once
@@ -99,6 +101,10 @@ ProgramConfig parse_config(const ElfImage& image) {
       words >> config.min_reads >> config.min_writes;
     } else if (key == "stalls") {
       words >> config.ready_probability >> config.valid_probability;
+    } else if (key == "axi_fault_latency") {
+      config.axi_fault_latency = true;
+    } else if (key == "tcm_fault_latency") {
+      config.tcm_fault_latency = true;
     } else if (key == "reset_noise") {
       config.reset_noise = true;
     } else if (key == "reset_on_trap") {
@@ -120,19 +126,36 @@ ProgramConfig parse_config(const ElfImage& image) {
       words >> name >> count;
       config.witness.push_back({name, count});
     } else if (key == "axi_window") {
-      std::string base, size;
-      words >> base >> size;
-      config.expect_windows.push_back({std::stoull(base, nullptr, 0), std::stoull(size, nullptr, 0)});
+      std::string base, size, mode;
+      words >> base >> size >> mode;
+      L2Model::Window window;
+      window.base = std::stoull(base, nullptr, 0);
+      window.size = std::stoull(size, nullptr, 0);
+      window.prefix = mode == "prefix";
+      if (!mode.empty() && !window.prefix) fail("axi_window: unknown mode %s", mode.c_str());
+      config.expect_windows.push_back(window);
     } else if (key == "ar" || key == "aw") {
       std::string addr;
       L2Model::Request request{};
       words >> addr >> request.len >> request.size;
       request.addr = std::stoull(addr, nullptr, 0);
-      (key == "ar" ? config.expect_ar : config.expect_aw).push_back(request);
+      if (config.expect_windows.empty())
+        fail("tbcfg: %s request before any axi_window", key.c_str());
+      else
+        (key == "ar" ? config.expect_windows.back().ar : config.expect_windows.back().aw).push_back(request);
     } else if (key == "axi_burst_beats") {
       words >> config.axi_burst_beats;
     } else if (key == "traffic_rate") {
       words >> config.traffic_rate;
+    } else if (key == "scratch") {
+      // WRAP bursts of 16 beats need a range of 128 aligned bytes
+      std::string base, size;
+      words >> base >> size;
+      config.scratch_base = std::stoull(base, nullptr, 0);
+      config.scratch_size = std::stoull(size, nullptr, 0);
+      if (config.scratch_size < 128 || (config.scratch_base | config.scratch_size) & 127 || !in_tcm(config.scratch_base) ||
+          !in_tcm(config.scratch_base + config.scratch_size - 1))
+        fail("scratch %s %s: not a TCM range of 128-byte blocks", base.c_str(), size.c_str());
     } else if (key == "wdog_budget") {
       std::string value;
       words >> value;
@@ -393,8 +416,6 @@ int main(int argc, char** argv) {
   }
   l2.read_once = config.read_once;
   l2.expect_windows = config.expect_windows;
-  l2.expect_ar = config.expect_ar;
-  l2.expect_aw = config.expect_aw;
   if (config.latency_min >= 0) {
     l2.settings.latency_min = config.latency_min;
     l2.settings.latency_max = config.latency_max;
@@ -407,6 +428,10 @@ int main(int argc, char** argv) {
   sub.traffic = false;
   sub.saturate = options.saturate;
   if (config.traffic_rate >= 0) sub.traffic_probability = config.traffic_rate;
+  if (config.scratch_size) {
+    sub.scratch_base = config.scratch_base;
+    sub.scratch_size = config.scratch_size;
+  }
   StoreWatch store_watch(reference);
   BoundLog bound_log(reference, options.bound);
   store_watch.on_grant = [&sub](uint64_t word_addr) { sub.vector_grant(word_addr); };
@@ -464,6 +489,9 @@ int main(int argc, char** argv) {
                                             {"reset_trap_held", 0}, {"reset_buffer_full", 0}};
   uint64_t committed_at[32] = {};
   uint64_t last_result = 0, access_faults = 0;
+  uint64_t axi_fault_reports = 0, axi_fault_worst = 0;
+  uint64_t illegal_reports = 0, illegal_worst = 0;
+  uint64_t dbe_reads_seen = 0, last_dbe_read_at = 0, dbe_fault_reports = 0, dbe_fault_worst = 0;
   int64_t worst_over = 0, best_over = 0;
   bool result_shown = false;
   queue_preload();
@@ -584,6 +612,36 @@ int main(int argc, char** argv) {
         }
         access_faults++;
       }
+      // an AXI error is detected at its response handshake, which the harness sees at the port
+      if (top->o_cp_result_valid && top->o_cp_result_exc && !result_shown && l2.first_error_at &&
+          (top->o_cp_result_cause == 5 || top->o_cp_result_cause == 7)) {
+        uint64_t oldest = std::max(committed_at[top->o_cp_result_id & 31], last_result);
+        uint64_t latency = cycle - std::max(oldest, l2.first_error_at);
+        note("AXI fault reported %llu cycles after its error response or becoming oldest", (unsigned long long)latency);
+        axi_fault_worst = std::max(axi_fault_worst, latency);
+        axi_fault_reports++;
+      }
+      // a double-bit error is timed from the last macro read that returned one, so a younger access's read
+      // can only shorten the figure
+      if (ecc_uncorrected_reads() != dbe_reads_seen) {
+        dbe_reads_seen = ecc_uncorrected_reads();
+        last_dbe_read_at = cycle;
+      }
+      if (top->o_cp_result_valid && top->o_cp_result_exc && !result_shown && last_dbe_read_at > last_result &&
+          in_tcm(top->o_cp_result_tval) && (top->o_cp_result_cause == 5 || top->o_cp_result_cause == 7)) {
+        uint64_t oldest = std::max(committed_at[top->o_cp_result_id & 31], last_result);
+        uint64_t latency = cycle - std::max(oldest, last_dbe_read_at);
+        note("TCM fault reported %llu cycles after the error was read or the instruction became oldest", (unsigned long long)latency);
+        dbe_fault_worst = std::max(dbe_fault_worst, latency);
+        dbe_fault_reports++;
+      }
+      // an illegal instruction is known at decode, before it can become oldest
+      if (top->o_cp_result_valid && top->o_cp_result_exc && !result_shown && top->o_cp_result_cause == 2) {
+        uint64_t latency = cycle - std::max(committed_at[top->o_cp_result_id & 31], last_result);
+        illegal_worst = std::max(illegal_worst, latency);
+        illegal_reports++;
+      }
+      if (top->o_cp_result_valid && top->i_cp_result_ready) l2.first_error_at = 0;
       result_shown = top->o_cp_result_valid && !top->i_cp_result_ready;
       if (top->o_cp_result_valid && top->i_cp_result_ready && top->o_cp_result_exc) l2.close_error();
       if (top->o_cp_result_valid && top->i_cp_result_ready) last_result = cycle;
@@ -748,6 +806,27 @@ int main(int argc, char** argv) {
     if (core.mirror_issues_at_edge < config.mirror_edge)
       fail("%llu vector memory issues at the PMP setup edge, expected at least %u", (unsigned long long)core.mirror_issues_at_edge,
            config.mirror_edge);
+  }
+  if (axi_fault_reports) {
+    std::printf("axi fault report latency: worst %llu cycles over %llu faults\n", (unsigned long long)axi_fault_worst,
+                (unsigned long long)axi_fault_reports);
+    if (config.axi_fault_latency && axi_fault_worst > FAULT_REPORT_LIMIT)
+      fail("AXI fault reported %llu cycles after the later of its error response and becoming oldest, above %u",
+           (unsigned long long)axi_fault_worst, FAULT_REPORT_LIMIT);
+  }
+  if (illegal_reports) {
+    std::printf("illegal instruction report latency: worst %llu cycles over %llu faults\n", (unsigned long long)illegal_worst,
+                (unsigned long long)illegal_reports);
+    if (illegal_worst > FAULT_REPORT_LIMIT)
+      fail("illegal instruction reported %llu cycles after it became oldest, above %u", (unsigned long long)illegal_worst,
+           FAULT_REPORT_LIMIT);
+  }
+  if (dbe_fault_reports) {
+    std::printf("tcm fault report latency: worst %llu cycles over %llu faults, from the macro read of the error\n",
+                (unsigned long long)dbe_fault_worst, (unsigned long long)dbe_fault_reports);
+    if (config.tcm_fault_latency && dbe_fault_worst > FAULT_REPORT_LIMIT)
+      fail("double-bit error reported %llu cycles after the later of its macro read and becoming oldest, above %u",
+           (unsigned long long)dbe_fault_worst, FAULT_REPORT_LIMIT);
   }
   if (l2.posted_bursts) std::printf("posted writes: %llu bursts performed behind a failed one\n", (unsigned long long)l2.posted_bursts);
   if (apb.irq_checks) std::printf("interrupt level checked at %llu IRQ_STATUS reads\n", (unsigned long long)apb.irq_checks);
