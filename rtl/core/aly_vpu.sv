@@ -234,6 +234,8 @@ module aly_vpu
   logic                                 mul_ready;
   logic     [aly_window_pkg::LAT_W-1:0] mul_lat;
   cause_e                               result_cause;
+  fault_src_e                           result_src;
+  logic     [                   VL_W:0] result_written;
 
   aly_window u_window (
       .i_clk              (i_clk),
@@ -260,6 +262,8 @@ module aly_vpu
       .o_result_cause     (result_cause),
       .o_result_vstart    (o_cp_result_vstart),
       .o_result_tval      (o_cp_result_tval),
+      .o_result_src       (result_src),
+      .o_result_written   (result_written),
       .o_rd               (rd_req),
       .i_v0               (v0),
       .i_v0_next          (v0_next),
@@ -674,6 +678,8 @@ module aly_vpu
       .i_result_cause   (o_cp_result_cause),
       .i_result_vstart  (o_cp_result_vstart),
       .i_result_tval    (o_cp_result_tval),
+      .i_result_src     (result_src),
+      .i_result_written (result_written),
       .i_fault_lat_valid(fault_lat_valid),
       .i_fault_lat      (fault_wait_r),
       .i_fma_busy       (fma_busy),

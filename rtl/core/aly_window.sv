@@ -32,6 +32,8 @@ module aly_window
     output cause_e                 o_result_cause,
     output logic     [   VL_W-1:0] o_result_vstart,
     output logic     [       63:0] o_result_tval,
+    output fault_src_e             o_result_src,
+    output logic     [     VL_W:0] o_result_written,
 
     // register file
     output vrf_rd_t [VRF_RD_PORTS-1:0] o_rd,
@@ -107,6 +109,8 @@ module aly_window
   cause_e [WINDOW-1:0]            cause_r;
   logic   [WINDOW-1:0][ VL_W-1:0] elem_r;
   logic   [WINDOW-1:0][     63:0] tval_r;
+  fault_src_e [WINDOW-1:0]        src_r;
+  logic   [WINDOW-1:0][   VL_W:0] written_r;
   logic   [WINDOW-1:0][     63:0] data_r;
 
   logic   [ TAG_W-1:0]            head_r;
@@ -287,6 +291,8 @@ module aly_window
       cause_r[tail_r] <= i_insn.illegal ? CAUSE_ILLEGAL : CAUSE_NONE;
       elem_r[tail_r]  <= i_insn.vstart;
       tval_r[tail_r]  <= i_insn.illegal ? 64'(i_insn.bits) : '0;
+      src_r[tail_r]   <= i_insn.illegal ? FSRC_ILLEGAL : FSRC_NONE;
+      written_r[tail_r] <= '0;
       data_r[tail_r]  <= alloc_vset ? 64'(i_insn.new_vl) : i_insn.rs1;
     end
     if (i_perm_done.valid) begin
@@ -294,6 +300,8 @@ module aly_window
         cause_r[i_perm_done.tag] <= i_perm_done.cause;
         elem_r[i_perm_done.tag]  <= i_perm_done.elem;
         tval_r[i_perm_done.tag]  <= i_perm_done.tval;
+        src_r[i_perm_done.tag]   <= i_perm_done.src;
+        written_r[i_perm_done.tag] <= i_perm_done.written;
       end
       if (i_perm_done.scalar_valid) begin
         data_r[i_perm_done.tag] <= i_perm_done.scalar;
@@ -304,6 +312,8 @@ module aly_window
         cause_r[i_mem_done.tag] <= i_mem_done.fault ? i_mem_done.cause : CAUSE_NONE;
         elem_r[i_mem_done.tag]  <= i_mem_done.elem;
         tval_r[i_mem_done.tag]  <= i_mem_done.tval;
+        src_r[i_mem_done.tag]   <= i_mem_done.src;
+        written_r[i_mem_done.tag] <= i_mem_done.written;
       end
       if (i_mem_done.scalar_valid) begin
         data_r[i_mem_done.tag] <= i_mem_done.scalar;
@@ -321,6 +331,8 @@ module aly_window
       .i_cause         (cause_r[head_r]),
       .i_elem          (elem_r[head_r]),
       .i_tval          (tval_r[head_r]),
+      .i_src           (src_r[head_r]),
+      .i_written       (written_r[head_r]),
       .i_data          (data_r[head_r]),
       .i_fflags        (fflags_r[head_r] | (head_done ? i_mem_done.fflags : '0)),
       .i_trim          (trim_r[head_r]),
@@ -345,6 +357,8 @@ module aly_window
       .o_result_cause  (o_result_cause),
       .o_result_vstart (o_result_vstart),
       .o_result_tval   (o_result_tval),
+      .o_result_src    (o_result_src),
+      .o_result_written(o_result_written),
       .i_stamp         (i_stamp),
       .o_idx_valid     (o_idx_valid),
       .o_idx_store     (o_idx_store),

@@ -14,6 +14,8 @@ module aly_window_retire
     input cause_e            i_cause,
     input logic   [VL_W-1:0] i_elem,
     input logic   [    63:0] i_tval,
+    input fault_src_e        i_src,
+    input logic   [  VL_W:0] i_written,
     input logic   [    63:0] i_data,
     input logic   [     4:0] i_fflags,
     input logic              i_trim,
@@ -42,6 +44,8 @@ module aly_window_retire
     output cause_e                 o_result_cause,
     output logic     [   VL_W-1:0] o_result_vstart,
     output logic     [       63:0] o_result_tval,
+    output fault_src_e             o_result_src,
+    output logic     [     VL_W:0] o_result_written,
 
     // issue-to-result cycles of an indexed access wholly in TCM
     input  logic [STAMP_W-1:0] i_stamp,
@@ -60,6 +64,8 @@ module aly_window_retire
   cause_e                 res_cause_r;
   logic     [   VL_W-1:0] res_vstart_r;
   logic     [       63:0] res_tval_r;
+  fault_src_e             res_src_r;
+  logic     [     VL_W:0] res_written_r;
   logic                   ret_valid_r;
   logic                   ret_set_vl_r;
   vtype_t                 ret_vtype_r;
@@ -105,6 +111,8 @@ module aly_window_retire
       res_cause_r <= i_fault ? i_cause : CAUSE_NONE;
       res_vstart_r <= i_fault ? i_elem : '0;
       res_tval_r <= i_fault ? i_tval : '0;
+      res_src_r <= i_fault ? i_src : FSRC_NONE;
+      res_written_r <= i_fault ? i_written : '0;
       ret_set_vl_r <= (vset || i_trim) && !i_fault;
       ret_vtype_r <= vset ? i_insn.new_vtype : i_insn.vtype;
       ret_vl_r <= vset ? i_insn.new_vl : (i_trim ? i_elem : i_insn.vl);
@@ -131,6 +139,8 @@ module aly_window_retire
   assign o_result_cause = res_cause_r;
   assign o_result_vstart = res_vstart_r;
   assign o_result_tval = res_tval_r;
+  assign o_result_src = res_src_r;
+  assign o_result_written = res_written_r;
   assign o_retire_valid = ret_valid_r && i_rst_n;
   assign o_retire_set_vl = ret_set_vl_r;
   assign o_retire_vtype = ret_vtype_r;

@@ -27,6 +27,8 @@ module aly_csr
     input logic       [          3:0] i_result_cause,
     input logic       [     VL_W-1:0] i_result_vstart,
     input logic       [         63:0] i_result_tval,
+    input fault_src_e                 i_result_src,
+    input logic       [       VL_W:0] i_result_written,
     input logic                       i_fault_lat_valid,
     input logic       [         15:0] i_fault_lat,
     input logic                       i_fma_busy,
@@ -142,6 +144,8 @@ module aly_csr
   logic       [          3:0] result_cause_r;
   logic       [     VL_W-1:0] result_vstart_r;
   logic       [         63:0] result_tval_r;
+  fault_src_e                 result_src_r;
+  logic       [       VL_W:0] result_written_r;
   logic                       fault_lat_valid_r;
   logic       [         15:0] fault_lat_r;
   logic                       fma_busy_r;
@@ -174,6 +178,8 @@ module aly_csr
     result_cause_r <= i_result_cause;
     result_vstart_r <= i_result_vstart;
     result_tval_r <= i_result_tval;
+    result_src_r <= i_result_src;
+    result_written_r <= i_result_written;
     fault_lat_r <= i_fault_lat;
   end
 
@@ -244,32 +250,13 @@ module aly_csr
   logic [VL_W-1:0] flog_elem_r;
   logic [    63:0] flog_addr_r;
   logic [  VL_W:0] flog_written_r;
-  logic [     3:0] last_src_r;
-  logic [  VL_W:0] last_written_r;
   logic            flog_clear;
-  logic [     3:0] result_src;
 
   assign flog_clear = wr_access && addr == REG_FLOG_INFO && apb_wdata_r[0] && apb_strb_r[0];
 
-  // the memory pipe reports a fault's source before the fault reaches the result channel
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_src_r <= FSRC_NONE;
-      last_written_r <= '0;
-    end else if (event_r.fault) begin
-      last_src_r <= event_r.src;
-      last_written_r <= event_r.written;
-    end
-  end
-
-  always_comb begin
-    case (result_cause_r)
-      CAUSE_ILLEGAL: result_src = FSRC_ILLEGAL;
-      CAUSE_LOAD_MISALIGN, CAUSE_STORE_MISALIGN: result_src = FSRC_MISALIGN;
-      default: result_src = last_src_r;
-    endcase
-  end
-
+  // Every field is taken from the result message of the trap. Memory faults reach the register
+  // block earlier as events, but a younger instruction's fault can arrive between the trap's
+  // event and its result, so the events only feed the counters.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flog_clear) begin
       flog_valid_r <= 1'b0;
@@ -281,10 +268,10 @@ module aly_csr
     end else if (result_fire_r && result_exc_r && !flog_valid_r) begin
       flog_valid_r <= 1'b1;
       flog_cause_r <= result_cause_r;
-      flog_src_r <= result_src;
+      flog_src_r <= result_src_r;
       flog_elem_r <= result_vstart_r;
       flog_addr_r <= result_tval_r;
-      flog_written_r <= (result_src == FSRC_ILLEGAL || result_src == FSRC_MISALIGN) ? '0 : last_written_r;
+      flog_written_r <= result_written_r;
     end
   end
 

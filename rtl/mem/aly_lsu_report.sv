@@ -73,6 +73,7 @@ module aly_lsu_report
         o_done.trim      <= i_head_fault.valid && !fault_real;
         o_done.elem      <= i_head_fault.elem;
         o_done.tval      <= wdog ? '0 : i_head_fault.tval;
+        o_done.written   <= fault_real ? i_head.unsure : '0;
         o_done.cause     <= fault_real ? cause : CAUSE_NONE;
         o_done.src       <= !fault_real ? FSRC_NONE : wdog ? FSRC_WATCHDOG : i_head_fault.src;
         if (!fault_real && !i_head.checked) begin
@@ -81,14 +82,10 @@ module aly_lsu_report
         end
         o_event.watchdog <= i_head.aborted;
         if (fault_real) begin
-          o_event.fault   <= 1'b1;
-          o_event.cause   <= cause;
-          o_event.src     <= wdog ? FSRC_WATCHDOG : i_head_fault.src;
-          o_event.elem    <= i_head_fault.elem;
-          o_event.addr    <= wdog ? '0 : i_head_fault.tval;
-          o_event.written <= i_head.unsure;
-          o_event.slverr  <= {1'b0, i_head_fault.src == FSRC_SLVERR};
-          o_event.decerr  <= {1'b0, i_head_fault.src == FSRC_DECERR};
+          o_event.fault  <= 1'b1;
+          o_event.src    <= wdog ? FSRC_WATCHDOG : i_head_fault.src;
+          o_event.slverr <= {1'b0, i_head_fault.src == FSRC_SLVERR};
+          o_event.decerr <= {1'b0, i_head_fault.src == FSRC_DECERR};
         end
       end
     end

@@ -361,6 +361,7 @@ package aly_pkg;
     logic [VL_W-1:0]  elem;          // faulting element, or trimmed vl for fault-only-first
     logic             trim;          // fault-only-first trimmed vl to elem
     logic [63:0]      tval;
+    logic [VL_W:0]    written;       // elements at or after elem that may have been written
     logic             scalar_valid;
     logic [63:0]      scalar;
     logic [4:0]       fflags;
@@ -434,12 +435,8 @@ package aly_pkg;
   } mem_ctrl_t;
 
   typedef struct packed {
-    logic             fault;         // a fault was reported to the core
-    cause_e           cause;
+    logic             fault;         // a memory fault was reported to the window
     fault_src_e       src;
-    logic [VL_W-1:0]  elem;
-    logic [63:0]      addr;
-    logic [VL_W:0]    written;       // elements that may have been written
     logic             ecc_corrected;
     logic             ecc_uncorrected;
     logic             watchdog;

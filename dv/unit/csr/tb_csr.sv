@@ -64,8 +64,6 @@ module tb_csr;
     logic [31:0] cycle_capture;
     logic [31:0] fma_capture;
     logic [31:0] retired_capture;
-    logic [3:0] pending_src;
-    logic [VL_W:0] pending_written;
     logic [2:0] status;
   } model_t;
 
@@ -91,6 +89,8 @@ module tb_csr;
   logic [3:0] result_cause;
   logic [VL_W-1:0] result_vstart;
   logic [63:0] result_tval;
+  fault_src_e result_src;
+  logic [VL_W:0] result_written;
   logic fault_lat_valid;
   logic [15:0] fault_lat;
   logic fma_busy;
@@ -151,6 +151,8 @@ module tb_csr;
       .i_result_cause   (result_cause),
       .i_result_vstart  (result_vstart),
       .i_result_tval    (result_tval),
+      .i_result_src     (result_src),
+      .i_result_written (result_written),
       .i_fault_lat_valid(fault_lat_valid),
       .i_fault_lat      (fault_lat),
       .i_fma_busy       (fma_busy),
@@ -178,6 +180,8 @@ module tb_csr;
   cause_e fault_cause;
   logic [VL_W-1:0] fault_elem;
   logic [63:0] fault_addr;
+  fault_src_e fault_src;
+  logic [VL_W:0] fault_written;
 
   model_t model;
   model_t setup_model;
@@ -242,8 +246,6 @@ module tb_csr;
     model.cycle_capture = '0;
     model.fma_capture = '0;
     model.retired_capture = '0;
-    model.pending_src = '0;
-    model.pending_written = '0;
   endfunction
 
   function automatic bit is_mapped(logic [APB_ADDR_W-1:0] addr);
@@ -383,28 +385,19 @@ module tb_csr;
     if (sub_wait_valid && 32'(sub_wait) > model.wcl[2]) model.wcl[2] = 32'(sub_wait);
     if (fault_lat_valid && 32'(fault_lat) > model.wcl[3]) model.wcl[3] = 32'(fault_lat);
 
-    // the log takes its source and written count from the memory fault report before it
+    // every field of the log comes from the result message, never from a fault report
     if (result_fire && result_exc && !model.flog_valid) begin
       model.flog_valid = 1;
       model.flog_cause = result_cause;
+      model.flog_src = result_src;
       model.flog_elem  = result_vstart;
       model.flog_addr  = result_tval;
-      if (result_cause == CAUSE_ILLEGAL) begin
-        model.flog_src = FSRC_ILLEGAL;
-        model.flog_written = '0;
-      end else begin
-        model.flog_src = model.pending_src;
-        model.flog_written = model.pending_written;
-      end
+      model.flog_written = result_written;
       model.kept_cause = model.flog_cause;
       model.kept_src = model.flog_src;
       model.kept_elem = model.flog_elem;
       model.kept_addr = model.flog_addr;
       model.kept_written = model.flog_written;
-    end
-    if (mem_event.fault) begin
-      model.pending_src = mem_event.src;
-      model.pending_written = mem_event.written;
     end
 
     if (perf_enabled) begin
@@ -556,6 +549,8 @@ module tb_csr;
     result_cause = '0;
     result_vstart = '0;
     result_tval = '0;
+    result_src = FSRC_NONE;
+    result_written = '0;
     fault_lat_valid = 0;
     fault_lat = '0;
     fma_busy = 0;
@@ -672,6 +667,7 @@ module tb_csr;
         result_cause = CAUSE_ILLEGAL;
         result_vstart = VL_W'(value);
         result_tval = 64'h0000_0000_0000_5057;
+        result_src = FSRC_ILLEGAL;
       end
       "misalign": begin
         mem_event.fault = 1;
@@ -950,19 +946,17 @@ module tb_csr;
   task automatic fault_report(fault_src_e source, cause_e cause, int element, logic [63:0] addr,
                               int written);
     mem_event.fault = 1;
-    mem_event.cause = cause;
     mem_event.src = source;
-    mem_event.elem = VL_W'(element);
-    mem_event.addr = addr;
-    mem_event.written = (VL_W + 1)'(written);
     next_cycle();
     quiet_inputs();
     idle_cycles(3);
     result_fire = 1;
     result_exc = 1;
     result_cause = cause;
+    result_src = source;
     result_vstart = VL_W'(element);
     result_tval = addr;
+    result_written = (VL_W + 1)'(written);
     next_cycle();
     quiet_inputs();
     idle_cycles(1);
@@ -1008,8 +1002,6 @@ module tb_csr;
     // a fault that never reaches the result channel is not logged
     mem_event.fault = 1;
     mem_event.src   = FSRC_MISALIGN;
-    mem_event.cause = CAUSE_LOAD_MISALIGN;
-    mem_event.elem  = 10'd4;
     next_cycle();
     quiet_inputs();
     idle_cycles(4);
@@ -1037,9 +1029,6 @@ module tb_csr;
     // a fault report flushed before reaching the result channel leaves no trace in the next log
     mem_event.fault = 1;
     mem_event.src = FSRC_WATCHDOG;
-    mem_event.cause = CAUSE_STORE_ACCESS;
-    mem_event.elem = 10'd100;
-    mem_event.written = 11'd9;
     next_cycle();
     quiet_inputs();
     idle_cycles(3);
@@ -1049,6 +1038,44 @@ module tb_csr;
                "FLOG_INFO after an earlier flushed fault report");
     expect_reg(REG_FLOG_WRITTEN, 2, "FLOG_WRITTEN after an earlier flushed fault report");
     write_reg(REG_FLOG_INFO, 32'h1);
+
+    // a younger fault reported between the trap's own report and its result
+    for (int gap = 0; gap < 4; gap++) begin
+      mem_event.fault = 1;
+      mem_event.src = FSRC_WATCHDOG;
+      next_cycle();
+      quiet_inputs();
+      mem_event.fault = 1;
+      mem_event.src = FSRC_ECC;
+      if (gap == 0) begin
+        result_fire = 1;
+        result_exc = 1;
+        result_cause = CAUSE_STORE_ACCESS;
+        result_src = FSRC_WATCHDOG;
+        result_vstart = 10'd17;
+        result_written = 11'd3;
+      end
+      next_cycle();
+      quiet_inputs();
+      idle_cycles(gap);
+      if (gap != 0) begin
+        result_fire = 1;
+        result_exc = 1;
+        result_cause = CAUSE_STORE_ACCESS;
+        result_src = FSRC_WATCHDOG;
+        result_vstart = 10'd17;
+        result_written = 11'd3;
+        next_cycle();
+        quiet_inputs();
+      end
+      idle_cycles(1);
+      expect_reg(REG_FLOG_INFO, {20'b0, 4'(FSRC_WATCHDOG), 4'(CAUSE_STORE_ACCESS), 4'b0001},
+                 $sformatf("FLOG_INFO with a younger report %0d cycles before the result", gap));
+      expect_reg(REG_FLOG_ELEM, 17, "FLOG_ELEM with a younger report before the result");
+      expect_reg(REG_FLOG_ADDR_LO, 0, "FLOG_ADDR_LO with a younger report before the result");
+      expect_reg(REG_FLOG_WRITTEN, 3, "FLOG_WRITTEN with a younger report before the result");
+      write_reg(REG_FLOG_INFO, 32'h1);
+    end
 
     // results without exceptions log nothing
     pulse("retire");
@@ -1263,26 +1290,27 @@ module tb_csr;
         result_cause = CAUSE_ILLEGAL;
         result_vstart = VL_W'(random_below(512));
         result_tval = {random_word(), random_word()};
+        result_src = result_exc ? FSRC_ILLEGAL : FSRC_NONE;
 
         // a memory fault reaches the result channel after its report
-        if (fault_reported) begin
-          result_cause  = fault_cause;
-          result_vstart = fault_elem;
-          result_tval   = fault_addr;
-          if (result_exc) fault_reported = 0;
+        if (fault_reported && result_exc) begin
+          result_cause   = fault_cause;
+          result_src     = fault_src;
+          result_vstart  = fault_elem;
+          result_tval    = fault_addr;
+          result_written = fault_written;
+          fault_reported = 0;
         end
       end
       1: begin
         mem_event.fault = 1;
         mem_event.src   = fault_src_e'(random_range_src());
-        mem_event.cause = mem_event.src == FSRC_MISALIGN ? CAUSE_LOAD_MISALIGN : CAUSE_LOAD_ACCESS;
-        mem_event.elem  = VL_W'(random_below(512));
-        mem_event.addr  = {random_word(), random_word()};
-        if (may_write(mem_event.src)) mem_event.written = (VL_W + 1)'(random_below(VLMAX_MAX + 1));
         fault_reported = 1;
-        fault_cause = mem_event.cause;
-        fault_elem = mem_event.elem;
-        fault_addr = mem_event.addr;
+        fault_cause = mem_event.src == FSRC_MISALIGN ? CAUSE_LOAD_MISALIGN : CAUSE_LOAD_ACCESS;
+        fault_src = mem_event.src;
+        fault_elem = VL_W'(random_below(512));
+        fault_addr = {random_word(), random_word()};
+        fault_written = may_write(mem_event.src) ? (VL_W + 1)'(random_below(VLMAX_MAX + 1)) : '0;
       end
       2: ecc_corrected = TCM_BANKS'(random_below(256));
       3: ecc_uncorrected = TCM_BANKS'(random_below(256));

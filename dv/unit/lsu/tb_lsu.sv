@@ -627,15 +627,21 @@ module tb_lsu;
           x.seen_done = 1'b1;
           x.done_cycle = cycle;
           checks++;
-          x.got_written = event_out.written;
+          x.got_written = done.written;
+          if (done.fault != event_out.fault || done.fault && done.src != event_out.src ||
+              !done.fault && done.written != 0) begin
+            fail($sformatf("tag %0d: done fault %0d src %0d written %0d, event fault %0d src %0d",
+                           x.tag, done.fault, done.src, done.written, event_out.fault,
+                           event_out.src));
+          end
           if (x.wdog) begin
             x.got_fault    = done.fault;
             x.got_elem     = done.elem;
             x.got_watchdog = event_out.watchdog;
-            x.got_written  = event_out.written;
+            x.got_written  = done.written;
             if (done.fault && (done.src != FSRC_WATCHDOG || done.tval != 0 ||
                 done.cause != (x.store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS) ||
-                !event_out.fault || event_out.src != FSRC_WATCHDOG || event_out.elem != done.elem)) begin
+                !event_out.fault || event_out.src != FSRC_WATCHDOG)) begin
               fail($sformatf(
                    "tag %0d: watchdog fault reported as cause %0d src %0d tval %h",
                    x.tag,

@@ -49,6 +49,8 @@ module tb_window;
   cause_e                      result_cause;
   logic     [        VL_W-1:0] result_vstart;
   logic     [            63:0] result_tval;
+  fault_src_e                  result_src;
+  logic     [          VL_W:0] result_written;
   vrf_rd_t  [VRF_RD_PORTS-1:0] rd;
   logic     [        VLEN-1:0] v0;
   logic     [        VLEN-1:0] v0_next;
@@ -116,6 +118,8 @@ module tb_window;
       .o_result_cause     (result_cause),
       .o_result_vstart    (result_vstart),
       .o_result_tval      (result_tval),
+      .o_result_src       (result_src),
+      .o_result_written   (result_written),
       .o_rd               (rd),
       .i_v0               (v0),
       .i_v0_next          (v0_next),
@@ -237,6 +241,8 @@ module tb_window;
     int fault_elem;
     cause_e fault_cause;
     longint unsigned fault_tval;
+    fault_src_e fault_src;
+    int fault_written;
     bit trim;
     int trim_vl;
     bit scalar_valid;
@@ -913,6 +919,9 @@ module tb_window;
       x.fault_elem = pick(VLMAX_MAX);
       x.fault_cause = store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
       x.fault_tval = {rnd(), rnd()};
+      // source and count come from tval, so the random stream stays as it was
+      x.fault_src = fault_src_e'(int'(FSRC_PMP) + int'(x.fault_tval % 8));
+      x.fault_written = store ? int'((x.fault_tval >> 32) % (VLMAX_MAX + 1)) : 0;
     end else if (n.mem_mode == MM_FOF && chance(60)) begin
       x.trim = 1;
       x.trim_vl = 1 + pick(int'(n.vl));
@@ -1409,15 +1418,20 @@ module tb_window;
     if (result_exc != excepts(x)) fail($sformatf("seq %0d exc %0d", x.seq, result_exc));
     if (x.kind == K_ILLEGAL) begin
       if (result_cause != CAUSE_ILLEGAL || result_tval != 64'(x.insn.bits) ||
-          result_vstart != x.insn.vstart) begin
+          result_vstart != x.insn.vstart || result_src != FSRC_ILLEGAL || result_written != 0) begin
         fail($sformatf("seq %0d illegal report wrong", x.seq));
       end
     end else if (excepts(x)) begin
       if (result_cause != x.fault_cause || result_tval != x.fault_tval ||
-          int'(result_vstart) != x.fault_elem) begin
+          int'(result_vstart) != x.fault_elem || result_src != x.fault_src ||
+          int'(result_written) != x.fault_written) begin
         fail($sformatf(
-             "seq %0d fault report cause %0d vstart %0d", x.seq, result_cause, result_vstart));
+             "seq %0d fault report cause %0d vstart %0d src %0d written %0d", x.seq, result_cause,
+             result_vstart, result_src, result_written));
       end
+    end else if (result_src != FSRC_NONE || result_written != 0) begin
+      fail($sformatf("seq %0d src %0d written %0d without an exception", x.seq, result_src,
+           result_written));
     end
     if (result_rd_kind != x.insn.rd_kind || result_rd != x.insn.rd) begin
       fail($sformatf("seq %0d rd wrong", x.seq));
@@ -1637,7 +1651,8 @@ module tb_window;
         mem_done.tag = TAG_W'(x.tag);
         mem_done.fault = x.fault;
         mem_done.cause = x.fault ? x.fault_cause : CAUSE_NONE;
-        mem_done.src = x.fault ? FSRC_PMP : FSRC_NONE;
+        mem_done.src = x.fault ? x.fault_src : FSRC_NONE;
+        mem_done.written = x.fault ? (VL_W + 1)'(x.fault_written) : '0;
         mem_done.elem = x.fault ? VL_W'(x.fault_elem) : (x.trim ? VL_W'(x.trim_vl) : '0);
         mem_done.trim = x.trim;
         mem_done.tval = x.fault ? x.fault_tval : '0;
