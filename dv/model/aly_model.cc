@@ -186,6 +186,7 @@ Result Model::Impl::execute(const Issue& issue) {
     result.exc = true;
     result.cause = trap.cause;
     result.tval = trap.tval;
+    result.source = trap.source;
   }
   if (observer.on_vreg_write) {
     for (int r = 0; r < 32; ++r) {

@@ -60,6 +60,7 @@ struct Result {
   uint8_t cause = 0;
   uint32_t vstart = 0;
   uint64_t tval = 0;
+  uint8_t source = 0;                 // reason of the exception as FLOG_INFO.SOURCE gives it
 };
 
 // on_mem_write fires per element as it is performed, fields in order inside a segment, and

@@ -13,7 +13,20 @@ namespace aly {
 struct Trap {
   uint8_t cause;
   uint64_t tval;
+  uint8_t source;
 };
+
+// FLOG_INFO.SOURCE of a trap
+constexpr uint8_t kSourceIllegal = 1;
+constexpr uint8_t kSourceMisaligned = 2;
+constexpr uint8_t kSourcePmp = 3;
+constexpr uint8_t kSourceRange = 4;
+constexpr uint8_t kSourceEcc = 5;
+constexpr uint8_t kSourceSlverr = 6;
+constexpr uint8_t kSourceDecerr = 7;
+constexpr uint8_t kSourceTimeout = 8;
+constexpr uint8_t kSourceWatchdog = 9;
+constexpr uint8_t kSourceQuarantine = 10;
 
 constexpr uint8_t kCauseIllegal = 2;
 constexpr uint8_t kCauseLoadMisaligned = 4;
@@ -82,7 +95,7 @@ struct Model::Impl {
   void reset();
   void decode_vtype(uint64_t value);
 
-  [[noreturn]] void illegal() const { throw Trap{kCauseIllegal, insn}; }
+  [[noreturn]] void illegal() const { throw Trap{kCauseIllegal, insn, kSourceIllegal}; }
   void require(bool condition) const {
     if (!condition) illegal();
   }

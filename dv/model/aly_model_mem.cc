@@ -223,17 +223,18 @@ void Model::Impl::exec_load_store(bool store) {
   for (uint64_t i = vstart; i < evl; ++i) {
     if (abort_at >= 0 && i >= static_cast<uint64_t>(abort_at)) {
       vstart = i;
-      throw Trap{access, 0};
+      throw Trap{access, 0, kSourceWatchdog};
     }
     if (burst_fault >= 0 && i == static_cast<uint64_t>(burst_fault)) {
       // a target that never answers leaves the port in quarantine, and tval names the hung byte so that the
       // harness can tell a watchdog abort (tval 0) from a timeout
       vstart = i;
-      if (region_of(burst_fault_byte) == RegionKind::kAxiHang) {
+      RegionKind kind = region_of(burst_fault_byte);
+      if (kind == RegionKind::kAxiHang) {
         unanswered.insert(region_at(burst_fault_byte)->base);
-        throw Trap{access, burst_fault_byte};
+        throw Trap{access, burst_fault_byte, kSourceTimeout};
       }
-      throw Trap{access, address(i, 0)};
+      throw Trap{access, address(i, 0), kind == RegionKind::kAxiSlverr ? kSourceSlverr : kSourceDecerr};
     }
     if (!is_active(i)) continue;
     if (track_ecc && !merged) {
@@ -244,25 +245,37 @@ void Model::Impl::exec_load_store(bool store) {
       uint64_t addr = address(i, f);
       unsigned reg = vd + f * field_regs;
       uint8_t cause = 0;
+      uint8_t source = 0;
       if (addr % bytes) {
         cause = misaligned;
-      } else if ((addr >> kPaWidth) != 0 || !pmp_allows(addr, bytes, store)) {
+        source = kSourceMisaligned;
+      } else if ((addr >> kPaWidth) != 0) {
         cause = access;
+        source = kSourceRange;
+      } else if (!pmp_allows(addr, bytes, store)) {
+        cause = access;
+        source = kSourcePmp;
       } else if (region_of(addr) != RegionKind::kTcm && !unanswered.empty()) {
         // quarantine: refused at once, and no transaction is issued
         cause = access;
+        source = kSourceQuarantine;
       } else {
         for (unsigned b = 0; b < bytes && !cause; ++b) {
           RegionKind kind = region_of(addr + b);
           if (kind == RegionKind::kAxiSlverr || kind == RegionKind::kAxiDecerr ||
               kind == RegionKind::kAxiHang) {
             cause = access;
+            source = kind == RegionKind::kAxiSlverr ? kSourceSlverr
+                     : kind == RegionKind::kAxiDecerr ? kSourceDecerr : kSourceTimeout;
           }
           if (kind == RegionKind::kAxiHang) unanswered.insert(region_at(addr + b)->base);
         }
         uint64_t word = addr & ~7ull;
         if (!cause && region_of(addr) == RegionKind::kTcm && ecc_words.count(word)) {
-          if (!store || coverage[word] != 0xff) cause = access;
+          if (!store || coverage[word] != 0xff) {
+            cause = access;
+            source = kSourceEcc;
+          }
         }
       }
       if (cause) {
@@ -271,7 +284,7 @@ void Model::Impl::exec_load_store(bool store) {
           return;
         }
         vstart = i;
-        throw Trap{cause, addr};
+        throw Trap{cause, addr, source};
       }
       if (store) {
         uint64_t value = src(reg, i, data_eew);

@@ -379,7 +379,10 @@ void Core::check_program_result(Entry& entry, const aly::Result& dut) {
   // response timeout
   if (expected.exc && (expected.cause == 5 || expected.cause == 7) && wdog_budget < axi_timeout) {
     L2Kind kind = l2_.kind_at(expected.tval);
-    if (kind == L2Kind::kHang || kind == L2Kind::kHangData) expected.tval = 0;
+    if (kind == L2Kind::kHang || kind == L2Kind::kHangData) {
+      expected.tval = 0;
+      expected.source = 9;
+    }
   }
 
   const char* what = nullptr;
@@ -395,6 +398,10 @@ void Core::check_program_result(Entry& entry, const aly::Result& dut) {
          (unsigned long long)entry.pc, entry.insn, what, dut.exc, dut.cause, dut.vstart, (unsigned long long)dut.tval,
          dut.rd_kind, dut.rd, (unsigned long long)dut.data, dut.fflags, expected.exc, expected.cause, expected.vstart,
          (unsigned long long)expected.tval, expected.rd_kind, expected.rd, (unsigned long long)expected.data, expected.fflags);
+  if (dut.exc) {
+    last_trap_cycle = cycle;
+    if (on_trap) on_trap(expected, opcode == 0x27);
+  }
 
   // AXI writes of this instruction, exactly once each, in element order for ordered scatters
   bool ordered = opcode == 0x27 && field(entry.insn, 27, 26) == 3;

@@ -67,6 +67,9 @@ class Core {
   uint64_t bad_commits = 0;                       // commit messages with a wrong id, sent on purpose
   bool watchdog_tcm = false;                      // access faults with tval 0 are watchdog aborts at the reported element
   uint32_t wdog_budget = 4096, axi_timeout = 1024;  // as last written over APB
+  // every program trap as the model gives it, source included, and whether the instruction is a store
+  std::function<void(const aly::Result& trap, bool store)> on_trap;
+  uint64_t last_trap_cycle = 0;
 
  private:
   enum class Kind { kProgram, kJunk, kHarness };

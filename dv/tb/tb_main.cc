@@ -253,7 +253,7 @@ class Apb {
   uint32_t irq_enable = IRQ_ENABLE_RESET;
   uint32_t ctrl = CTRL_RESET;
   uint64_t irq_checks = 0;
-  std::function<void(uint32_t addr)> on_write;   // after a completed program write
+  std::function<void(uint32_t addr, uint32_t data, uint8_t strb)> on_write;   // after a completed program write
 
  private:
   struct Transfer {
@@ -276,7 +276,7 @@ class Apb {
     if ((addr & ~3u) == APB_AXI_TIMEOUT)
       for (unsigned i = 0; i < 4; i++)
         if (strb >> i & 1) axi_timeout = (axi_timeout & ~(0xffu << (8 * i))) | (data & (0xffu << (8 * i)));
-    if (on_write) on_write(addr & ~3u);
+    if (on_write) on_write(addr & ~3u, data, strb);
   }
   Rng& rng_;
   std::deque<Transfer> queue_;
@@ -287,6 +287,52 @@ class Apb {
 };
 
 constexpr uint32_t APB_FLOG_INFO = 0x020;
+constexpr uint32_t APB_FLOG_ELEM = 0x024;
+constexpr uint32_t APB_FLOG_ADDR_LO = 0x028;
+constexpr uint32_t APB_FLOG_ADDR_HI = 0x02C;
+constexpr uint32_t APB_FLOG_WRITTEN = 0x030;
+constexpr uint32_t VLMAX_MAX = 512;
+
+// The fault log as the first program trap since the last clear or reset leaves it, from the model's
+// cause, source, element and tval. FLOG_WRITTEN is only bounded: no element of a load, an illegal
+// instruction or a misaligned access, and no more than the elements from FLOG_ELEM on for a store.
+struct FaultLogModel {
+  bool valid = false;
+  uint32_t info = 0, elem = 0, written_max = 0;
+  uint64_t addr = 0;
+  uint64_t checked = 0, skipped = 0;
+
+  void trap(const aly::Result& trap, bool store) {
+    if (valid) return;
+    valid = true;
+    info = uint32_t(trap.source) << 8 | uint32_t(trap.cause) << 4 | 1;
+    elem = trap.vstart;
+    addr = trap.tval;
+    written_max = store && trap.cause == 7 ? VLMAX_MAX - trap.vstart : 0;
+  }
+  void clear() { valid = false; }
+
+  // a read is compared only when no trap can have landed during it
+  void read(uint32_t word, uint32_t data, bool settled) {
+    if (!settled) {
+      skipped++;
+      return;
+    }
+    checked++;
+    uint32_t want = 0;
+    switch (word) {
+      case APB_FLOG_INFO: want = valid ? info : 0; break;
+      case APB_FLOG_ELEM: want = valid ? elem : 0; break;
+      case APB_FLOG_ADDR_LO: want = valid ? uint32_t(addr) : 0; break;
+      case APB_FLOG_ADDR_HI: want = valid ? uint32_t(addr >> 32) : 0; break;
+      default:
+        if (data > (valid ? written_max : 0))
+          fail("FLOG_WRITTEN %u, expected at most %u", data, valid ? written_max : 0);
+        return;
+    }
+    if (data != want) fail("fault log register %03x: %08x, expected %08x", word, data, want);
+  }
+};
 constexpr uint32_t APB_ERRCNT = 0x040;
 constexpr uint32_t APB_WCL = 0x080;
 constexpr unsigned ERRCNT_CAUSES = 11;
@@ -488,8 +534,24 @@ int main(int argc, char** argv) {
   uint64_t corrected_seen = 0, uncorrected_seen = 0, sub_errors = 0;
 
   // program register accesses; a write to an error counter clears it, so the end-of-run check starts again there
-  sub.registers = [&apb](RegisterAccess access) { apb.access(std::move(access)); };
-  apb.on_write = [&](uint32_t addr) {
+  FaultLogModel flog;
+  core.on_trap = [&flog](const aly::Result& trap, bool store) { flog.trap(trap, store); };
+  sub.registers = [&](RegisterAccess access) {
+    uint32_t word = access.addr & ~3u;
+    if (!access.write && word >= APB_FLOG_INFO && word <= APB_FLOG_WRITTEN) {
+      uint64_t asked = cycle;
+      bool quiet = !core.waiting_on_vpu();
+      auto done = std::move(access.done);
+      access.done = [&flog, &core, word, asked, quiet, done](uint32_t data, bool error) {
+        if (!error)
+          flog.read(word, data, quiet && !core.waiting_on_vpu() && core.last_trap_cycle + 4 < asked);
+        done(data, error);
+      };
+    }
+    apb.access(std::move(access));
+  };
+  apb.on_write = [&](uint32_t addr, uint32_t data, uint8_t strb) {
+    if (addr == APB_FLOG_INFO && (data & 1) && (strb & 1)) flog.clear();
     if (addr == APB_ERRCNT + 4 * ERRCNT_ILLEGAL) core.illegal_reported = 0;
     if (addr == APB_ERRCNT + 4 * ERRCNT_ECC_CORRECTED) corrected_base = ecc_corrected_reads();
     if (addr == APB_ERRCNT + 4 * ERRCNT_ECC_UNCORRECTED) uncorrected_base = ecc_uncorrected_reads();
@@ -501,6 +563,7 @@ int main(int argc, char** argv) {
   while (true) {
     bool in_reset = reset_left > 0;
     top->i_rst_n = !in_reset;
+    if (in_reset) flog.clear();
 
     // inputs for this cycle
     core.drive(top.get(), in_reset);
@@ -686,7 +749,7 @@ int main(int argc, char** argv) {
         for (unsigned k = 0; k < 4; k++) apb.read(APB_WCL + 4 * k, [&worst, k](uint32_t value) { worst[k] = value; });
 
         // the fault log's cause and source are visible only here, so the coverage run counts them from this read
-        apb.read(APB_FLOG_INFO, [](uint32_t) {});
+        apb.read(APB_FLOG_INFO, [&flog](uint32_t value) { flog.read(APB_FLOG_INFO, value, true); });
       }
     }
     if (core.done() && !waiting_for_second && status_queued && apb.idle()) break;
@@ -751,6 +814,9 @@ int main(int argc, char** argv) {
   }
   if (l2.posted_bursts) std::printf("posted writes: %llu bursts performed behind a failed one\n", (unsigned long long)l2.posted_bursts);
   if (apb.irq_checks) std::printf("interrupt level checked at %llu IRQ_STATUS reads\n", (unsigned long long)apb.irq_checks);
+  if (flog.checked || flog.skipped)
+    std::printf("fault log compared with the model at %llu reads, %llu program reads left out because a vector instruction was in flight\n",
+                (unsigned long long)flog.checked, (unsigned long long)flog.skipped);
 
   // worst-case latencies and error counters
   if (status_queued && apb.idle()) {

@@ -32,7 +32,7 @@ void test_config() {
   uint32_t add = opv(0x00, IVV, 1, 2, 3);
   env.set_vstart(7);
   r = env.run(add);
-  expect(r.exc && r.cause == 2 && r.tval == add, "vill makes vadd illegal");
+  expect(r.exc && r.cause == 2 && r.tval == add && r.source == 1, "vill makes vadd illegal");
   expect_eq(r.vstart, 7, "illegal leaves vstart");
   env.set_vstart(0);
   env.fill(2, 1, 0x5a);

@@ -144,13 +144,13 @@ void test_faults() {
 
   env.vset(32, 0, 16);
   r = env.run(vle(32, 4), 0x80000002);
-  expect(r.exc && r.cause == 4 && r.tval == 0x80000002 && r.vstart == 0, "misaligned load");
+  expect(r.exc && r.cause == 4 && r.tval == 0x80000002 && r.vstart == 0 && r.source == 2, "misaligned load");
   r = env.run(vse(16, 4), 0x80000001);
-  expect(r.exc && r.cause == 6, "misaligned store");
+  expect(r.exc && r.cause == 6 && r.source == 2, "misaligned store");
   r = env.run(mem(false, 1, kUnit, true, 0, 1, 8, 4), 1ull << 40);
-  expect(r.exc && r.cause == 5 && r.tval == 1ull << 40, "address bit 40 on a load");
+  expect(r.exc && r.cause == 5 && r.tval == 1ull << 40 && r.source == 4, "address bit 40 on a load");
   r = env.run(mem(true, 1, kUnit, true, 0, 1, 8, 4), (1ull << 40) - 4);
-  expect(r.exc && r.cause == 7 && r.vstart == 4, "address bit 40 reached inside a store");
+  expect(r.exc && r.cause == 7 && r.vstart == 4 && r.source == 4, "address bit 40 reached inside a store");
 
   // SLVERR on the third element of a strided store, then resume
   env.vset(32, 0, 5);
@@ -158,10 +158,10 @@ void test_faults() {
   env.mem_writes.clear();
   uint32_t strided = mem(true, 1, kStride, true, 2, 1, 32, 2);
   r = env.run(strided, 0x80001000 - 0x2000, 0x1000);
-  expect(r.exc && r.cause == 7 && r.vstart == 2 && r.tval == 0x80001000, "DECERR on element 2");
+  expect(r.exc && r.cause == 7 && r.vstart == 2 && r.tval == 0x80001000 && r.source == 7, "DECERR on element 2");
   env.set_vstart(0);
   r = env.run(strided, 0x80013000 - 0x2000, 0x1000);
-  expect(r.exc && r.cause == 7 && r.vstart == 2 && r.tval == 0x80013000, "SLVERR on element 2");
+  expect(r.exc && r.cause == 7 && r.vstart == 2 && r.tval == 0x80013000 && r.source == 6, "SLVERR on element 2");
   expect(env.mem_writes.size() == 4 && env.load(0x80012000, 4) == 0x101, "two elements written each time");
   expect_eq(env.load(0x80014000, 4), 0, "nothing after the fault");
   env.model->set_regions({});
@@ -182,7 +182,7 @@ void test_faults() {
   r = env.run(vle(32, 4, false), 0x80001000 - 28);
   expect(!r.exc, "masked-off element in an error range");
   r = env.run(vle(32, 4), 0x80025000 - 12);
-  expect(r.exc && r.cause == 5 && r.vstart == 3, "hung target faults at its first element");
+  expect(r.exc && r.cause == 5 && r.vstart == 3 && r.source == 8, "hung target faults at its first element");
 
   // double-bit errors in the TCM
   env.vset(32, 0, 4);
@@ -190,7 +190,7 @@ void test_faults() {
   env.reg_writes.clear();
   env.fill(6, 1, 0xcc);
   r = env.run(vle(32, 6), kTcm + 0x38);
-  expect(r.exc && r.cause == 5 && r.vstart == 2 && r.tval == kTcm + 0x40, "double-bit error on a load");
+  expect(r.exc && r.cause == 5 && r.vstart == 2 && r.tval == kTcm + 0x40 && r.source == 5, "double-bit error on a load");
   expect(env.get(6, 1, 32) == 0 && env.get(6, 2, 32) == 0xcccccccc, "load written up to the fault");
   env.vset(8, 0, 8);
   r = env.run(vse(8, 6), kTcm + 0x40);
@@ -202,7 +202,7 @@ void test_faults() {
   env.vset(8, 0, 4);
   env.mem_writes.clear();
   r = env.run(vse(8, 6), kTcm + 0x46);
-  expect(r.exc && r.cause == 7 && r.vstart == 2 && env.mem_writes.size() == 2,
+  expect(r.exc && r.cause == 7 && r.vstart == 2 && r.source == 5 && env.mem_writes.size() == 2,
          "partial store into a double-bit error word");
   env.vset(64, 0, 1);
   r = env.run(mem(true, 1, kStride, true, 2, 1, 64, 6), kTcm + 0x48, 8);
@@ -216,6 +216,13 @@ void test_faults() {
   expect(!r.exc, "consecutive narrow elements filling the word merge and need no read");
   env.model->clear_ecc_errors();
 
+  // a watchdog abort ends at its element with tval 0
+  env.vset(32, 0, 8);
+  env.model->abort_next(3);
+  r = env.run(vse(32, 6), kTcm + 0x100);
+  expect(r.exc && r.cause == 7 && r.vstart == 3 && r.tval == 0 && r.source == 9, "watchdog abort of a store");
+  env.set_vstart(0);
+
   // a unit-stride AXI store failing on the fourth beat of its second 8-beat burst, or of its sixth element group
   for (unsigned beats : {8u, 0u}) {
     aly::ModelConfig burst_config;
@@ -226,7 +233,7 @@ void test_faults() {
     for (unsigned i = 0; i < 64; ++i) burst.set(8, i, 64, 0x1000 + i);
     r = burst.run(vse(64, 8), 0x800c0000);
     uint64_t first = beats ? 16 : 20;
-    expect(r.exc && r.cause == 7 && r.vstart == first && r.tval == 0x800c0000 + 8 * first,
+    expect(r.exc && r.cause == 7 && r.vstart == first && r.tval == 0x800c0000 + 8 * first && r.source == 6,
            beats ? "failing store burst faults at its first element" : "failing element group faults at its first element");
     expect(burst.load(0x800c0000 + 8 * (first - 1), 8) == 0x1000 + first - 1 && burst.load(0x800c0000 + 8 * first, 8) == 0,
            "store bursts before the failing one written");
@@ -248,16 +255,16 @@ void test_quarantine() {
 
   // a load that times out, then a store to an answering range
   r = env.run(vle(64, 4), 0x80025000);
-  expect(r.exc && r.cause == 5 && r.vstart == 0 && r.tval == 0x80025000, "hung target times out");
+  expect(r.exc && r.cause == 5 && r.vstart == 0 && r.tval == 0x80025000 && r.source == 8, "hung target times out");
   expect(env.model->quarantine(), "quarantine after the timeout");
   env.mem_writes.clear();
   env.store(0x80080238, 4, 0);
   env.vset(32, 0, 4);
   r = env.run(mem(true, 1, kStride, true, 2, 1, 32, 2), 0x80080238, 4);
-  expect(r.exc && r.cause == 7 && r.vstart == 0 && r.tval == 0x80080238, "store to an answering range refused");
+  expect(r.exc && r.cause == 7 && r.vstart == 0 && r.tval == 0x80080238 && r.source == 10, "store to an answering range refused");
   expect(env.mem_writes.empty() && env.load(0x80080238, 4) == 0, "refused store writes nothing");
   r = env.run(vle(32, 4), 0x80081000);
-  expect(r.exc && r.cause == 5 && r.vstart == 0, "load to an answering range refused");
+  expect(r.exc && r.cause == 5 && r.vstart == 0 && r.source == 10, "load to an answering range refused");
 
   // TCM elements before an AXI element are performed, masked-off AXI elements never fault
   env.mem_writes.clear();
@@ -285,7 +292,7 @@ void test_quarantine() {
   r = env.run(vse(64, 2), 0x80080100);
   expect(!r.exc, "answering range written after the release");
   r = env.run(vle(64, 4), 0x80025000);
-  expect(r.exc && r.cause == 5 && !env.model->quarantine(), "released target answers with SLVERR");
+  expect(r.exc && r.cause == 5 && r.source == 6 && !env.model->quarantine(), "released target answers with SLVERR");
 
   // reset ends it too
   r = env.run(vle(64, 4), 0x80026000);
@@ -358,7 +365,7 @@ void test_pmp() {
   cfg[0] |= 0x80;
   env.model->set_pmp(cfg, addr, 3);
   r = env.run(vse(32, 4), kTcm + 0x10);
-  expect(r.exc && r.cause == 7, "locked region applies in M mode");
+  expect(r.exc && r.cause == 7 && r.source == 3, "locked region applies in M mode");
 
   // the first element to fail sets vstart
   env.model->set_pmp(cfg, addr, 0);
