@@ -4,7 +4,10 @@
 # in bank 1. The vse8.v traps there in every round (access fault at element 0, tval its address),
 # also when the first store's abort lands while that word's read is in flight and the abort
 # completes without an exception; a first store cut inside its own words traps first with tval 0.
-# Each abort counts once in ERRCNT[9], and both outcomes of the abort are reached
+# Each abort counts once in ERRCNT[9], and both outcomes of the abort are reached. The fault log
+# is read after every round: it holds the first trap of the round with its own source, element,
+# tval and a written count no larger than the elements from that element on, also when the
+# vse8.v's error was found before the abort's result
 #include "tb.inc"
 
   .equ ERRCNT_WDOG, 0x064
@@ -66,6 +69,11 @@ sweep:
   li t3, 1
   bgtu t2, t3, bad_count
   add s5, s5, t2
+  # the log holds the vse8.v's double-bit error
+  li a4, 0
+  li a5, TCM + 0x600b
+  li a6, 13
+  tb_expect_flog_regs 0x571, a4, a5, a6, 20
   j redo
 cut:
   # the first store's abort came first: a watchdog fault, resumed from its element
@@ -79,11 +87,15 @@ cut:
   add t3, t3, t4
   ld t4, 0(t3)
   tb_expect t4, 7, 14
-  ld t3, 8(t3)
+  ld a4, 8(t3)
   li t4, 64
-  bgeu t3, t4, bad_elem
+  bgeu a4, t4, bad_elem
+  # the log holds the abort, not the vse8.v's error behind it
+  li a5, 0
+  sub a6, t4, a4
+  tb_expect_flog_regs 0x971, a4, a5, a6, 30
   vsetvli x0, a1, e64, m8, ta, mu
-  csrw vstart, t3
+  csrw vstart, a4
   vsse64.v v8, (s0), a3
   addi s6, s6, 1
 redo:
