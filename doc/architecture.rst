@@ -498,6 +498,17 @@ held load data and the instruction buffer, and restores dispatch's speculative
 vtype, vl, vxrm and vstart from the architectural copy. vstart is set to the
 faulting element.
 
+A unit's completion carries its fault whole: cause, element, tval, source and the
+number of elements at or after the fault that may have been written. The window
+keeps all of them in the instruction's entry, and the result message of a trap
+brings the source and that number to the register block beside the cause, vstart
+and tval. The fault log is filled from this message alone. The load-store unit also
+signals each fault as an event when it completes, but the event feeds only the
+error counters and interrupts. A younger memory instruction can complete with a
+fault of its own after an older trap has completed and before its result message
+is taken, because the core may hold the result back and the flush waits for it. A
+younger fault that the flush drops never retires, so it leaves nothing in the log.
+
 An instruction completes at once, touching no element, when vstart is at or beyond
 its own element count: vl for most instructions, ceil(vl / 8) for vlm and vsm, and
 NFIELDS x VLEN / EEW for whole-register accesses and moves. vset{i}vl{i} and

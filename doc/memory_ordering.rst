@@ -768,7 +768,8 @@ The stimulus of each test is as follows.
      - M14
      - The same with a double-bit error under the vse8.v's first word. The vse8.v
        traps there at element 0 in every round, also when the abort of the first
-       store completes without an exception.
+       store completes without an exception. The fault log holds the round's first
+       trap with its own source, element and tval.
      - ``make test-top``
    * - T14
      - M2
