@@ -1,14 +1,15 @@
 # classes: int,mem,axi,axierr,ecc
 # spike: no
 # Two pairs of an older and a younger fault. First a strided store of 64 elements into one bank,
-# aborted by the watchdog, with a younger vle64.v from AXI behind it whose element 0 is answered with
-# SLVERR. The load's reads wait for the store, so the budget sweep gives the abort first or a store
-# that completes and a load that traps alone. The fault log holds source 9, the abort's element, tval 0
-# and at most the elements from there on written, or source 6, element 0, the element's address and
-# nothing written. Then an AXI load whose element 2 is answered with SLVERR, with a younger TCM load
-# behind it whose element 0 reads a double-bit error: the TCM read returns first, and the log holds
-# the AXI load's SLVERR whatever the order of the two reports. Last the same load behind a vse64.v
-# to AXI whose first beat is answered with SLVERR, logged with source 6 and cause 7
+# aborted by the watchdog, with a younger vle64.v from AXI behind it whose element 0 is answered
+# with SLVERR. The load's reads wait for the store, so the budget sweep gives the abort first or a
+# store that completes and a load that traps alone. The fault log holds source 9, the abort's
+# element, tval 0 and at most the elements from there on written, or source 6, element 0, the
+# element's address and nothing written. Then an AXI load whose element 2 is answered with SLVERR,
+# with a younger TCM load behind it whose element 0 reads a double-bit error: the TCM read returns
+# first, and the log holds the AXI load's SLVERR whatever the order of the two reports. Last the
+# same load behind a vse64.v to AXI whose first beat is answered with SLVERR, logged with source 6
+# and cause 7
 #include "tb.inc"
 
   tb_start

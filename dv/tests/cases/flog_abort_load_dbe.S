@@ -1,13 +1,13 @@
 # classes: int,mem,ecc
 # spike: no
-# A strided store of 64 elements into one bank, aborted by the watchdog, with a younger vle64.v behind
-# it whose element 0 reads a double-bit error in bank 2, so it has no element to write and reports
-# its fault at once. The budget sweeps so that the load's error is
-# found after the abort, before it (the load's report then reaches the register block ahead of the
-# abort's result, which the core holds back), or the store completes and the load traps alone. The
-# fault log holds the first trap of every round: source 9, the abort's element, tval 0 and at most the
-# elements from there on written, or source 5, element 0, the word's address and nothing written.
-# An aborted store is resumed from vstart and the load is done again
+# A strided store of 64 elements into one bank, aborted by the watchdog, with a younger vle64.v
+# behind it whose element 0 reads a double-bit error in bank 2, so it has no element to write and
+# reports its fault at once. The budget sweeps so that the load's error is found after the abort,
+# before it (the load's report then reaches the register block ahead of the abort's result, which
+# the core holds back), or the store completes and the load traps alone. The fault log holds the
+# first trap of every round: source 9, the abort's element, tval 0 and at most the elements from
+# there on written, or source 5, element 0, the word's address and nothing written. An aborted store
+# is resumed from vstart and the load is done again
 #include "tb.inc"
 
   tb_start

@@ -1,13 +1,13 @@
 # classes: int,mem,pmp
 # spike: no
-# A strided store of 64 elements into one bank, aborted by the watchdog, with a younger vle64.v behind
-# it whose element 0 lies in a locked PMP region without permissions, so it has no element to
-# write and reports its fault at once. The load's PMP fault is found at
-# its address check, after the abort or before it (the load's report then reaches the register block
-# ahead of the abort's result, which the core holds back), or the store completes and the load traps
-# alone. The fault log holds the first trap of every round: source 9, the abort's element, tval 0 and
-# at most the elements from there on written, or source 3, element 0, the element's address and
-# nothing written. An aborted store is resumed from vstart and the load is done again
+# A strided store of 64 elements into one bank, aborted by the watchdog, with a younger vle64.v
+# behind it whose element 0 lies in a locked PMP region without permissions, so it has no element to
+# write and reports its fault at once. The load's PMP fault is found at its address check, after the
+# abort or before it (the load's report then reaches the register block ahead of the abort's result,
+# which the core holds back), or the store completes and the load traps alone. The fault log holds
+# the first trap of every round: source 9, the abort's element, tval 0 and at most the elements from
+# there on written, or source 3, element 0, the element's address and nothing written. An aborted
+# store is resumed from vstart and the load is done again
 #include "tb.inc"
 
   tb_start

@@ -1,12 +1,13 @@
 # classes: int,mem,ecc,illegal
 # spike: no
 # A younger fault that the flush of an older trap drops leaves nothing in the fault log. A strided
-# store of 64 elements into one bank is aborted by the watchdog while a younger vle64.v behind it has
-# found a double-bit error at element 0 and reported it. The handler clears the error and resumes the store, so the
-# load is done again without a fault. The log holds the abort alone (source 9, its element, tval 0),
-# and after a clear the next trap, a load at 2^40, is logged with its own fields. Rounds in which the
-# store completes trap at the load (source 5). Then an illegal instruction behind a slow store, with
-# the same younger load: the log holds the illegal instruction, its bits as tval and nothing written
+# store of 64 elements into one bank is aborted by the watchdog while a younger vle64.v behind it
+# has found a double-bit error at element 0 and reported it. The handler clears the error and
+# resumes the store, so the load is done again without a fault. The log holds the abort alone
+# (source 9, its element, tval 0), and after a clear the next trap, a load at 2^40, is logged with
+# its own fields. Rounds in which the store completes trap at the load (source 5). Then an illegal
+# instruction behind a slow store, with the same younger load: the log holds the illegal
+# instruction, its bits as tval and nothing written
 #include "tb.inc"
 
   tb_start
