@@ -1,15 +1,14 @@
 # classes: int,mem,axi,axierr,ecc
 # spike: no
-# Two pairs of an older and a younger fault. First a strided store of 64 elements into one bank,
-# aborted by the watchdog, with a younger vle64.v from AXI behind it whose element 0 is answered
-# with SLVERR. The load's reads wait for the store, so the budget sweep gives the abort first or a
-# store that completes and a load that traps alone. The fault log holds source 9, the abort's
-# element, tval 0 and at most the elements from there on written, or source 6, element 0, the
-# element's address and nothing written. Then an AXI load whose element 2 is answered with SLVERR,
-# with a younger TCM load behind it whose element 0 reads a double-bit error: the TCM read returns
-# first, and the log holds the AXI load's SLVERR whatever the order of the two reports. Last the
-# same load behind a vse64.v to AXI whose first beat is answered with SLVERR, logged with source 6
-# and cause 7
+# Older and younger faults around AXI. First a strided store of 64 elements into one bank, aborted
+# by the watchdog, with a younger vle64.v from AXI behind it whose element 0 is answered with
+# SLVERR. The load's reads wait for the store, so the budget sweep gives the abort first or a store
+# that completes and a load that traps alone. The fault log holds source 9, the abort's element,
+# tval 0 and at most the elements from there on written, or source 6, element 0, the element's
+# address and nothing written. Then a younger TCM load whose element 0 reads a double-bit error, so
+# its report comes at once, behind three older AXI faults: a load whose element 2 is answered with
+# SLVERR, a vse64.v whose first beat is answered with SLVERR and a load whose target never answers.
+# The log holds the older fault every time, with source 6, 6 and 8
 #include "tb.inc"
 
   tb_start
@@ -177,6 +176,39 @@ store_pair:
   sd x0, 0(t0)
   addi s10, s10, -1
   bnez s10, store_pair
+
+  # the same behind an AXI load whose target never answers, ended by the response timeout
+  apb_write 0x018, 200
+  apb_write 0x020, 1
+  la t0, fault_count
+  ld s4, 0(t0)
+  li t0, TB_CTRL
+  li t1, TCM + 0x6010
+  sd t1, 0(t0)
+  li s11, 0x800b0000
+  vle64.v v20, (s11)
+  vle64.v v16, (s8)
+  la t0, fault_count
+  ld t1, 0(t0)
+  sub t1, t1, s4
+  tb_expect t1, 2, 80
+  addi t4, s4, 1
+  andi t4, t4, 63
+  slli t4, t4, 4
+  la t3, fault_log
+  add t3, t3, t4
+  ld t4, 0(t3)
+  tb_expect t4, 5, 81
+  ld a4, 8(t3)
+  tb_expect a4, 0, 82
+  li a5, 0x800b0000
+  li a6, 0
+  tb_expect_flog_regs 0x851, a4, a5, a6, 90
+  li t0, TB_CTRL + 0x10
+  sd x0, 0(t0)
+  tb_release 0x800b0000
+  tb_wait_quarantine 2000, 83
+  apb_write 0x018, 1024
   tb_pass
 bad_trap:
   tb_fail 16
@@ -193,6 +225,7 @@ resume_table: .dword 0
   .ascii "watchdog_tcm\n"
   .ascii "region 0x80090010 0x10 slverr\n"
   .ascii "region 0x800a0000 0x10 slverr\n"
+  .ascii "region 0x800b0000 0x1000 hang\n"
   .ascii "core result_ready 0.3\n"
   .section .tcm, "aw"
   .set n, 1
