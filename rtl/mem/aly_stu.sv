@@ -71,9 +71,23 @@ module aly_stu
     bank_req_t             req;
   } sdq_t;
 
+  // the entry pushed last, for the links of the next push
+  typedef struct packed {
+    logic                axi_word;
+    logic [IQ_IDX_W-1:0] iq;
+    logic [TAG_W-1:0]    tag;
+    logic [PA_WIDTH-4:0] word;
+  } pushed_t;
+
   sdq_t [SDQ_DEPTH-1:0] sdq_r;
   // the last word of a run, known when it is pushed or when its store's last beat goes
   logic [SDQ_DEPTH-1:0] ends_r;
+  // An AXI unit-stride word that continues the run of the entry pushed before it (chained), as
+  // the same word (same_word) or the next one in its page. An open-top word's upper bytes belong
+  // to the next group, whose first word repeats it.
+  logic [SDQ_DEPTH-1:0] chained_r;
+  logic [SDQ_DEPTH-1:0] same_word_r;
+  logic [SDQ_DEPTH-1:0] open_top_r;
 
   function automatic logic [63:0] merge_word(input logic [63:0] base, input logic [63:0] update,
                                              input logic [7:0] strb);
@@ -104,12 +118,18 @@ module aly_stu
   sdq_t [AGU_SLOTS-1:0]             head_entry;
   logic [AGU_SLOTS-1:0]             head_ends;
   logic [AGU_SLOTS-1:0]             head_fault;
+  logic [AGU_SLOTS-1:0]             head_chained;
+  logic [AGU_SLOTS-1:0]             head_same;
+  logic [AGU_SLOTS-1:0]             head_open;
 
   always_comb begin
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
-      head_entry[k] = sdq_r[head_at_r[k]];
-      head_fault[k] = fault_r[head_at_r[k]];
-      head_ends[k]  = ends_r[head_at_r[k]];
+      head_entry[k]   = sdq_r[head_at_r[k]];
+      head_fault[k]   = fault_r[head_at_r[k]];
+      head_ends[k]    = ends_r[head_at_r[k]];
+      head_chained[k] = chained_r[head_at_r[k]];
+      head_same[k]    = same_word_r[head_at_r[k]];
+      head_open[k]    = open_top_r[head_at_r[k]];
     end
   end
   logic [  SCNT_W-1:0] count_r;
@@ -153,13 +173,15 @@ module aly_stu
   logic                       head_stops;
   logic                       axi_close;
   logic      [           2:0] axi_take;
+  logic      [           2:0] axi_words;
+  logic      [ AGU_SLOTS-1:0] axi_same;
   logic      [           7:0] axi_elems;
   logic                       axi_room;
   logic                       axi_open;
   logic                       burst_open;
   logic                       burst_ended;
+  logic                       burst_full;
   logic      [  IQ_IDX_W-1:0] burst_iq;
-  logic      [  PA_WIDTH-4:0] burst_next;
   logic      [           4:0] burst_left;
   logic                       burst_cont;
   logic                       late_end;
@@ -173,71 +195,112 @@ module aly_stu
   logic                       axi_idle;
 
   // a run of contiguous words of one instruction at the head, inside one 4 KiB page
-  logic    [AGU_SLOTS-1:0]               run_word;
-  logic    [AGU_SLOTS-1:0][IQ_IDX_W-1:0] run_iq;
+  logic                                  run_word;
   logic    [AGU_SLOTS-1:0]               run_drop;
   logic    [AGU_SLOTS-1:0][PA_WIDTH-1:0] run_addr;
   logic    [AGU_SLOTS-1:0][        63:0] run_data;
   logic    [AGU_SLOTS-1:0][         7:0] run_strb;
   logic    [AGU_SLOTS-1:0][         2:0] run_size;
-  logic    [AGU_SLOTS-1:0]               run_axi;
   logic    [AGU_SLOTS-1:0]               run_link;
   logic    [          2:0]               run;
+  logic    [AGU_SLOTS-1:0][        63:0] axi_data;
+  logic    [AGU_SLOTS-1:0][         7:0] axi_strb;
+  logic    [AGU_SLOTS-1:0][        63:0] word_data;
+  logic    [AGU_SLOTS-1:0][         7:0] word_strb;
 
-  // each slot is compared with the one before it side by side, the run is the leading ones
+  // the links were found when the entries were pushed, the run is the leading ones
   always_comb begin
     logic joined;
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
-      run_word[k] = head_entry[k].req.meta.word;
-      run_iq[k] = head_entry[k].req.meta.iq;
       run_drop[k] = head_fault[k];
       run_addr[k] = head_entry[k].req.meta.addr;
       run_data[k] = head_entry[k].req.wdata;
       run_strb[k] = head_entry[k].req.wstrb;
       run_size[k] = head_entry[k].req.meta.size;
-      run_axi[k] = head_entry[k].axi;
     end
+    run_word = head_entry[0].req.meta.word;
     run_link = '0;
     for (int unsigned k = 1; k < AGU_SLOTS; k++) begin
-      run_link[k] = SCNT_W'(k) < count_r && run_axi[k] && run_word[k] &&
-          run_iq[k] == run_iq[k-1] && !head_ends[k-1] &&
-          !run_drop[k] && !head_entry[k].req.meta.seg &&
-          run_addr[k][PA_WIDTH-1:12] == run_addr[k-1][PA_WIDTH-1:12] &&
-          {1'b0, run_addr[k][11:3]} == {1'b0, run_addr[k-1][11:3]} + 10'd1;
+      run_link[k] = SCNT_W'(k) < count_r && head_chained[k] && !head_ends[k-1] && !run_drop[k];
     end
     run    = 3'd1;
-    joined = run_word[0] && !head_entry[0].req.meta.seg;
+    joined = run_word && !head_entry[0].req.meta.seg;
     for (int unsigned k = 1; k < AGU_SLOTS; k++) begin
       joined = joined && run_link[k];
       if (joined) run = run + 3'd1;
     end
   end
 
-  // the head word continues the open burst
-  assign burst_cont = burst_open && !burst_ended && run_word[0] && run_axi[0] &&
-      !head_entry[0].req.meta.seg && run_iq[0] == burst_iq &&
-      run_addr[0][PA_WIDTH-1:3] == burst_next;
-
-  // the words taken, the elements they hold and whether the burst ends with them
+  // A word and its repeat at the head go out as one write with both strobes. The repeat is taken
+  // whenever its first copy is, because it adds no beat slot.
   always_comb begin
-    logic [         8:0] last_word;
-    logic                last_ends;
-    axi_take  = burst_cont && 5'(run) > burst_left ? 3'(burst_left) : run;
-    axi_start = !burst_cont;
-    axi_single = !run_word[0];
-    axi_elems = '0;
-    last_word = run_addr[0][11:3];
-    last_ends = head_ends[0];
+    axi_data = run_data;
+    axi_strb = run_strb;
+    for (int unsigned k = 0; k + 1 < AGU_SLOTS; k++) begin
+      if (run_link[k+1] && head_same[k+1]) begin
+        axi_data[k] = merge_word(run_data[k], run_data[k+1], run_strb[k+1]);
+        axi_strb[k] = run_strb[k] | run_strb[k+1];
+      end
+    end
+  end
+
+  // New words of a release, packed past its one repeat, so each goes to a fixed beat slot. Two
+  // repeats are at least six linked entries apart, so a release of four holds at most one.
+  always_comb begin
+    logic shifted;
+    shifted = 1'b0;
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
-      if (3'(k) < axi_take) begin
+      shifted      = shifted || axi_same[k];
+      word_data[k] = axi_data[k];
+      word_strb[k] = axi_strb[k];
+      if (shifted && k + 1 < AGU_SLOTS) begin
+        word_data[k] = axi_data[(k+1)%AGU_SLOTS];
+        word_strb[k] = axi_strb[(k+1)%AGU_SLOTS];
+      end
+    end
+  end
+
+  // The head continues the open burst by its own link. While a burst is open and not ended, the
+  // entry before the head is the burst's last word, because any other pop closes the burst in
+  // its cycle. A full burst whose last word is open at the top takes only that word's repeat.
+  assign burst_cont = burst_open && !burst_ended && head_entry[0].axi && head_chained[0] &&
+      (head_same[0] || !burst_full);
+
+  // the entries taken, the words they add, the elements they hold and whether the burst ends
+  // with them; a repeated word adds no beat slot
+  always_comb begin
+    logic [2:0] words;
+    logic       fits;
+    logic       last_ends;
+    logic       last_open;
+    logic       last_page;
+    axi_start  = !burst_cont;
+    axi_single = !run_word;
+    axi_same   = head_same;
+    axi_same[0] = burst_cont && head_same[0];
+    axi_take   = '0;
+    axi_words  = '0;
+    axi_elems  = '0;
+    last_ends  = 1'b0;
+    last_open  = 1'b0;
+    last_page  = 1'b0;
+    words      = '0;
+    fits       = 1'b1;
+    for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+      words = words + 3'(!axi_same[k]);
+      fits  = fits && 3'(k) < run && (!burst_cont || 5'(words) <= burst_left);
+      if (fits) begin
+        axi_take  = 3'(k + 1);
+        axi_words = words;
         axi_elems = axi_elems + 8'($countones(run_strb[k]) >> run_size[k]);
-        last_word = run_addr[k][11:3];
         last_ends = head_ends[k];
+        last_open = head_open[k];
+        last_page = run_addr[k][11:3] == 9'h1ff;
       end
     end
     if (axi_single) axi_elems = 8'd1;
     axi_end_word = axi_single || head_entry[0].req.meta.seg || last_ends ||
-        last_word == 9'h1ff || (burst_cont && 5'(axi_take) == burst_left);
+        (!last_open && (last_page || (burst_cont && 5'(axi_words) == burst_left)));
   end
 
   assign axi_end = axi_end_word || late_end;
@@ -421,7 +484,7 @@ module aly_stu
     end
   end
 
-  // the terms of one cycle sum to at most 100, so the tree is summed at 7 bits
+  // the terms of one cycle sum to at most 112, so the tree is summed at 7 bits
   localparam int unsigned SUM_W = 7;
 
   always_comb begin
@@ -470,22 +533,26 @@ module aly_stu
       .o_open          (axi_open),
       .o_burst_open    (burst_open),
       .o_burst_ended   (burst_ended),
+      .o_burst_full    (burst_full),
       .o_burst_iq      (burst_iq),
-      .o_burst_next    (burst_next),
       .o_burst_left    (burst_left),
       .i_release       (axi_release),
       .i_release_start (axi_start),
       .i_release_single(axi_single),
       .i_release_end   (axi_end),
-      .i_release_words (axi_take),
-      .i_release_iq    (run_iq[0]),
+      .i_release_entries(axi_take),
+      .i_release_words (axi_words),
+      .i_release_repeat(axi_same[0]),
+      .i_release_iq    (head_entry[0].req.meta.iq),
       .i_release_elem  (head_entry[0].req.meta.elem),
       .i_release_field (head_entry[0].req.meta.field),
       .i_release_addr  (run_addr[0]),
       .i_release_size  (run_size[0]),
       .i_release_elems (axi_elems),
-      .i_release_data  (run_data),
-      .i_release_strb  (run_strb),
+      .i_release_data  (word_data),
+      .i_release_strb  (word_strb),
+      .i_repeat_data   (axi_data[0]),
+      .i_repeat_strb   (axi_strb[0]),
       .i_close         (axi_close),
       .o_risky         (risky),
       .i_abort            (i_abort),
@@ -529,6 +596,51 @@ module aly_stu
     end
   end
 
+  // links of each pushed entry to the one pushed before it, compared side by side and picked by
+  // the pushes, so the late push valids only select
+  pushed_t                  pushed_r;
+  pushed_t [AGU_SLOTS-1:0]  push_record;
+  logic    [AGU_SLOTS-1:0]  push_chained;
+  logic    [AGU_SLOTS-1:0]  push_same;
+
+  function automatic logic [1:0] link_of(pushed_t earlier, pushed_t entry);
+    logic related;
+    logic same;
+    logic next;
+    related = earlier.axi_word && entry.axi_word && earlier.iq == entry.iq && earlier.tag == entry.tag &&
+        entry.word[PA_WIDTH-4:9] == earlier.word[PA_WIDTH-4:9];
+    same = entry.word[8:0] == earlier.word[8:0];
+    next = {1'b0, entry.word[8:0]} == {1'b0, earlier.word[8:0]} + 10'd1;
+    return {related && (same || next), related && same};
+  endfunction
+
+  always_comb begin
+    for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+      push_record[k].axi_word = i_push_axi[k] && i_push_req[k].req.meta.word &&
+          !i_push_req[k].req.meta.seg;
+      push_record[k].iq = i_push_req[k].req.meta.iq;
+      push_record[k].tag = i_push_tag;
+      push_record[k].word = i_push_req[k].req.meta.addr[PA_WIDTH-1:3];
+    end
+    for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+      {push_chained[k], push_same[k]} = link_of(pushed_r, push_record[k]);
+      for (int unsigned j = 0; j < k; j++) begin
+        if (i_push[j]) {push_chained[k], push_same[k]} = link_of(push_record[j], push_record[k]);
+      end
+    end
+  end
+
+  // a store's first entry never links, even to an older store on the same issue-queue slot and tag
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_push_end) begin
+      pushed_r <= '0;
+    end else begin
+      for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+        if (i_push[k]) pushed_r <= push_record[k];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     logic [SPTR_W-1:0] slot;
     logic [AGU_SLOTS-1:0] later;
@@ -540,11 +652,14 @@ module aly_stu
     end
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
       if (i_push[k]) begin
-        sdq_r[slot].axi  <= i_push_axi[k];
-        ends_r[slot]     <= i_push_end && !later[k];
-        sdq_r[slot].tag  <= i_push_tag;
-        sdq_r[slot].bank <= i_push_req[k].bank;
-        sdq_r[slot].req  <= i_push_req[k].req;
+        sdq_r[slot].axi   <= i_push_axi[k];
+        ends_r[slot]      <= i_push_end && !later[k];
+        chained_r[slot]   <= push_chained[k];
+        same_word_r[slot] <= push_same[k];
+        open_top_r[slot]  <= push_record[k].axi_word && i_push_req[k].req.meta.shift > 6'd32;
+        sdq_r[slot].tag   <= i_push_tag;
+        sdq_r[slot].bank  <= i_push_req[k].bank;
+        sdq_r[slot].req   <= i_push_req[k].req;
         slot = slot + SPTR_W'(1'b1);
       end
     end
@@ -606,7 +721,14 @@ module aly_stu
       (i_store_chain[head_entry[0].tag] && !i_aborting));
   burst_page_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    axi_release && !axi_start |-> run_addr[0][11:3] != '0);
+    axi_release && !axi_start |-> run_addr[0][11:3] != '0 || axi_same[0]);
+  // the repeat of a word always finds the burst of its first copy open
+  repeat_joins_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    axi_release && head_same[0] && head_chained[0] |-> !axi_start);
+  repeat_alone_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    axi_release |-> $countones(axi_same & ((AGU_SLOTS)'(1) << axi_take) - 1'b1) <= 1);
   burst_one_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !(axi_release && axi_close));
   // merged elements are consecutive TCM elements of one store in one word

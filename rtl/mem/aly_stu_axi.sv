@@ -15,14 +15,16 @@ module aly_stu_axi
     output logic                       o_open,
     output logic                       o_burst_open,
     output logic                       o_burst_ended,
+    output logic                       o_burst_full,
     output logic [ IQ_IDX_W-1:0]       o_burst_iq,
-    output logic [ PA_WIDTH-4:0]       o_burst_next,
     output logic [          4:0]       o_burst_left,
     input  logic                       i_release,
     input  logic                       i_release_start,
     input  logic                       i_release_single,
     input  logic                       i_release_end,
+    input  logic [          2:0]       i_release_entries,
     input  logic [          2:0]       i_release_words,
+    input  logic                       i_release_repeat,
     input  logic [ IQ_IDX_W-1:0]       i_release_iq,
     input  logic [     VL_W-1:0]       i_release_elem,
     input  logic [          2:0]       i_release_field,
@@ -31,6 +33,8 @@ module aly_stu_axi
     input  logic [          7:0]       i_release_elems,
     input  logic [WORDS_MAX-1:0][63:0] i_release_data,
     input  logic [WORDS_MAX-1:0][ 7:0] i_release_strb,
+    input  logic [           63:0]     i_repeat_data,
+    input  logic [            7:0]     i_repeat_strb,
     input  logic                       i_close,
     output logic [ IQ_DEPTH-1:0]       o_risky,
     input  logic                       i_abort,
@@ -119,7 +123,7 @@ module aly_stu_axi
   logic      [           2:0] size_r;
   logic      [           4:0] pos_r;
   logic                       first_r;
-  logic      [  PA_WIDTH-4:0] next_r;
+  logic      [           8:0] next_r;
   txn_t                       open_txn_r;
 
   logic                       close;
@@ -149,8 +153,8 @@ module aly_stu_axi
   assign o_burst_open = open_r;
   assign o_burst_ended = ended_r;
   assign o_burst_iq = open_txn_r.iq;
-  assign o_burst_next = next_r;
   assign o_burst_left = 5'(BURST_WORDS) - pos_r;
+  assign o_burst_full = pos_r == 5'(BURST_WORDS) || next_r == '0;
 
   // the burst closes once its last word is known, never before
   assign close = open_r && !i_abort && (ended_r || i_close);
@@ -275,7 +279,7 @@ module aly_stu_axi
     pos = i_release_start ? {4'd0, i_release_addr[3]} : pos_r;
     if (i_release) begin
       pos_r  <= pos + 5'(i_release_words);
-      next_r <= i_release_addr[PA_WIDTH-1:3] + (PA_WIDTH - 3)'(i_release_words);
+      next_r <= i_release_addr[11:3] + 9'(i_release_words) + 9'(i_release_repeat);
     end
     if (i_release && i_release_start) begin
       single_r           <= i_release_single;
@@ -286,21 +290,36 @@ module aly_stu_axi
       open_txn_r.elem    <= i_release_elem;
       open_txn_r.field   <= i_release_field;
       open_txn_r.addr    <= i_release_addr;
-      open_txn_r.entries <= 5'(i_release_words);
+      open_txn_r.entries <= 5'(i_release_entries);
       open_txn_r.elems   <= i_release_elems;
     end else if (i_release) begin
-      open_txn_r.entries <= open_txn_r.entries + 5'(i_release_words);
+      open_txn_r.entries <= open_txn_r.entries + 5'(i_release_entries);
       open_txn_r.elems   <= open_txn_r.elems + i_release_elems;
     end
   end
 
-  // each released word goes to its half of its beat; the first word also fills the other half,
-  // which a narrow transfer reads by its address
+  // Each new word goes to its half of its beat, and the first word also fills the other half, which
+  // a narrow transfer reads by its address. A repeat of the burst's last word writes only its own
+  // bytes and strobes into the slot of that word.
+  logic [WPTR_W-1:0] repeat_slot;
+  logic              repeat_half;
+
+  assign repeat_slot = wbuf_head_r + WPTR_W'(wbuf_count_r) + WPTR_W'((pos_r - 5'd1) >> 1);
+  assign repeat_half = !pos_r[0];
+
   always_ff @(posedge i_clk) begin
     logic [4:0] pos;
     logic [4:0] at;
     logic [WPTR_W-1:0] slot;
     pos = i_release_start ? {4'd0, i_release_addr[3]} : pos_r;
+    if (i_release && i_release_repeat) begin
+      for (int unsigned b = 0; b < 8; b++) begin
+        if (i_repeat_strb[b]) begin
+          wbuf_r[repeat_slot].data[64*repeat_half+8*b+:8] <= i_repeat_data[8*b+:8];
+          wbuf_r[repeat_slot].strb[8*repeat_half+b]       <= 1'b1;
+        end
+      end
+    end
     for (int unsigned k = 0; k < WORDS_MAX; k++) begin
       at   = pos + 5'(k);
       slot = wbuf_head_r + WPTR_W'(wbuf_count_r) + WPTR_W'(at >> 1);
@@ -401,6 +420,13 @@ module aly_stu_axi
   release_fits_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_release && !i_release_start |-> open_r && !ended_r && 5'(i_release_words) <= o_burst_left);
+  release_words_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_release |-> i_release_words <= i_release_entries &&
+      i_release_entries - i_release_words <= 3'd1 && i_release_words + 3'(i_release_repeat) != '0);
+  repeat_open_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_release && i_release_repeat |-> !i_release_start && pos_r != '0);
   close_alone_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) close |-> !i_release);
   precise_write_a :
