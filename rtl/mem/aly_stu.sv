@@ -182,6 +182,9 @@ module aly_stu
   logic                       burst_ended;
   logic                       burst_full;
   logic      [  IQ_IDX_W-1:0] burst_iq;
+  logic      [      VL_W-1:0] burst_elem;
+  logic      [           2:0] burst_field;
+  logic                       burst_withdraw;
   logic      [           4:0] burst_left;
   logic                       burst_cont;
   logic                       late_end;
@@ -461,6 +464,10 @@ module aly_stu
   // a head word that cannot join closes the open burst
   assign axi_close = !axi_release && burst_open && !burst_ended && (head_stops || late_end);
 
+  // A posted store whose earlier write failed drops the rest of its run, so its open burst is
+  // withdrawn whole rather than sent short. The fault of this cycle is checked, as for the head.
+  assign burst_withdraw = burst_open && at_fault(burst_iq, burst_elem, burst_field);
+
   // the last beat of a store without a word in it ends the run of the word pushed before
   always_comb begin
     late_end = i_push_end && i_push == '0 && pop_count == count_r;
@@ -535,6 +542,9 @@ module aly_stu
       .o_burst_ended   (burst_ended),
       .o_burst_full    (burst_full),
       .o_burst_iq      (burst_iq),
+      .o_burst_elem    (burst_elem),
+      .o_burst_field   (burst_field),
+      .i_withdraw      (burst_withdraw),
       .o_burst_left    (burst_left),
       .i_release       (axi_release),
       .i_release_start (axi_start),

@@ -17,6 +17,9 @@ module aly_stu_axi
     output logic                       o_burst_ended,
     output logic                       o_burst_full,
     output logic [ IQ_IDX_W-1:0]       o_burst_iq,
+    output logic [     VL_W-1:0]       o_burst_elem,
+    output logic [          2:0]       o_burst_field,
+    input  logic                       i_withdraw,
     output logic [          4:0]       o_burst_left,
     input  logic                       i_release,
     input  logic                       i_release_start,
@@ -100,6 +103,7 @@ module aly_stu_axi
 
   typedef struct packed {
     logic valid;
+    logic watchdog;
     txn_t txn;
   } cancel_t;
 
@@ -153,11 +157,13 @@ module aly_stu_axi
   assign o_burst_open = open_r;
   assign o_burst_ended = ended_r;
   assign o_burst_iq = open_txn_r.iq;
+  assign o_burst_elem = open_txn_r.elem;
+  assign o_burst_field = open_txn_r.field;
   assign o_burst_left = 5'(BURST_WORDS) - pos_r;
   assign o_burst_full = pos_r == 5'(BURST_WORDS) || next_r == '0;
 
   // the burst closes once its last word is known, never before
-  assign close = open_r && !i_abort && (ended_r || i_close);
+  assign close = open_r && !i_abort && !i_withdraw && (ended_r || i_close);
   assign close_beats = 4'((pos_r + 5'd1) >> 1);
 
   always_comb begin
@@ -175,9 +181,11 @@ module aly_stu_axi
     end
   end
 
-  // an address not yet taken by the manager is withdrawn with its beats, nothing is owed for it
+  // An address not yet taken by the manager is withdrawn with its beats, nothing is owed for it.
+  // The open burst of a store that has faulted before it is withdrawn too, because the rest of
+  // its run is dropped and the burst would otherwise go out cut short.
   assign aw_cancel   = i_abort && aw_pend_r;
-  assign open_cancel = i_abort && open_r;
+  assign open_cancel = (i_abort || i_withdraw) && open_r;
 
   // after a failing write, every later write of the store still open may have been performed
   always_comb begin
@@ -201,6 +209,7 @@ module aly_stu_axi
       bresp_r.more    <= txn_more;
       bresp_r.txn     <= txn_head;
       cancel_r.valid  <= (aw_cancel && !txn_tail.dead) || open_cancel;
+      cancel_r.watchdog <= i_abort;
       cancel_r.txn    <= aw_cancel ? txn_tail : open_txn_r;
     end
   end
@@ -242,8 +251,9 @@ module aly_stu_axi
     o_fault_info[0].elem = bresp_r.txn.elem;
     o_fault_info[0].field = bresp_r.txn.field;
     o_fault_info[0].tval = 64'(bresp_r.txn.addr);
-    // the withdrawn write is reported on a port of its own, a response never comes for it
-    o_fault[1] = cancel_r.valid;
+    // a write withdrawn by the watchdog is reported on a port of its own, a response never comes
+    // for it; one withdrawn after an earlier fault of its store only returns its entries
+    o_fault[1] = cancel_r.valid && cancel_r.watchdog;
     o_fault_iq[1] = cancel_r.txn.iq;
     o_fault_info[1].valid = o_fault[1];
     o_fault_info[1].cause = CAUSE_STORE_ACCESS;
