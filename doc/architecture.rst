@@ -381,18 +381,39 @@ write barrier or the store barrier.
 Unit-stride stores merge into whole words, so only the first and last words of a
 run need a read of their word. Consecutive TCM elements of one store that land in
 the same word leave the store data queue as one write, the later element's bytes
-winning. AXI elements are never merged, so a device register sees one access per
-active element.
+winning. Strided, indexed and segment AXI elements are never merged, so a device
+register sees one access per active element.
 
 AXI store words leave the head of the store data queue, up to four a cycle, into the
 open burst of ``aly_stu_axi``, each into its half of its beat in the W buffer. The
 buffer holds 16 beats, so a burst of 8 beats fills while the one before it drains.
-The burst closes once its last word is known: the queue head holds a word that does
-not continue it, its 8th beat or its page is full, or its store's last beat has
-gone. Its address and beats are offered to the manager only then. A precise store
-opens its next burst only after the previous one is answered, and its TCM elements
-wait while its burst is open. A strided, indexed or segment element is a burst of
-its own, closed when it enters.
+Each entry is linked to the entry pushed before it when it enters the queue, as the
+next word of the same page or as the same word, and the head reads the run from
+these bits. The first entry of a store is never linked. The burst closes once its
+last word is known: the queue head holds a word that does not continue it, its 8th
+beat or its page is full, or its store's last beat has gone. Its address and beats
+are offered to the manager only then. A precise store opens its next burst only
+after the previous one is answered, and its TCM elements wait while its burst is
+open. A strided, indexed or segment element is a burst of its own, closed when it
+enters.
+
+When a unit-stride store does not start on a word, the last word of each 32-byte
+group holds the first bytes of the next group as well. The address generator sends
+that word with each group, so the queue holds two copies of it one after the other,
+with disjoint strobes. The second copy (the repeat) takes no beat slot. A repeat
+released in the same cycle as its first copy is merged into it before the W buffer,
+and a repeat released later writes only its own bytes and strobes into the slot of
+the burst's last word. Two repeats are at least six linked entries apart, so a
+release holds at most one. A burst whose last word is a first copy does not close
+at a full burst or a page end. It takes the repeat next, or closes when the head
+holds any other entry or the store's last beat has gone. A fault in the address
+check always comes with the store's last beat, so the burst never waits for a repeat
+that is not sent.
+
+With posted writes, a failing response can arrive while a later burst of the same
+store is being filled. The store's remaining entries are then dropped, and the open
+burst is withdrawn whole, without a fault of its own, because it would otherwise go
+out shorter than the burst rule gives.
 
 Partial-word writes are pipelined. Each bank holds up to four words of the store
 being written (``aly_store_hold``): the base, which is memory's value and which

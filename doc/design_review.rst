@@ -11,7 +11,8 @@ the review of the registered chunk summary, the sixteen-entry load hold buffer, 
 long AXI read bursts, the address generator's kill rule and a store sequence that
 spans consecutive stores, and rows 35 to 51 from the review and the models of the
 store sequence as built, the segment walk under field 0, the window's retire on a
-memory completion and a double-bit error under a store that covers its word. Sections named here are those of the Alytus-VPU
+memory completion and a double-bit error under a store that covers its word, and rows
+52 and 53 from the review of the shared word of unaligned unit-stride AXI stores. Sections named here are those of the Alytus-VPU
 architecture, the Alytus-VPU interface specification and the Memory ordering
 specification. A test marked planned does not exist yet.
 
@@ -488,3 +489,20 @@ specification. A test marked planned does not exist yet.
      - It counts as detected when the sealed word faults (memory ordering, Faults,
        aborts and flush).
      - ``ecc_split_word_partial.S``, the fault report check of every top-level program.
+   * - 52
+     - A store's first entry could link to the last entry of an older store that held
+       the same issue-queue slot and window tag (S1 vse32.v vl 8 at 0x8000_0004, seven
+       TCM loads, eight vadd, S2 vse32.v vl 8 at 0x8000_0024) and start a burst as the
+       repeat of S1's last word, keeping stale strobes of the W buffer slot.
+     - High
+     - The record of the last pushed entry is cleared by the store's last beat, the
+       flush and reset, and a burst start always writes its first word whole.
+     - ``axi_unaligned_store_reuse.S``, assertion ``repeat_joins_a``.
+   * - 53
+     - A unit-stride beat that fails its PMP or range check on one word is replayed by
+       element, and its earlier words then go out as single transfers instead of the
+       bursts of the interface specification.
+     - Low
+     - None in this change, which leaves the address generator as it is. Listed among
+       the known issues.
+     - ``axi_burst_pmp_word.S``, a known failure.

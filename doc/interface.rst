@@ -319,7 +319,9 @@ first word on, every burst but the last of a run covering exactly 8 beats, so a
 burst never crosses a 4 KiB boundary. A burst's first beat holds one word when the
 burst starts at an odd word. A run of a single word is a single 8-byte transfer
 (AxSIZE 3). Bursts are never split for any other reason, and the number of cycles
-between the words of a run does not change them.
+between the words of a run does not change them. A store word that holds bytes of
+two element groups (a unit-stride store whose base is not a multiple of 8) is one
+word of its run and is written once, in one beat, with the strobes of both groups.
 
 Bytes of inactive elements (below vstart, masked off, or in the tail) are never
 written: WSTRB is set exactly for the bytes of active elements. A read always
@@ -349,6 +351,10 @@ elements is never checked, read or written.
      - 0x8000_0004 ARSIZE 2, then 0x8000_0008 ARLEN 1, ARSIZE 4
    * - vse8.v at 0x8000_0000, vl = 256
      - 2 writes at 0x8000_0000 + 128 i, AWLEN 7, AWSIZE 4, every strobe set
+   * - vse32.v at 0x8000_0004, vl = 16
+     - 0x8000_0000 AWLEN 4, AWSIZE 4, WSTRB 0xFFF0 on the first beat and 0x000F on the last
+   * - vse32.v at 0x8000_001C, vl = 40, element 0 masked off
+     - 0x8000_0020 AWLEN 7, then 0x8000_00A0 AWLEN 1, both AWSIZE 4
 
 RRESP is checked on every beat, so a load error is precise at the element: the
 elements of earlier beats are written, the load faults at the first active element
@@ -360,7 +366,8 @@ failing strided or indexed element faults with vstart at that element, and a fai
 burst faults at its first active element. With CTRL.POSTED_WRITES set, up to 8
 writes are in flight, and a write error can leave up to 7 later transactions of the
 store performed. The fault log then counts the active elements of those transactions
-in FLOG_WRITTEN.
+in FLOG_WRITTEN. A later burst of the store that has not been offered when the error
+is seen is never sent, so each later burst is sent whole or not at all.
 
 Every transaction has a response timeout (AXI_TIMEOUT cycles). On a timeout the
 transaction ends as an access fault and the port enters quarantine. In quarantine
