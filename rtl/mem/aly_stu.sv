@@ -174,6 +174,7 @@ module aly_stu
   logic                       axi_close;
   logic      [           2:0] axi_take;
   logic      [           2:0] axi_words;
+  logic      [           2:0] axi_writes;
   logic      [ AGU_SLOTS-1:0] axi_same;
   logic      [           7:0] axi_elems;
   logic                       axi_room;
@@ -247,13 +248,13 @@ module aly_stu
     end
   end
 
-  // New words of a release, packed past its one repeat, so each goes to a fixed beat slot. Two
-  // repeats are at least six linked entries apart, so a release of four holds at most one.
+  // Writes of a release, packed past a repeat merged into its first copy, so each goes to a fixed
+  // beat slot. Two repeats are at least six linked entries apart, so a release holds at most one.
   always_comb begin
     logic shifted;
     shifted = 1'b0;
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
-      shifted      = shifted || axi_same[k];
+      shifted      = shifted || (k != 0 && axi_same[k]);
       word_data[k] = axi_data[k];
       word_strb[k] = axi_strb[k];
       if (shifted && k + 1 < AGU_SLOTS) begin
@@ -269,10 +270,11 @@ module aly_stu
   assign burst_cont = burst_open && !burst_ended && head_entry[0].axi && head_chained[0] &&
       (head_same[0] || !burst_full);
 
-  // the entries taken, the words they add, the elements they hold and whether the burst ends
-  // with them; a repeated word adds no beat slot
+  // the entries taken, the words they add, the writes they make, the elements they hold and
+  // whether the burst ends with them; a repeated word adds no beat slot
   always_comb begin
     logic [2:0] words;
+    logic [2:0] writes;
     logic       fits;
     logic       last_ends;
     logic       last_open;
@@ -283,18 +285,22 @@ module aly_stu
     axi_same[0] = burst_cont && head_same[0];
     axi_take   = '0;
     axi_words  = '0;
+    axi_writes = '0;
     axi_elems  = '0;
     last_ends  = 1'b0;
     last_open  = 1'b0;
     last_page  = 1'b0;
     words      = '0;
+    writes     = '0;
     fits       = 1'b1;
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
-      words = words + 3'(!axi_same[k]);
+      words  = words + 3'(!axi_same[k]);
+      writes = writes + 3'(k == 0 || !axi_same[k]);
       fits  = fits && 3'(k) < run && (!burst_cont || 5'(words) <= burst_left);
       if (fits) begin
-        axi_take  = 3'(k + 1);
-        axi_words = words;
+        axi_take   = 3'(k + 1);
+        axi_words  = words;
+        axi_writes = writes;
         axi_elems = axi_elems + 8'($countones(run_strb[k]) >> run_size[k]);
         last_ends = head_ends[k];
         last_open = head_open[k];
@@ -553,6 +559,7 @@ module aly_stu
       .i_release_entries(axi_take),
       .i_release_words (axi_words),
       .i_release_repeat(axi_same[0]),
+      .i_release_writes(axi_writes),
       .i_release_iq    (head_entry[0].req.meta.iq),
       .i_release_elem  (head_entry[0].req.meta.elem),
       .i_release_field (head_entry[0].req.meta.field),
@@ -561,8 +568,6 @@ module aly_stu
       .i_release_elems (axi_elems),
       .i_release_data  (word_data),
       .i_release_strb  (word_strb),
-      .i_repeat_data   (axi_data[0]),
-      .i_repeat_strb   (axi_strb[0]),
       .i_close         (axi_close),
       .o_risky         (risky),
       .i_abort            (i_abort),

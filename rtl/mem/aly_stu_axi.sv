@@ -28,6 +28,7 @@ module aly_stu_axi
     input  logic [          2:0]       i_release_entries,
     input  logic [          2:0]       i_release_words,
     input  logic                       i_release_repeat,
+    input  logic [          2:0]       i_release_writes,
     input  logic [ IQ_IDX_W-1:0]       i_release_iq,
     input  logic [     VL_W-1:0]       i_release_elem,
     input  logic [          2:0]       i_release_field,
@@ -36,8 +37,6 @@ module aly_stu_axi
     input  logic [          7:0]       i_release_elems,
     input  logic [WORDS_MAX-1:0][63:0] i_release_data,
     input  logic [WORDS_MAX-1:0][ 7:0] i_release_strb,
-    input  logic [           63:0]     i_repeat_data,
-    input  logic [            7:0]     i_repeat_strb,
     input  logic                       i_close,
     output logic [ IQ_DEPTH-1:0]       o_risky,
     input  logic                       i_abort,
@@ -308,44 +307,54 @@ module aly_stu_axi
     end
   end
 
-  // Each new word goes to its half of its beat, and the first word also fills the other half, which
-  // a narrow transfer reads by its address. A repeat of the burst's last word writes only its own
-  // bytes and strobes into the slot of that word.
-  logic [WPTR_W-1:0] repeat_slot;
-  logic              repeat_half;
+  // A repeat of the burst's last word rewrites that word's half whole, merged with the copy of it
+  // kept here, so the W buffer takes only whole halves
+  logic [WORDS_MAX-1:0][63:0] write_data;
+  logic [WORDS_MAX-1:0][ 7:0] write_strb;
+  logic [           63:0]     last_data_r;
+  logic [            7:0]     last_strb_r;
 
-  assign repeat_slot = wbuf_head_r + WPTR_W'(wbuf_count_r) + WPTR_W'((pos_r - 5'd1) >> 1);
-  assign repeat_half = !pos_r[0];
+  always_comb begin
+    write_data = i_release_data;
+    write_strb = i_release_strb;
+    if (i_release_repeat) begin
+      for (int unsigned b = 0; b < 8; b++) begin
+        write_data[0][8*b+:8] = i_release_strb[0][b] ? i_release_data[0][8*b+:8] : last_data_r[8*b+:8];
+      end
+      write_strb[0] = i_release_strb[0] | last_strb_r;
+    end
+  end
 
+  always_ff @(posedge i_clk) begin
+    if (i_release) begin
+      last_data_r <= write_data[i_release_writes-3'd1];
+      last_strb_r <= write_strb[i_release_writes-3'd1];
+    end
+  end
+
+  // each write goes to its half of its beat, and the first word also fills the other half, which a
+  // narrow transfer reads by its address
   always_ff @(posedge i_clk) begin
     logic [4:0] pos;
     logic [4:0] at;
     logic [WPTR_W-1:0] slot;
-    pos = i_release_start ? {4'd0, i_release_addr[3]} : pos_r;
-    if (i_release && i_release_repeat) begin
-      for (int unsigned b = 0; b < 8; b++) begin
-        if (i_repeat_strb[b]) begin
-          wbuf_r[repeat_slot].data[64*repeat_half+8*b+:8] <= i_repeat_data[8*b+:8];
-          wbuf_r[repeat_slot].strb[8*repeat_half+b]       <= 1'b1;
-        end
-      end
-    end
+    pos = i_release_start ? {4'd0, i_release_addr[3]} : i_release_repeat ? pos_r - 5'd1 : pos_r;
     for (int unsigned k = 0; k < WORDS_MAX; k++) begin
       at   = pos + 5'(k);
       slot = wbuf_head_r + WPTR_W'(wbuf_count_r) + WPTR_W'(at >> 1);
-      if (i_release && 3'(k) < i_release_words) begin
+      if (i_release && 3'(k) < i_release_writes) begin
         wbuf_r[slot].last <= 1'b0;
         if (at[0]) begin
-          wbuf_r[slot].data[127:64] <= i_release_data[k];
-          wbuf_r[slot].strb[15:8]   <= i_release_strb[k];
+          wbuf_r[slot].data[127:64] <= write_data[k];
+          wbuf_r[slot].strb[15:8]   <= write_strb[k];
           if (i_release_start && k == 0) begin
-            wbuf_r[slot].data[63:0] <= i_release_data[k];
+            wbuf_r[slot].data[63:0] <= write_data[k];
             wbuf_r[slot].strb[7:0]  <= 8'h00;
           end
         end else begin
-          wbuf_r[slot].data[63:0] <= i_release_data[k];
-          wbuf_r[slot].strb[7:0] <= i_release_strb[k];
-          wbuf_r[slot].data[127:64] <= i_release_data[k];
+          wbuf_r[slot].data[63:0] <= write_data[k];
+          wbuf_r[slot].strb[7:0] <= write_strb[k];
+          wbuf_r[slot].data[127:64] <= write_data[k];
           wbuf_r[slot].strb[15:8] <= 8'h00;
         end
       end
@@ -433,7 +442,8 @@ module aly_stu_axi
   release_words_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_release |-> i_release_words <= i_release_entries &&
-      i_release_entries - i_release_words <= 3'd1 && i_release_words + 3'(i_release_repeat) != '0);
+      i_release_entries - i_release_words <= 3'd1 &&
+      i_release_writes == i_release_words + 3'(i_release_repeat) && i_release_writes != '0);
   repeat_open_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_release && i_release_repeat |-> !i_release_start && pos_r != '0);
