@@ -497,7 +497,7 @@ module aly_stu
     end
   end
 
-  // the terms of one cycle sum to at most 112, so the tree is summed at 7 bits
+  // the terms of one cycle sum to at most 108, so the tree is summed at 7 bits
   localparam int unsigned SUM_W = 7;
 
   always_comb begin

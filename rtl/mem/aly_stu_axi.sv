@@ -308,7 +308,7 @@ module aly_stu_axi
   end
 
   // A repeat of the burst's last word rewrites that word's half whole, merged with the copy of it
-  // kept here, so the W buffer takes only whole halves
+  // kept here, so the W buffer takes only whole halves.
   logic [WORDS_MAX-1:0][63:0] write_data;
   logic [WORDS_MAX-1:0][ 7:0] write_strb;
   logic [           63:0]     last_data_r;
@@ -447,6 +447,9 @@ module aly_stu_axi
   repeat_open_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_release && i_release_repeat |-> !i_release_start && pos_r != '0);
+  withdraw_alone_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_withdraw && open_r |-> !i_release);
   close_alone_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) close |-> !i_release);
   precise_write_a :
