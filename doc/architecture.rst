@@ -401,9 +401,9 @@ When a unit-stride store does not start on a word, the last word of each 32-byte
 group holds the first bytes of the next group as well. The address generator sends
 that word with each group, so the queue holds two copies of it one after the other,
 with disjoint strobes. The second copy (the repeat) takes no beat slot. A repeat
-released in the same cycle as its first copy is merged into it before the W buffer,
-and a repeat released later writes only its own bytes and strobes into the slot of
-the burst's last word. Two repeats are at least six linked entries apart, so a
+released in the same cycle as its first copy is merged into it before the W buffer.
+A repeat released later is merged with the copy of the burst's last word that
+``aly_stu_axi`` keeps, and rewrites that word's half of its beat. Two repeats are at least six linked entries apart, so a
 release holds at most one. A burst whose last word is a first copy does not close
 at a full burst or a page end. It takes the repeat next, or closes when the head
 holds any other entry or the store's last beat has gone. A fault in the address
