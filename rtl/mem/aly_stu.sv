@@ -135,6 +135,8 @@ module aly_stu
   logic [  SCNT_W-1:0] count_r;
   logic [  SCNT_W-1:0] push_count;
   logic [  SCNT_W-1:0] pop_count;
+  logic                tcm_pop_all;
+  logic                axi_pop_all;
 
   assign o_free = SCNT_W'(SDQ_DEPTH) - count_r;
 
@@ -457,6 +459,8 @@ module aly_stu
                   head_entry[0].req.meta.field) &&
         i_mem_clear[head_entry[0].tag] && !risky_any[head_entry[0].req.meta.iq];
     axi_release = head_axi && (burst_cont || axi_room) && tcm_open_r == '0 && !i_flush;
+    tcm_pop_all = pop_count == count_r;
+    axi_pop_all = SCNT_W'(axi_take) == count_r;
     if (axi_release) pop_count = SCNT_W'(axi_take);
     head_stops = count_r != '0 && !(burst_cont && head_axi);
   end
@@ -474,9 +478,11 @@ module aly_stu
   // withdrawn whole rather than sent short. The fault of this cycle is checked, as for the head.
   assign burst_withdraw = burst_open && at_fault(burst_iq, burst_elem, burst_field);
 
-  // the last beat of a store without a word in it ends the run of the word pushed before
+  // The last beat of a store without a word in it ends the run of the word pushed before. Both
+  // pop counts are compared ahead, so the AXI release, which waits on this cycle's fault record,
+  // only selects on the way to the seal.
   always_comb begin
-    late_end = i_push_end && i_push == '0 && pop_count == count_r;
+    late_end = i_push_end && i_push == '0 && (axi_release ? axi_pop_all : tcm_pop_all);
   end
 
   // performed writes and words dropped after the store's first fault, summed as a tree from
