@@ -15,14 +15,20 @@ module aly_stu_axi
     output logic                       o_open,
     output logic                       o_burst_open,
     output logic                       o_burst_ended,
+    output logic                       o_burst_full,
     output logic [ IQ_IDX_W-1:0]       o_burst_iq,
-    output logic [ PA_WIDTH-4:0]       o_burst_next,
+    output logic [     VL_W-1:0]       o_burst_elem,
+    output logic [          2:0]       o_burst_field,
+    input  logic                       i_withdraw,
     output logic [          4:0]       o_burst_left,
     input  logic                       i_release,
     input  logic                       i_release_start,
     input  logic                       i_release_single,
     input  logic                       i_release_end,
+    input  logic [          2:0]       i_release_entries,
     input  logic [          2:0]       i_release_words,
+    input  logic                       i_release_repeat,
+    input  logic [          2:0]       i_release_writes,
     input  logic [ IQ_IDX_W-1:0]       i_release_iq,
     input  logic [     VL_W-1:0]       i_release_elem,
     input  logic [          2:0]       i_release_field,
@@ -96,6 +102,7 @@ module aly_stu_axi
 
   typedef struct packed {
     logic valid;
+    logic watchdog;
     txn_t txn;
   } cancel_t;
 
@@ -119,7 +126,7 @@ module aly_stu_axi
   logic      [           2:0] size_r;
   logic      [           4:0] pos_r;
   logic                       first_r;
-  logic      [  PA_WIDTH-4:0] next_r;
+  logic      [           8:0] next_r;
   txn_t                       open_txn_r;
 
   logic                       close;
@@ -149,11 +156,13 @@ module aly_stu_axi
   assign o_burst_open = open_r;
   assign o_burst_ended = ended_r;
   assign o_burst_iq = open_txn_r.iq;
-  assign o_burst_next = next_r;
+  assign o_burst_elem = open_txn_r.elem;
+  assign o_burst_field = open_txn_r.field;
   assign o_burst_left = 5'(BURST_WORDS) - pos_r;
+  assign o_burst_full = pos_r == 5'(BURST_WORDS) || next_r == '0;
 
   // the burst closes once its last word is known, never before
-  assign close = open_r && !i_abort && (ended_r || i_close);
+  assign close = open_r && !i_abort && !i_withdraw && (ended_r || i_close);
   assign close_beats = 4'((pos_r + 5'd1) >> 1);
 
   always_comb begin
@@ -171,9 +180,11 @@ module aly_stu_axi
     end
   end
 
-  // an address not yet taken by the manager is withdrawn with its beats, nothing is owed for it
+  // An address not yet taken by the manager is withdrawn with its beats, nothing is owed for it.
+  // The open burst of a store that has faulted before it is withdrawn too, because the rest of
+  // its run is dropped and the burst would otherwise go out cut short.
   assign aw_cancel   = i_abort && aw_pend_r;
-  assign open_cancel = i_abort && open_r;
+  assign open_cancel = (i_abort || i_withdraw) && open_r;
 
   // after a failing write, every later write of the store still open may have been performed
   always_comb begin
@@ -197,6 +208,7 @@ module aly_stu_axi
       bresp_r.more    <= txn_more;
       bresp_r.txn     <= txn_head;
       cancel_r.valid  <= (aw_cancel && !txn_tail.dead) || open_cancel;
+      cancel_r.watchdog <= i_abort;
       cancel_r.txn    <= aw_cancel ? txn_tail : open_txn_r;
     end
   end
@@ -238,8 +250,9 @@ module aly_stu_axi
     o_fault_info[0].elem = bresp_r.txn.elem;
     o_fault_info[0].field = bresp_r.txn.field;
     o_fault_info[0].tval = 64'(bresp_r.txn.addr);
-    // the withdrawn write is reported on a port of its own, a response never comes for it
-    o_fault[1] = cancel_r.valid;
+    // a write withdrawn by the watchdog is reported on a port of its own, a response never comes
+    // for it; one withdrawn after an earlier fault of its store only returns its entries
+    o_fault[1] = cancel_r.valid && cancel_r.watchdog;
     o_fault_iq[1] = cancel_r.txn.iq;
     o_fault_info[1].valid = o_fault[1];
     o_fault_info[1].cause = CAUSE_STORE_ACCESS;
@@ -275,7 +288,7 @@ module aly_stu_axi
     pos = i_release_start ? {4'd0, i_release_addr[3]} : pos_r;
     if (i_release) begin
       pos_r  <= pos + 5'(i_release_words);
-      next_r <= i_release_addr[PA_WIDTH-1:3] + (PA_WIDTH - 3)'(i_release_words);
+      next_r <= i_release_addr[11:3] + 9'(i_release_words) + 9'(i_release_repeat);
     end
     if (i_release && i_release_start) begin
       single_r           <= i_release_single;
@@ -286,37 +299,62 @@ module aly_stu_axi
       open_txn_r.elem    <= i_release_elem;
       open_txn_r.field   <= i_release_field;
       open_txn_r.addr    <= i_release_addr;
-      open_txn_r.entries <= 5'(i_release_words);
+      open_txn_r.entries <= 5'(i_release_entries);
       open_txn_r.elems   <= i_release_elems;
     end else if (i_release) begin
-      open_txn_r.entries <= open_txn_r.entries + 5'(i_release_words);
+      open_txn_r.entries <= open_txn_r.entries + 5'(i_release_entries);
       open_txn_r.elems   <= open_txn_r.elems + i_release_elems;
     end
   end
 
-  // each released word goes to its half of its beat; the first word also fills the other half,
-  // which a narrow transfer reads by its address
+  // A repeat of the burst's last word rewrites that word's half whole, merged with the copy of it
+  // kept here, so the W buffer takes only whole halves.
+  logic [WORDS_MAX-1:0][63:0] write_data;
+  logic [WORDS_MAX-1:0][ 7:0] write_strb;
+  logic [           63:0]     last_data_r;
+  logic [            7:0]     last_strb_r;
+
+  always_comb begin
+    write_data = i_release_data;
+    write_strb = i_release_strb;
+    if (i_release_repeat) begin
+      for (int unsigned b = 0; b < 8; b++) begin
+        write_data[0][8*b+:8] = i_release_strb[0][b] ? i_release_data[0][8*b+:8] : last_data_r[8*b+:8];
+      end
+      write_strb[0] = i_release_strb[0] | last_strb_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_release) begin
+      last_data_r <= write_data[i_release_writes-3'd1];
+      last_strb_r <= write_strb[i_release_writes-3'd1];
+    end
+  end
+
+  // each write goes to its half of its beat, and the first word also fills the other half, which a
+  // narrow transfer reads by its address
   always_ff @(posedge i_clk) begin
     logic [4:0] pos;
     logic [4:0] at;
     logic [WPTR_W-1:0] slot;
-    pos = i_release_start ? {4'd0, i_release_addr[3]} : pos_r;
+    pos = i_release_start ? {4'd0, i_release_addr[3]} : i_release_repeat ? pos_r - 5'd1 : pos_r;
     for (int unsigned k = 0; k < WORDS_MAX; k++) begin
       at   = pos + 5'(k);
       slot = wbuf_head_r + WPTR_W'(wbuf_count_r) + WPTR_W'(at >> 1);
-      if (i_release && 3'(k) < i_release_words) begin
+      if (i_release && 3'(k) < i_release_writes) begin
         wbuf_r[slot].last <= 1'b0;
         if (at[0]) begin
-          wbuf_r[slot].data[127:64] <= i_release_data[k];
-          wbuf_r[slot].strb[15:8]   <= i_release_strb[k];
+          wbuf_r[slot].data[127:64] <= write_data[k];
+          wbuf_r[slot].strb[15:8]   <= write_strb[k];
           if (i_release_start && k == 0) begin
-            wbuf_r[slot].data[63:0] <= i_release_data[k];
+            wbuf_r[slot].data[63:0] <= write_data[k];
             wbuf_r[slot].strb[7:0]  <= 8'h00;
           end
         end else begin
-          wbuf_r[slot].data[63:0] <= i_release_data[k];
-          wbuf_r[slot].strb[7:0] <= i_release_strb[k];
-          wbuf_r[slot].data[127:64] <= i_release_data[k];
+          wbuf_r[slot].data[63:0] <= write_data[k];
+          wbuf_r[slot].strb[7:0] <= write_strb[k];
+          wbuf_r[slot].data[127:64] <= write_data[k];
           wbuf_r[slot].strb[15:8] <= 8'h00;
         end
       end
@@ -401,6 +439,17 @@ module aly_stu_axi
   release_fits_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_release && !i_release_start |-> open_r && !ended_r && 5'(i_release_words) <= o_burst_left);
+  release_words_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_release |-> i_release_words <= i_release_entries &&
+      i_release_entries - i_release_words <= 3'd1 &&
+      i_release_writes == i_release_words + 3'(i_release_repeat) && i_release_writes != '0);
+  repeat_open_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_release && i_release_repeat |-> !i_release_start && pos_r != '0);
+  withdraw_alone_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_withdraw && open_r |-> !i_release);
   close_alone_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) close |-> !i_release);
   precise_write_a :
