@@ -19,25 +19,30 @@ module aly_issue_seq
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                i_issue,
     input  logic                i_drop,
-    input  logic                i_skip,
-    input  logic                i_active,
-    input  logic                i_more,
-    input  logic  [CHUNK_W-1:0] i_next_chunk,
-    input  logic                i_any,
-    input  logic  [CHUNK_W-1:0] i_first_chunk,
+    input  logic  [ CHUNKS-1:0] i_chunks,
+    input  logic                i_known,
     input  logic                i_load_jump,
     input  logic  [CHUNK_W-1:0] i_load_chunk,
+    output cand_t               o_held,
     output cand_t               o_cand,
+    output logic                o_jump,
+    output logic                o_active,
     output logic                o_last,
     output logic                o_eg_done
 );
 
-  cand_t cand_r;
-  cand_t cand_nxt;
-  cand_t first_op;
-  cand_t alloc_op;
-  cand_t next_op;
-  logic  finish;
+  cand_t               cand_r;
+  cand_t               cand_nxt;
+  cand_t               first_op;
+  cand_t               alloc_op;
+  cand_t               offer;
+  cand_t               next_op;
+  logic                finish;
+  logic                jump;
+  logic                any_chunk;
+  logic [CHUNKS-1:0]   after;
+  logic                more;
+  logic [CHUNK_W-1:0]  next_chunk;
 
   function automatic logic [2:0] part_max(logic [1:0] shift);
     return 3'((4'd1 << shift) - 4'd1);
@@ -254,79 +259,111 @@ module aly_issue_seq
   assign first_op = first_of(i_load_insn, i_load_tag);
   assign alloc_op = first_of(i_alloc_insn, i_alloc_tag);
 
+  // op offered this cycle
+  // A fresh access whose summary has just become known with no active element at its chunk is
+  // offered at its first active chunk, or as its lone op, in the same cycle. The summary is a
+  // register, so the encoder and the jump sit behind it and never behind the v0 update.
+  assign jump = cand_r.valid && cand_r.mem && cand_r.fresh && !cand_r.lone && i_known &&
+      !i_chunks[cand_r.kidx[CHUNK_W-1:0]];
+  assign any_chunk = |i_chunks;
+
+  always_comb begin
+    offer = cand_r;
+    if (jump && any_chunk) begin
+      offer = chunk_jump(cand_r, lowest_chunk(i_chunks));
+    end else if (jump) begin
+      offer.lone = 1'b1;
+    end
+  end
+
+  assign o_active = i_known && (jump ? any_chunk : i_chunks[cand_r.kidx[CHUNK_W-1:0]]);
+  assign o_jump = jump;
+
+  // active chunks past the offered op, both forms from registers ahead of one encoder
+  always_comb begin
+    logic [CHUNKS-1:0] below;
+    for (int unsigned k = 0; k < CHUNKS; k++) begin
+      below[k] = (i_chunks & ((CHUNKS'(1) << k) - CHUNKS'(1))) != '0;
+    end
+    after = jump ? (i_chunks & below) : (i_chunks & chunks_above(cand_r.kidx));
+  end
+  assign more = |after;
+  assign next_chunk = lowest_chunk(after);
+
   // following op of the current instruction
   always_comb begin
     logic [EG_IDX_W-1:0] data_eg;
 
-    next_op = cand_r;
+    next_op = offer;
     next_op.fresh = 1'b0;
-    next_op.idx = cand_r.idx + OPI_W'(1'b1);
-    next_op.remain = cand_r.remain - OPI_W'(1'b1);
+    next_op.idx = offer.idx + OPI_W'(1'b1);
+    next_op.remain = offer.remain - OPI_W'(1'b1);
     data_eg = '0;
-    if (!cand_r.mem && cand_r.collect) begin
-      next_op.src[SLOT_VS2]  = src_step(cand_r.src[SLOT_VS2]);
-      next_op.collect_remain = cand_r.collect_remain - 5'd1;
-      if (cand_r.collect_remain == '0) begin
+    if (!offer.mem && offer.collect) begin
+      next_op.src[SLOT_VS2]  = src_step(offer.src[SLOT_VS2]);
+      next_op.collect_remain = offer.collect_remain - 5'd1;
+      if (offer.collect_remain == '0) begin
         next_op.collect = 1'b0;
         next_op.src[SLOT_VS2].valid = 1'b0;
-        next_op.src[SLOT_VS1].valid = cand_r.emit_src_valid[SLOT_VS1];
-        next_op.src[SLOT_VD].valid = cand_r.emit_src_valid[SLOT_VD];
-        next_op.dst.valid = cand_r.emit_dst_valid;
+        next_op.src[SLOT_VS1].valid = offer.emit_src_valid[SLOT_VS1];
+        next_op.src[SLOT_VD].valid = offer.emit_src_valid[SLOT_VD];
+        next_op.dst.valid = offer.emit_dst_valid;
       end
-    end else if (!cand_r.mem) begin
-      next_op.kidx = cand_r.kidx + OPI_W'(1'b1);
+    end else if (!offer.mem) begin
+      next_op.kidx = offer.kidx + OPI_W'(1'b1);
       for (int unsigned s = 0; s < SLOTS; s++) begin
-        if (cand_r.emit_pair && (s != SLOT_VS2)) begin
-          next_op.src[s] = src_pair_step(cand_r.src[s]);
+        if (offer.emit_pair && (s != SLOT_VS2)) begin
+          next_op.src[s] = src_pair_step(offer.src[s]);
         end else begin
-          next_op.src[s] = src_step(cand_r.src[s]);
+          next_op.src[s] = src_step(offer.src[s]);
         end
       end
-      case (cand_r.dst.mode)
+      case (offer.dst.mode)
         WM_NARROW: begin
-          next_op.dst.half = !cand_r.dst.half;
-          if (cand_r.dst.half) begin
-            next_op.dst.eg = cand_r.dst.eg + EG_IDX_W'(1'b1);
+          next_op.dst.half = !offer.dst.half;
+          if (offer.dst.half) begin
+            next_op.dst.eg = offer.dst.eg + EG_IDX_W'(1'b1);
           end
-          next_op.dst.eg_done = !cand_r.dst.half || (next_op.remain == '0);
+          next_op.dst.eg_done = !offer.dst.half || (next_op.remain == '0);
         end
         WM_MASK: begin
-          next_op.dst.midx = cand_r.dst.midx + 5'd1;
+          next_op.dst.midx = offer.dst.midx + 5'd1;
           next_op.dst.eg_done = next_op.remain == '0;
         end
         WM_FULL, WM_BITS: begin
-          next_op.dst.eg = cand_r.dst.eg + EG_IDX_W'(1'b1);
+          next_op.dst.eg = offer.dst.eg + EG_IDX_W'(1'b1);
         end
         default: ;
       endcase
-    end else if (cand_r.field == cand_r.last_field) begin
+    end else if (offer.field == offer.last_field) begin
       // the access goes on at the next chunk with an active element
-      next_op = chunk_jump(cand_r, i_next_chunk);
+      next_op = chunk_jump(cand_r, next_chunk);
       next_op.fresh = 1'b0;
     end else begin
-      next_op.field = cand_r.field + 3'd1;
-      next_op.field_off = cand_r.field_off + EG_IDX_W'(cand_r.field_egs);
+      next_op.field = offer.field + 3'd1;
+      next_op.field_off = offer.field_off + EG_IDX_W'(offer.field_egs);
       next_op.src[SLOT_VS2].valid = 1'b0;
       data_eg = next_op.chunk_eg + next_op.field_off;
       next_op.src[SLOT_VD].eg = data_eg;
       next_op.src[SLOT_VD].part = next_op.chunk_part;
       next_op.dst.eg = data_eg;
       next_op.dst.midx = 5'(next_op.chunk_part);
-      next_op.dst.eg_done = (next_op.chunk_part == part_max(cand_r.data_shift)) ||
-          (next_op.remain <= OPI_W'(cand_r.last_field - next_op.field));
+      next_op.dst.eg_done = (next_op.chunk_part == part_max(offer.data_shift)) ||
+          (next_op.remain <= OPI_W'(offer.last_field - next_op.field));
     end
   end
 
   // an access ends with the last field of its last active chunk; with no active element at all
   // it sends one op alone, which the memory pipe needs to report completion
-  assign o_last = (cand_r.remain == '0) || cand_r.lone ||
-      (cand_r.mem && !i_more && (cand_r.field == cand_r.last_field));
+  // Memory ops take both flags from the summary alone, which covers the op counts of the
+  // instruction, so the sums of a jump stay off the issue decision.
+  assign o_last = offer.mem ? (offer.lone || (!more && (offer.field == offer.last_field))) :
+      (offer.remain == '0);
 
   // a destination EG is complete when no later op that is sent writes it
-  assign o_eg_done = cand_r.dst.eg_done ||
-      (cand_r.mem && (!i_more ||
-                         ((i_next_chunk >> cand_r.data_shift) !=
-                          CHUNK_W'(cand_r.kidx >> cand_r.data_shift))));
+  assign o_eg_done = offer.mem ?
+      (!more || ((next_chunk >> offer.data_shift) != CHUNK_W'(offer.kidx >> offer.data_shift))) :
+      offer.dst.eg_done;
 
   // candidate register
   // a unit may end an instruction before its last op, e.g. a fault-only-first trim
@@ -335,7 +372,8 @@ module aly_issue_seq
   assign o_load_pop = i_load_valid && !i_flush && o_free;
 
   // a memory access loads at its first chunk with an active element when the window found it a
-  // cycle before under a final mask, else it moves there once the mask is final
+  // cycle before under a final mask; a jump that does not issue is kept, and the op then waits
+  // on its own EGs
   always_comb begin
     cand_nxt = cand_r;
     if (i_flush) begin
@@ -351,10 +389,8 @@ module aly_issue_seq
       cand_nxt.valid = 1'b0;
     end else if (i_issue) begin
       cand_nxt = next_op;
-    end else if (i_skip && i_any) begin
-      cand_nxt = chunk_jump(cand_r, i_first_chunk);
-    end else if (i_skip) begin
-      cand_nxt.lone = 1'b1;
+    end else if (jump) begin
+      cand_nxt = offer;
     end
   end
 
@@ -366,7 +402,8 @@ module aly_issue_seq
     end
   end
 
-  assign o_cand = cand_r;
+  assign o_held = cand_r;
+  assign o_cand = offer;
 
   // assertions
   a_issue_valid :
@@ -395,18 +432,30 @@ module aly_issue_seq
   a_collect_before_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(cand_r.valid && cand_r.collect) || cand_r.remain != '0);
-  a_skip_memory :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_skip || (cand_r.valid && cand_r.mem && cand_r.fresh && !cand_r.lone && !i_issue));
   // the first op goes at the lowest chunk with an active element
   a_first_lowest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_issue && cand_r.mem && cand_r.fresh && !cand_r.lone) ||
-    (i_any && OPI_W'(i_first_chunk) == cand_r.kidx));
-  // the window passes over an op without an element before it issues, so each op it sends has one
+    !(i_issue && offer.mem && offer.fresh && !offer.lone) ||
+    (any_chunk && OPI_W'(lowest_chunk(i_chunks)) == offer.kidx));
+  // each memory op sent has an active element, or is the lone op of an access without one
   a_memory_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_issue && cand_r.mem && !cand_r.lone) || i_active);
+    !(i_issue && offer.mem && !offer.lone) || o_active);
+  // the op counts of a memory access agree with its summary
+  a_memory_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_issue && offer.mem && offer.remain == '0) || o_last);
+  a_memory_eg_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_issue && offer.mem && offer.dst.eg_done) || o_eg_done);
+  a_lone_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_issue && offer.mem && offer.lone) || !any_chunk);
+  // a jump changes only the op's position, never the instruction
+  a_jump_same :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !jump || (offer.tag == cand_r.tag && offer.fresh && offer.src[SLOT_VS2].valid ==
+              cand_r.src[SLOT_VS2].valid && offer.src[SLOT_VD].valid == cand_r.src[SLOT_VD].valid));
   a_collect_no_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(cand_r.valid && cand_r.collect) || (!cand_r.dst.valid && cand_r.src[SLOT_VS2].valid));

@@ -28,6 +28,7 @@ module aly_scoreboard
     input logic    [      WINDOW-1:0] i_retire_oh,
 
     output logic [ UNITS-1:0] o_ready,
+    output logic [ UNITS-1:0] o_ready_whole,
     output logic [ UNITS-1:0] o_mask_ready,
     output logic [WINDOW-1:0] o_mask_final,
     output logic [WINDOW-1:0] o_mask_final_next,
@@ -248,10 +249,12 @@ module aly_scoreboard
       cand_t cand;
       /* verilator lint_on UNUSEDSIGNAL */
       logic  blocked;
+      logic  whole_blocked;
       logic  mask_blocked;
       vec_t  raw_row;
       cand = i_cand[u];
       blocked = 1'b0;
+      whole_blocked = 1'b0;
 
       // read after write
       for (int unsigned s = 0; s < SLOTS; s++) begin
@@ -259,6 +262,7 @@ module aly_scoreboard
         if (cand.src[s].valid) begin
           for (int unsigned w = 0; w < WINDOW; w++) begin
             if (raw_row[w]) begin
+              whole_blocked = whole_blocked || !i_complete[w];
               if (cand.src[s].whole) begin
                 blocked = blocked || !i_complete[w];
               end else begin
@@ -270,11 +274,13 @@ module aly_scoreboard
       end
       mask_blocked = cand.mask_src && |(raw_r[cand.tag][SLOT_V0] & ~i_complete);
       blocked = blocked || mask_blocked;
+      whole_blocked = whole_blocked || mask_blocked;
 
       // write after write and write after read
       if (cand.dst.valid) begin
         for (int unsigned w = 0; w < WINDOW; w++) begin
           if (waw_r[cand.tag][w]) begin
+            whole_blocked = whole_blocked || !i_complete[w];
             if (cand.dst.whole) begin
               blocked = blocked || !i_complete[w];
             end else begin
@@ -282,6 +288,7 @@ module aly_scoreboard
             end
           end
           if (war_r[cand.tag][w]) begin
+            whole_blocked = whole_blocked || !i_all_issued[w];
             if (cand.dst.whole) begin
               blocked = blocked || !i_all_issued[w];
             end else begin
@@ -294,6 +301,8 @@ module aly_scoreboard
         end
       end
       o_ready[u] = cand.valid && !blocked;
+      // every group taken whole, for an op whose EGs are not known early in the cycle
+      o_ready_whole[u] = cand.valid && !whole_blocked;
       o_mask_ready[u] = cand.valid && !mask_blocked;
     end
   end

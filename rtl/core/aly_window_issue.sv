@@ -48,7 +48,10 @@ module aly_window_issue
   logic   [      UNITS-1:0]                   uq_valid;
   logic   [      UNITS-1:0][       TAG_W-1:0] uq_tag;
   cand_t  [      UNITS-1:0]                   cand;
+  cand_t  [      UNITS-1:0]                   held;
   logic   [      UNITS-1:0]                   sb_ready;
+  logic   [      UNITS-1:0]                   sb_ready_eg;
+  logic   [      UNITS-1:0]                   sb_ready_whole;
   logic   [      UNITS-1:0]                   req;
   logic   [      UNITS-1:0]                   go;
   logic   [      UNITS-1:0]                   pre_req;
@@ -65,15 +68,12 @@ module aly_window_issue
   logic   [      UNITS-1:0]                   last;
   logic   [      UNITS-1:0]                   eg_done;
   logic   [      UNITS-1:0]                   active;
-  logic   [      UNITS-1:0]                   more;
-  logic   [      UNITS-1:0][     CHUNK_W-1:0] next_chunk;
-  logic   [      UNITS-1:0]                   any_chunk;
-  logic   [      UNITS-1:0][     CHUNK_W-1:0] first_chunk;
+  logic   [      UNITS-1:0]                   jump;
+  logic   [      UNITS-1:0][      CHUNKS-1:0] chunks;
   logic   [      UNITS-1:0]                   load_jump;
   logic   [      UNITS-1:0][     CHUNK_W-1:0] load_chunk;
   logic   [      UNITS-1:0]                   hollow;
   logic   [      UNITS-1:0]                   known;
-  logic   [      UNITS-1:0]                   skip;
   // only the memory queue's bit is read, by an assertion on the chunk summary
   /* verilator lint_off UNUSEDSIGNAL */
   logic   [      UNITS-1:0]                   mask_ready;
@@ -142,15 +142,14 @@ module aly_window_issue
         .i_cand_insn  (i_entry_insn[cand[u].tag]),
         .i_issue      (issue[u]),
         .i_drop       (drop[u]),
-        .i_skip       (skip[u]),
-        .i_active     (active[u]),
-        .i_more       (more[u]),
-        .i_next_chunk (next_chunk[u]),
-        .i_any        (any_chunk[u]),
-        .i_first_chunk(first_chunk[u]),
+        .i_chunks     (chunks[u]),
+        .i_known      (known[u]),
         .i_load_jump  (load_jump[u]),
         .i_load_chunk (load_chunk[u]),
+        .o_held       (held[u]),
         .o_cand       (cand[u]),
+        .o_jump       (jump[u]),
+        .o_active     (active[u]),
         .o_last       (last[u]),
         .o_eg_done    (eg_done[u])
     );
@@ -174,7 +173,6 @@ module aly_window_issue
       logic  [ CHUNKS-1:0] load_chunks;
       logic  [ CHUNKS-1:0] chunks_r;
       logic                chunks_ok_r;
-      logic  [ CHUNKS-1:0] after;
       logic                from_alloc;
       logic                head_final;
       logic  [ CHUNKS-1:0] alloc_chunks;
@@ -190,10 +188,10 @@ module aly_window_issue
       assign load_insn = i_entry_insn[uq_tag[u]];
 
       aly_window_skip u_skip (
-          .i_wsew  (cand[u].wsew),
-          .i_evl   (cand[u].evl),
-          .i_vstart(cand[u].vstart),
-          .i_vm    (cand[u].vm),
+          .i_wsew  (held[u].wsew),
+          .i_evl   (held[u].evl),
+          .i_vstart(held[u].vstart),
+          .i_vm    (held[u].vm),
           .i_v0    (i_v0_next),
           .o_chunks(cand_chunks)
       );
@@ -214,8 +212,8 @@ module aly_window_issue
           chunks_ok_r <= !load_insn.mask_src || mask_final_next[uq_tag[u]];
         end else if (alloc_load[u]) begin
           chunks_ok_r <= 1'b1;
-        end else if (cand[u].valid && !(issue[u] && last[u]) && !drop[u]) begin
-          chunks_ok_r <= !cand[u].mask_src || mask_final_next[cand[u].tag];
+        end else if (held[u].valid && !(issue[u] && last[u]) && !drop[u]) begin
+          chunks_ok_r <= !held[u].mask_src || mask_final_next[held[u].tag];
         end else begin
           chunks_ok_r <= 1'b0;
         end
@@ -233,13 +231,8 @@ module aly_window_issue
         end
       end
 
-      assign after          = chunks_r & chunks_above(cand[u].kidx);
-      assign known[u]       = chunks_ok_r;
-      assign active[u]      = chunks_ok_r && chunks_r[cand[u].kidx[CHUNK_W-1:0]];
-      assign more[u]        = |after;
-      assign next_chunk[u]  = lowest_chunk(after);
-      assign any_chunk[u]   = |chunks_r;
-      assign first_chunk[u] = lowest_chunk(chunks_r);
+      assign known[u]  = chunks_ok_r;
+      assign chunks[u] = chunks_r;
 
       // first active chunk of the instruction that the queue offers next, a cycle before its load:
       // the head that stays, else the instruction allocated into this queue now; it counts only
@@ -277,10 +270,10 @@ module aly_window_issue
       logic  [ CHUNKS-1:0] live_chunks;
 
       aly_window_skip u_check_skip (
-          .i_wsew  (cand[u].wsew),
-          .i_evl   (cand[u].evl),
-          .i_vstart(cand[u].vstart),
-          .i_vm    (cand[u].vm),
+          .i_wsew  (held[u].wsew),
+          .i_evl   (held[u].evl),
+          .i_vstart(held[u].vstart),
+          .i_vm    (held[u].vm),
           .i_v0    (i_v0),
           .o_chunks(live_chunks)
       );
@@ -296,14 +289,10 @@ module aly_window_issue
         !(cand[u].valid && mask_ready[u]) || chunks_ok_r);
     end else begin : g_no_skip
       // ops of the other queues are never passed over, so v0 stays off their issue decision
-      assign known[u]       = 1'b1;
-      assign active[u]      = 1'b1;
-      assign more[u]        = 1'b0;
-      assign next_chunk[u]  = '0;
-      assign any_chunk[u]   = 1'b0;
-      assign first_chunk[u] = '0;
-      assign load_jump[u]   = 1'b0;
-      assign load_chunk[u]  = '0;
+      assign known[u]      = 1'b1;
+      assign chunks[u]     = '1;
+      assign load_jump[u]  = 1'b0;
+      assign load_chunk[u] = '0;
     end
   end
 
@@ -321,12 +310,13 @@ module aly_window_issue
       .i_complete_set    (i_complete_set),
       .i_wr              (i_wr),
       .i_issue           (issue),
-      .i_cand            (cand),
+      .i_cand            (held),
       .i_last            (last),
       .i_retire          (i_retire),
       .i_retire_tag      (i_head),
       .i_retire_oh       (i_head_oh),
-      .o_ready           (sb_ready),
+      .o_ready           (sb_ready_eg),
+      .o_ready_whole     (sb_ready_whole),
       .o_mask_ready      (mask_ready),
       .o_mask_final      (mask_final),
       .o_mask_final_next (mask_final_next),
@@ -334,6 +324,9 @@ module aly_window_issue
   );
 
   // issue decision
+  // The scoreboard checks the EGs of the held candidate. An op offered at a jump is checked with
+  // its groups taken whole instead, to keep the encoder out of the EG compares; if a producer
+  // still owes one of them, the held candidate moves to the jump and waits on its own EGs.
   always_comb begin
     for (int unsigned u = 0; u < UNITS; u++) begin
       logic barrier_ok;
@@ -341,10 +334,9 @@ module aly_window_issue
 
       pre_req[u] = cand[u].valid && barrier_ok && !i_block && !i_complete[cand[u].tag];
 
-      // an op without an active element is passed over once the mask is final, in place of an
-      // issue; it is kept out of the port request because the enables come late in the cycle
+      // a memory op issues only with an active element, or as the lone op of an empty access
       hollow[u] = cand[u].mem && !cand[u].lone && !active[u];
-      skip[u] = cand[u].valid && hollow[u] && known[u] && !i_block && !i_complete[cand[u].tag];
+      sb_ready[u] = jump[u] ? sb_ready_whole[u] : sb_ready_eg[u];
       req[u] = pre_req[u] && sb_ready[u] && !hollow[u];
       go[u] = req[u] && i_unit_ready[u];
       drop[u] = cand[u].valid && i_complete[cand[u].tag];
@@ -508,8 +500,6 @@ module aly_window_issue
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !issue[u] || (cand[u].valid && sb_ready[u] && i_valid[cand[u].tag] &&
                     !i_complete[cand[u].tag]));
-    a_no_skip_on_issue :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue[u] && skip[u]));
     // a permutation is never left with its ops half sent, which its FP sum would wait on
     if (u == UQ_PERM) begin : g_perm_whole
       a_perm_no_drop_open :
