@@ -45,42 +45,78 @@ module aly_agu_seg
   logic [SEG_FIELDS-1:0][EG_W-1:0] buf_r;
   logic                            walk_r;
   logic [           5:0]           seg_j_r;
+  logic [           5:0]           seg_next_r;
+  logic                            seg_any_r;
+  logic [           4:0]           gap_r;
   logic                            half_r;
   logic [          63:0]           addr_r;
+  logic [          63:0]           stride3_r;
 
   assign o_walk = walk_r;
 
-  // next segment, indexed walks skip inactive segments and the others start at the first active
-  // segment, whose address is i_chunk_addr
-  logic [ 5:0] seg_from;
-  logic [ 5:0] seg_next;
-  logic        seg_any;
-  logic [63:0] next_addr;
+  // next active segment
+  // The walk keeps the active segment after the current one in registers, found when the walk
+  // lands on a segment, so each step takes its address from registers alone and no beat goes
+  // to an inactive segment.
+  logic [5:0] landing;
+  logic [5:0] seg_after;
+  logic       seg_found;
+  logic [4:0] gap;
 
   always_comb begin
     logic [EG_BYTES-1:0] rest;
-    logic [         4:0] src;
-    logic [        63:0] index;
-    seg_from = walk_r ? seg_j_r + 6'd1 : (i_indexed ? 6'd0 : i_first_seg);
-    rest     = '0;
+    landing = walk_r ? seg_next_r : i_first_seg;
+    rest    = '0;
     for (int unsigned x = 0; x < EG_BYTES; x++) begin
-      rest[x] = i_elem_en[x] && x >= unsigned'(32'(seg_from)) && x < (1 << i_chunk_log);
+      rest[x] = i_elem_en[x] && x > unsigned'(32'(landing)) && x < (1 << i_chunk_log);
     end
-    seg_any  = rest != '0;
-    seg_next = seg_from;
-    if (i_indexed) begin
-      seg_next = '0;
-      for (int x = EG_BYTES - 1; x >= 0; x--) begin
-        if (rest[x]) seg_next = 6'(unsigned'(x));
-      end
+    seg_found = rest != '0;
+    seg_after = '0;
+    for (int x = EG_BYTES - 1; x >= 0; x--) begin
+      if (rest[x]) seg_after = 6'(unsigned'(x));
     end
-    src   = spread_pos(seg_next, i_wide_log, i_idx_eew);
+    gap = 5'(seg_after - landing);
+  end
+
+  // address of the landing segment
+  // a strided or unit-stride walk adds the gap times the stride, as rows of one, two, three,
+  // four, eight, twelve and sixteen strides picked by the registered gap
+  logic [63:0] next_addr;
+
+  always_comb begin
+    logic [ 4:0] src;
+    logic [63:0] index;
+    logic [63:0] low;
+    logic [63:0] mid;
+    logic [63:0] high;
+    logic [63:0] sum;
+    logic [63:0] carry;
+    logic [63:0] sum2;
+    logic [63:0] carry2;
+    src   = spread_pos(landing, i_wide_log, i_idx_eew);
     index = 64'(i_index >> (8 * src));
     if (i_idx_eew == SEW8) index = {56'd0, index[7:0]};
     if (i_idx_eew == SEW16) index = {48'd0, index[15:0]};
     if (i_idx_eew == SEW32) index = {32'd0, index[31:0]};
+    case (gap_r[1:0])
+      2'd1:    low = i_stride;
+      2'd2:    low = i_stride << 1;
+      2'd3:    low = stride3_r;
+      default: low = '0;
+    endcase
+    case (gap_r[3:2])
+      2'd1:    mid = i_stride << 2;
+      2'd2:    mid = i_stride << 3;
+      2'd3:    mid = stride3_r << 2;
+      default: mid = '0;
+    endcase
+    high   = gap_r[4] ? i_stride << 4 : '0;
+    sum    = addr_r ^ low ^ mid;
+    carry  = ((addr_r & low) | (addr_r & mid) | (low & mid)) << 1;
+    sum2   = sum ^ carry ^ high;
+    carry2 = ((sum & carry) | (sum & high) | (carry & high)) << 1;
     if (i_indexed) next_addr = i_base + index;
-    else if (walk_r) next_addr = addr_r + i_stride;
+    else if (walk_r) next_addr = sum2 + carry2;
     else next_addr = i_chunk_addr;
   end
 
@@ -129,7 +165,7 @@ module aly_agu_seg
     logic [4:0] pos;
     o_more       = !half_r && seg_words > 4'd4 && i_elem_en[seg_j_r[4:0]];
     o_next_field = 3'((7'd32 - {4'd0, addr_r[2:0]}) >> i_size_log);
-    o_last       = !o_more && !seg_any;
+    o_last       = !o_more && !seg_any_r;
     pos          = 5'((6'(i_part_elems) + seg_j_r) << i_size_log);
     o_slot       = '0;
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
@@ -162,8 +198,13 @@ module aly_agu_seg
 
   always_ff @(posedge i_clk) begin
     if (i_capture) buf_r[i_capture_field] <= i_capture_data;
-    if (i_start) addr_r <= next_addr;
-    else if (i_step && !o_more) addr_r <= next_addr;
+    if (i_start || (i_step && !o_more)) begin
+      addr_r     <= next_addr;
+      seg_next_r <= seg_after;
+      seg_any_r  <= seg_found;
+      gap_r      <= gap;
+    end
+    if (i_start) stride3_r <= i_stride + (i_stride << 1);
   end
 
   always_ff @(posedge i_clk) begin
@@ -174,13 +215,13 @@ module aly_agu_seg
     end else if (i_start) begin
       walk_r  <= 1'b1;
       half_r  <= 1'b0;
-      seg_j_r <= seg_next;
+      seg_j_r <= landing;
     end else if (i_end) begin
       walk_r <= 1'b0;
       half_r <= 1'b0;
     end else if (i_step) begin
       half_r <= o_more;
-      if (!o_more) seg_j_r <= seg_next;
+      if (!o_more) seg_j_r <= landing;
     end
   end
 
@@ -192,5 +233,18 @@ module aly_agu_seg
   more_once_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_clear)
     half_r |-> !o_more);
+  // a walk starts at its first active segment and visits active segments alone
+  start_first_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_clear)
+    i_start |-> i_elem_en[i_first_seg[4:0]] &&
+      (i_elem_en & ((32'd1 << i_first_seg[4:0]) - 32'd1)) == '0);
+  step_active_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_clear)
+    i_step |-> i_elem_en[seg_j_r[4:0]]);
+  step_next_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_clear)
+    i_step && seg_any_r |-> i_elem_en[seg_next_r[4:0]] && seg_next_r > seg_j_r &&
+      gap_r == 5'(seg_next_r - seg_j_r) &&
+      (i_elem_en & ((32'd1 << seg_next_r[4:0]) - (32'd2 << seg_j_r[4:0]))) == '0);
 
 endmodule

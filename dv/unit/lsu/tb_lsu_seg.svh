@@ -488,8 +488,10 @@
   endtask
 
   // strided, unit-stride and segment accesses whose active elements are the last few of a full
-  // group, or that resume near the end: the window sends only the chunks with an active element,
-  // so each must finish within the figure of an indexed access that moves as many elements
+  // group, that resume near the end, or whose only active elements are the first and last of the
+  // first chunk: the window sends only the chunks with an active element and a walk steps over
+  // inactive segments, so each must finish within the figure of an indexed access that moves as
+  // many elements
   task automatic test_sparse_forms();
     mem_mode_e   modes [4] = '{MM_STRIDE, MM_UNIT, MM_UNIT, MM_STRIDE};
     int unsigned nfs   [4] = '{0, 0, 1, 2};
@@ -500,13 +502,15 @@
       for (int unsigned store = 0; store < 2; store++) begin
         for (int unsigned eew = 0; eew < 4; eew += 3) begin
           for (int unsigned active = 1; active <= 4; active = active * 4) begin
-            for (int unsigned resume = 0; resume < 2; resume++) begin
+            for (int unsigned resume = 0; resume < 3; resume++) begin
               insn_c       x;
               int unsigned eb;
               int unsigned n;
               int unsigned bound;
               int unsigned took;
+              int unsigned ends;
               string       name;
+              if (resume == 2 && active != 1) continue;
               eb = 1 << eew;
               x = new_insn(store[0], modes[m], eew);
               x.nf = nfs[m];
@@ -516,21 +520,27 @@
               x.vl = x.dregs * 64 / eb;
               x.base = TCM_BASE + 8192;
               x.stride = modes[m] == MM_STRIDE ? longint'(3 * eb * (x.nf + 1)) : 0;
-              // masked: the last active elements; resumed: unmasked from vl - active
-              x.vm = resume[0];
-              x.vstart = resume[0] ? x.vl - active : 0;
-              if (!resume[0]) begin
+              // masked: the last active elements; resumed: unmasked from vl - active; ends: the
+              // first and last element of the first chunk
+              x.vm = resume == 1;
+              x.vstart = resume == 1 ? x.vl - active : 0;
+              ends = 32 / eb;
+              if (resume != 1) begin
                 for (int unsigned e = 0; e < 512; e++) begin
-                  ref_vrf[e/256][e%256] = e < x.vl && e >= x.vl - active;
-                  vrf[e/256][e%256]     = ref_vrf[e/256][e%256];
+                  if (resume == 2) ref_vrf[e/256][e%256] = e == 0 || e == ends - 1;
+                  else ref_vrf[e/256][e%256] = e < x.vl && e >= x.vl - active;
+                  vrf[e/256][e%256] = ref_vrf[e/256][e%256];
                 end
               end
               name = $sformatf("%s %s eew %0d nf %0d %s %0d", store[0] ? "store" : "load",
                                modes[m] == MM_STRIDE ? "strided" : "unit-stride", 8 * eb,
-                               x.nf + 1, resume[0] ? "vstart, last" : "masked, last", active);
+                               x.nf + 1,
+                               resume == 2 ? "masked, ends of" : (resume == 1 ? "vstart, last" :
+                                                                  "masked, last"),
+                               resume == 2 ? ends : active);
               batch.push_back(x);
               run_batch(name);
-              n = active * (x.nf + 1);
+              n = (resume == 2 ? 2 : active) * (x.nf + 1);
               bound = (8 * n + 6) / 7 + 20;
               took = int'(x.done_cycle - x.issue_cycle);
               if (verbose || took > bound) begin
