@@ -33,6 +33,18 @@ SPARSE_SPANS = {
     13: "vlse8 SEW 8 LMUL 8 vl 512, first and last active",
     14: "vlse8 SEW 8 LMUL 8 vl 512, elements 0 and 31 active", 15: "vsse8 SEW 8 LMUL 8 vl 512, elements 0 and 31 active",
     16: "vlse16 SEW 16 LMUL 8 vl 256, elements 0 and 15 active",
+    17: "vmseq then vlse8, elements 40 and 296 active", 18: "vmseq then vlse8, elements 0 and 256 active",
+    19: "vmseq then vsse8, elements 40 and 296 active", 20: "vmseq then vsse8, elements 0 and 256 active",
+    21: "vmseq then vle8, elements 40 and 296 active", 22: "vmseq then vle8, elements 0 and 256 active",
+    23: "vmseq then vluxei8, elements 40 and 296 active", 24: "vmseq then vluxei8, elements 0 and 256 active",
+    27: "vlm then vlse8, elements 40 and 296 active", 28: "vlm then vlse8, elements 0 and 256 active",
+    29: "vlm then vsse8, elements 40 and 296 active", 30: "vlm then vsse8, elements 0 and 256 active",
+    31: "vmsne then vlse8, no element active", 32: "vmseq then vlse8, elements 0 and 256 active",
+    33: "vlsseg2e16 LMUL 4 vl 128, segments 0 and 15 active", 34: "vssseg2e16 LMUL 4 vl 128, segments 0 and 15 active",
+    35: "vlseg4e8 LMUL 2 vl 128, segments 0 and 31 active", 36: "vsseg4e8 LMUL 2 vl 128, segments 0 and 31 active",
+    37: "vlsseg4e8 LMUL 2 vl 128, segments 0 and 31 active",
+    38: "vlse8 vl 64 from vstart 40", 39: "vlse8 vl 32 from vstart 8",
+    40: "vse8 vl 64 from vstart 40", 41: "vse8 vl 32 from vstart 8",
 }
 MARKER_AXI = 0x4158
 AXI_SPANS = {

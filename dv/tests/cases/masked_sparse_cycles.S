@@ -47,6 +47,69 @@
   or s5, s5, t4
   .endm
 
+  # s3 less the baseline, reported as marker \id
+  .macro report id
+  sub s3, s3, s4
+  li t4, MARKER | (\id << 32)
+  or t4, t4, s3
+  li t5, TB_CTRL + 0x18
+  sd t4, 0(t5)
+  .endm
+
+  # s5 is set when the span in s3 is shorter than the one kept in s10
+  .macro no_worse
+  sltu t4, s3, s10
+  or s5, s5, t4
+  .endm
+
+  # v0 written just before the access
+  .macro seq_late op:vararg
+  vmseq.vx v0, v8, s9
+  \op
+  .endm
+
+  .macro seq_zero op:vararg
+  vmseq.vx v0, v8, x0
+  \op
+  .endm
+
+  .macro vmsne_late op:vararg
+  vmsne.vv v0, v8, v8
+  \op
+  .endm
+
+  .macro vlm_late table, op:vararg
+  la t4, \table
+  vlm.v v0, (t4)
+  \op
+  .endm
+
+  .macro from_vstart first, op:vararg
+  li t4, \first
+  csrw vstart, t4
+  \op
+  .endm
+
+  # the access with v0 from vmseq, first chunk empty, then first chunk active: at SEW 8 LMUL 8,
+  # where v8 holds the element index modulo 256, elements 40 and 296 against 0 and 256
+  .macro pair late, full, sew, lmul, vl, op:vararg
+  span \sew, \lmul, \vl, seq_late \op
+  report \late
+  mv s10, s3
+  span \sew, \lmul, \vl, seq_zero \op
+  report \full
+  no_worse
+  .endm
+
+  .macro vlm_pair late, full, op:vararg
+  span 8, m8, 512, vlm_late mask_40_296, \op
+  report \late
+  mv s10, s3
+  span 8, m8, 512, vlm_late mask_0_256, \op
+  report \full
+  no_worse
+  .endm
+
   .macro mask table
   la t0, \table
   vsetivli x0, 8, e64, m1, tu, mu
@@ -106,6 +169,44 @@
   mask first_last_16
   timed 16, 2, 16, m8, 256, vlse16.v v24, (s0), s7, v0.t
 
+  # v0 written by the instruction just before the access, with the first chunk empty (elements
+  # 40 and 296 active), and the same access with elements 0 and 256 active; the first of each
+  # pair must take no more cycles than the second
+  li s9, 40
+  pair 17, 18, 8, m8, 512, vlse8.v v24, (s0), s6, v0.t
+  pair 19, 20, 8, m8, 512, vsse8.v v16, (s1), s6, v0.t
+  pair 21, 22, 8, m8, 512, vle8.v v24, (s0), v0.t
+  pair 23, 24, 8, m8, 512, vluxei8.v v24, (s0), v8, v0.t
+  # v0 from vlm, the same pairs of elements
+  vlm_pair 27, 28, vlse8.v v24, (s0), s6, v0.t
+  vlm_pair 29, 30, vsse8.v v16, (s1), s6, v0.t
+  # v0 from vmsne with no element active, against vmseq with element 0 active
+  span 8, m8, 512, vmsne_late vlse8.v v24, (s0), s6, v0.t
+  report 31
+  mv s10, s3
+  span 8, m8, 512, seq_zero vlse8.v v24, (s0), s6, v0.t
+  report 32
+  no_worse
+
+  # segment walks over inactive segments: the first and last segment of a chunk active
+  mask first_last_16
+  timed 33, 4, 16, m4, 128, vlsseg2e16.v v24, (s0), s7, v0.t
+  timed 34, 4, 16, m4, 128, vssseg2e16.v v16, (s1), s7, v0.t
+  mask first_last_32
+  timed 35, 8, 8, m2, 128, vlseg4e8.v v24, (s0), v0.t
+  timed 36, 8, 8, m2, 128, vsseg4e8.v v16, (s1), v0.t
+  timed 37, 8, 8, m2, 128, vlsseg4e8.v v24, (s0), s7, v0.t
+
+  # unmasked from vstart 40, first chunk empty, against vstart 8 over as many elements
+  timed 38, 24, 8, m8, 64, from_vstart 40, vlse8.v v24, (s0), s6
+  mv s10, s3
+  timed 39, 24, 8, m8, 32, from_vstart 8, vlse8.v v24, (s0), s6
+  no_worse
+  timed 40, 24, 8, m8, 64, from_vstart 40, vse8.v v16, (s1)
+  mv s10, s3
+  timed 41, 24, 8, m8, 32, from_vstart 8, vse8.v v16, (s1)
+  no_worse
+
   bnez s5, fail
   tb_pass
 fail:
@@ -134,6 +235,10 @@ first_last_16:
   .dword (n * 0x9e3779b97f4a7c15) ^ (n << 7)
   .set n, n + 1
   .endr
+mask_40_296:
+  .dword 0x10000000000, 0, 0, 0, 0x10000000000, 0, 0, 0
+mask_0_256:
+  .dword 1, 0, 0, 0, 1, 0, 0, 0
 
   .section .tbcfg
   .ascii "eager\n"
