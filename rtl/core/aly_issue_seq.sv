@@ -40,7 +40,13 @@ module aly_issue_seq
   logic                finish;
   logic                jump;
   logic                any_chunk;
+  logic [CHUNKS-1:0]   below;
   logic [CHUNKS-1:0]   after;
+  logic [CHUNKS-1:0]   first_hot;
+  logic [CHUNKS-1:0]   last_at;
+  logic [CHUNKS-1:0]   done_at;
+  logic                offer_final;
+  logic                offer_done;
   logic                more;
   logic [CHUNK_W-1:0]  next_chunk;
 
@@ -281,12 +287,29 @@ module aly_issue_seq
 
   // active chunks past the offered op, both forms from registers ahead of one encoder
   always_comb begin
-    logic [CHUNKS-1:0] below;
     for (int unsigned k = 0; k < CHUNKS; k++) begin
       below[k] = (i_chunks & ((CHUNKS'(1) << k) - CHUNKS'(1))) != '0;
     end
     after = jump ? (i_chunks & below) : (i_chunks & chunks_above(cand_r.kidx));
   end
+
+  // last and EG-done flags of a jump, formed for every chunk from the candidate register and
+  // picked by the first active chunk, so the sums of the jump stay off the issue decision
+  always_comb begin
+    for (int unsigned t = 0; t < CHUNKS; t++) begin
+      logic [OPI_W-1:0] at;
+      logic [OPI_W-1:0] rest;
+      at = OPI_W'(t) * OPI_W'({1'b0, cand_r.last_field} + 4'd1);
+      rest = cand_r.idx + cand_r.remain - at;
+      last_at[t] = rest == '0;
+      done_at[t] = ((3'(t) & part_max(cand_r.data_shift)) == part_max(cand_r.data_shift)) ||
+          (rest <= OPI_W'(cand_r.last_field));
+    end
+  end
+
+  assign first_hot = i_chunks & ~below;
+  assign offer_final = (jump && any_chunk) ? ((first_hot & last_at) != '0) : (cand_r.remain == '0);
+  assign offer_done = (jump && any_chunk) ? ((first_hot & done_at) != '0) : cand_r.dst.eg_done;
   assign more = |after;
   assign next_chunk = lowest_chunk(after);
 
@@ -355,15 +378,14 @@ module aly_issue_seq
 
   // an access ends with the last field of its last active chunk; with no active element at all
   // it sends one op alone, which the memory pipe needs to report completion
-  // Memory ops take both flags from the summary alone, which covers the op counts of the
-  // instruction, so the sums of a jump stay off the issue decision.
-  assign o_last = offer.mem ? (offer.lone || (!more && (offer.field == offer.last_field))) :
-      (offer.remain == '0);
+  assign o_last = offer_final || offer.lone ||
+      (offer.mem && !more && (offer.field == offer.last_field));
 
   // a destination EG is complete when no later op that is sent writes it
-  assign o_eg_done = offer.mem ?
-      (!more || ((next_chunk >> offer.data_shift) != CHUNK_W'(offer.kidx >> offer.data_shift))) :
-      offer.dst.eg_done;
+  assign o_eg_done = offer_done ||
+      (offer.mem && (!more ||
+                        ((next_chunk >> offer.data_shift) !=
+                         CHUNK_W'(offer.kidx >> offer.data_shift))));
 
   // candidate register
   // a unit may end an instruction before its last op, e.g. a fault-only-first trim
@@ -441,13 +463,10 @@ module aly_issue_seq
   a_memory_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_issue && offer.mem && !offer.lone) || o_active);
-  // the op counts of a memory access agree with its summary
-  a_memory_last :
+  // the flags picked for a jump are those of the jumped op
+  a_jump_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_issue && offer.mem && offer.remain == '0) || o_last);
-  a_memory_eg_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_issue && offer.mem && offer.dst.eg_done) || o_eg_done);
+    !cand_r.valid || (offer_final == (offer.remain == '0) && offer_done == offer.dst.eg_done));
   a_lone_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_issue && offer.mem && offer.lone) || !any_chunk);

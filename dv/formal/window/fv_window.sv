@@ -322,8 +322,9 @@ module fv_window
   always_comb begin
     if (i_rst_n) begin
       c_flush : cover (flush);
-      c_sparse_skip : cover (u_dut.u_issue.skip[UQ_MEM]);
-      c_chunk_jump : cover (mem_valid && u_dut.u_issue.more[UQ_MEM]);
+      c_first_chunk_jump : cover (u_dut.u_issue.issue[UQ_MEM] && u_dut.u_issue.jump[UQ_MEM]);
+      c_chunk_jump : cover (u_dut.u_issue.issue[UQ_MEM] && !u_dut.u_issue.last[UQ_MEM] &&
+                            u_dut.u_issue.cand[UQ_MEM].field == u_dut.u_issue.cand[UQ_MEM].last_field);
       c_v0_load_write : cover (ldu_wr_gnt && (i_ldu_wr.dst.eg < EG_IDX_W'(EGS_PER_REG)));
       c_mem_retire : cover (u_dut.retire && u_dut.is_mem_r[u_dut.head_r]);
       c_perm_write : cover (perm_wr_gnt);
