@@ -305,14 +305,29 @@ cycle without a memory completion, because an instruction that retires on its
 completion no longer counts as a writer of v0 in that cycle. The issue decision and
 the next chunk come from a per-chunk summary that the window registers from the
 value v0 takes after the cycle's writes, so an access whose mask becomes final
-issues in that cycle as before. Otherwise the access is
-loaded at chunk 0, and a chunk 0 without an active element is passed over, once the
-mask is final, in a cycle that takes no issue slot. After the first op the window
-moves from a chunk straight to the next chunk with an active element. The last field
-of the last such chunk carries the last flag, and a destination EG counts as written
-when no later op that is sent writes it. An access with no active element still
-sends one op without enabled elements, because the memory pipeline reports
-completion at the last op.
+issues in that cycle as before. Otherwise the access is loaded at chunk 0.
+
+When the summary of a candidate that has not issued yet shows no active element at
+its chunk, the window offers the op of the first active chunk in that same cycle.
+The first active chunk is found from the registered summary, behind its register, so
+v0's write path feeds nothing new. An empty chunk 0 therefore costs no cycle, whether
+v0 became final after the access was loaded, the access was loaded at chunk 0 on
+allocation, or vstart lies past chunk 0. The scoreboard checks the EGs of the
+candidate register, not those of the offered op, and for the offered op it takes
+every source and destination group whole: a writer of the group must have completed,
+and a reader of the destination group must have issued its last op. When a producer
+still owes one of these groups, the candidate register moves to the first active
+chunk instead, and the op issues from the next cycle on under the EG check. The
+last and EG-done flags of the offered op are formed for every chunk from the
+candidate register and picked by the first active chunk, so no sum of the jump lies
+on the issue decision.
+
+After the first op the window moves from a chunk straight to the next chunk with an
+active element. The last field of the last such chunk carries the last flag, and a
+destination EG counts as written when no later op that is sent writes it. An access
+with no active element still sends one op without enabled elements, because the
+memory pipeline reports completion at the last op, and this op issues in the cycle
+the summary is known.
 
 The address generator therefore takes every address from the op itself, never
 from the op before it. When an op is captured, the address of its first active
@@ -336,9 +351,17 @@ register write. A single-bit error is corrected and counted. A double-bit error
 becomes an access fault on that element.
 
 Segment accesses go by segment. The window sends one op per field for each group
-of segments, and the address generator walks the group segment by segment. Each
+of segments, and the address generator walks the active segments of the group. Each
 beat carries the words of one segment, up to four, so a segment requests once per
-64-bit word that it touches and uses each bank at most once. A load walks the group
+64-bit word that it touches and uses each bank at most once. The walk starts at the
+first active segment and goes from each active segment straight to the next, so no
+beat carries an inactive segment. Whenever the walk lands on a segment, the next
+active segment and its distance in segments (1 to 31) are found and registered. A
+strided or unit-stride walk then adds the distance times the stride to its address,
+as up to three rows picked by the registered distance from the stride, twice the
+stride and three times the stride (registered at the start of the walk), each also
+shifted by two or four bits. An indexed walk reads the index of the registered next
+segment. A load walks the group
 under its field-0 op, which brings the indices, and each later field op only takes
 the hold-buffer entry of its field. The first beat of the walk is accepted only
 when the entries of every field of the group are free. A load word counts on the

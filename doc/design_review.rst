@@ -13,7 +13,9 @@ spans consecutive stores, and rows 35 to 51 from the review and the models of th
 store sequence as built, the segment walk under field 0, the window's retire on a
 memory completion and a double-bit error under a store that covers its word. Sections named here are those of the Alytus-VPU
 architecture, the Alytus-VPU interface specification and the Memory ordering
-specification. A test marked planned does not exist yet.
+specification. A test marked planned does not exist yet. Row 52 comes from the
+review of the jump to the first active chunk and of the segment walk over inactive
+segments.
 
 .. list-table::
    :header-rows: 1
@@ -488,3 +490,13 @@ specification. A test marked planned does not exist yet.
      - It counts as detected when the sealed word faults (memory ordering, Faults,
        aborts and flush).
      - ``ecc_split_word_partial.S``, the fault report check of every top-level program.
+   * - 52
+     - The assertions on the first op and on enabled elements read the candidate
+       register, so a correct jump (vmseq writes v0 with element 40 of a SEW 32 vle32
+       alone active, the op is offered at chunk 5 while the register holds chunk 0)
+       fires them.
+     - Low
+     - They are restated on the offered op: a fresh memory op issues at the lowest
+       chunk of the summary, and every memory op but the lone one has an enabled
+       element.
+     - ``make test-window``, ``make formal`` (window), ``empty_first_chunk.S``.
