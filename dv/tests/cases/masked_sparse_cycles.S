@@ -3,10 +3,15 @@
 # spike: no
 # cycles of masked accesses whose only active element is the last of a full group, so every chunk
 # before it holds no active element, for each access form; make test-sparse prints them
+# accesses whose v0 is written by the instruction just before them run in pairs, first chunk empty
+# and then first chunk active with as many active elements and chunks, and the first of a pair must
+# take no more cycles than the second; segment walks run with the first and last segment of a chunk
+# active, and unmasked accesses from a vstart past the first chunk against one inside it
 # each figure is the counter span from CYCLE_LO cleared to CYCLE_LO read around one access, less
 # the same span around no instruction, so it counts from the access's issue to its retire
-# every access must finish within ceil(8n/7) + 20 cycles, n counting the elements moved (the fields
-# of the active segment), the figure the design gives an indexed access of n active elements
+# every access timed alone must finish within ceil(8n/7) + 20 cycles, n counting the elements moved
+# (the fields of the active segments), the figure the design gives an indexed access of n active
+# elements; a pair's spans hold its v0 writer as well and have no such bound
 # the counters are APB registers, which Spike does not model, so the program does not run there
 # the core offers, commits and takes results at once, so a span holds no commit delay or wrong
 # path of the core and counts the design's own cycles
