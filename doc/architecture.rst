@@ -318,9 +318,9 @@ every source and destination group whole: a writer of the group must have comple
 and a reader of the destination group must have issued its last op. When a producer
 still owes one of these groups, the candidate register moves to the first active
 chunk instead, and the op issues from the next cycle on under the EG check. The
-last and EG-done flags of the offered op are formed for every chunk from the
-candidate register and picked by the first active chunk, so no sum of the jump lies
-on the issue decision.
+last and EG-done flags of a memory op come from the summary alone, because dispatch
+counts the ops of an access over the same elements, so no sum of the jump lies on
+the issue decision.
 
 After the first op the window moves from a chunk straight to the next chunk with an
 active element. The last field of the last such chunk carries the last flag, and a

@@ -42,11 +42,6 @@ module aly_issue_seq
   logic                any_chunk;
   logic [CHUNKS-1:0]   below;
   logic [CHUNKS-1:0]   after;
-  logic [CHUNKS-1:0]   first_hot;
-  logic [CHUNKS-1:0]   last_at;
-  logic [CHUNKS-1:0]   done_at;
-  logic                offer_final;
-  logic                offer_done;
   logic                more;
   logic [CHUNK_W-1:0]  next_chunk;
 
@@ -293,23 +288,6 @@ module aly_issue_seq
     after = jump ? (i_chunks & below) : (i_chunks & chunks_above(cand_r.kidx));
   end
 
-  // last and EG-done flags of a jump, formed for every chunk from the candidate register and
-  // picked by the first active chunk, so the sums of the jump stay off the issue decision
-  always_comb begin
-    for (int unsigned t = 0; t < CHUNKS; t++) begin
-      logic [OPI_W-1:0] at;
-      logic [OPI_W-1:0] rest;
-      at = OPI_W'(t) * OPI_W'({1'b0, cand_r.last_field} + 4'd1);
-      rest = cand_r.idx + cand_r.remain - at;
-      last_at[t] = rest == '0;
-      done_at[t] = ((3'(t) & part_max(cand_r.data_shift)) == part_max(cand_r.data_shift)) ||
-          (rest <= OPI_W'(cand_r.last_field));
-    end
-  end
-
-  assign first_hot = i_chunks & ~below;
-  assign offer_final = (jump && any_chunk) ? ((first_hot & last_at) != '0) : (cand_r.remain == '0);
-  assign offer_done = (jump && any_chunk) ? ((first_hot & done_at) != '0) : cand_r.dst.eg_done;
   assign more = |after;
   assign next_chunk = lowest_chunk(after);
 
@@ -378,14 +356,15 @@ module aly_issue_seq
 
   // an access ends with the last field of its last active chunk; with no active element at all
   // it sends one op alone, which the memory pipe needs to report completion
-  assign o_last = offer_final || offer.lone ||
-      (offer.mem && !more && (offer.field == offer.last_field));
+  // Memory ops take both flags from the summary alone, because dispatch counts the ops of an
+  // access over the same elements, so the sums of a jump stay off the issue decision.
+  assign o_last = offer.mem ? (offer.lone || (!more && (offer.field == offer.last_field))) :
+      (offer.remain == '0);
 
   // a destination EG is complete when no later op that is sent writes it
-  assign o_eg_done = offer_done ||
-      (offer.mem && (!more ||
-                        ((next_chunk >> offer.data_shift) !=
-                         CHUNK_W'(offer.kidx >> offer.data_shift))));
+  assign o_eg_done = offer.mem ?
+      (!more || ((next_chunk >> offer.data_shift) != CHUNK_W'(offer.kidx >> offer.data_shift))) :
+      offer.dst.eg_done;
 
   // candidate register
   // a unit may end an instruction before its last op, e.g. a fault-only-first trim
@@ -463,10 +442,13 @@ module aly_issue_seq
   a_memory_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_issue && offer.mem && !offer.lone) || o_active);
-  // the flags picked for a jump are those of the jumped op
-  a_jump_flags :
+  // the op counts of a memory access agree with its summary
+  a_memory_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !cand_r.valid || (offer_final == (offer.remain == '0) && offer_done == offer.dst.eg_done));
+    !(i_issue && offer.mem && offer.remain == '0) || o_last);
+  a_memory_eg_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_issue && offer.mem && offer.dst.eg_done) || o_eg_done);
   a_lone_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_issue && offer.mem && offer.lone) || !any_chunk);

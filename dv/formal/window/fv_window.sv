@@ -253,6 +253,20 @@ module fv_window
     return group.valid && (eg >= group.base) && (7'(eg) < 7'(group.base) + 7'(group.count));
   endfunction
 
+  function automatic logic [VL_W:0] mem_chunks(insn_t insn);
+    logic [VL_W:0] span;
+    span = {1'b0, mem_span_evl(insn)};
+    return (span + ((VL_W + 1)'(32) >> mem_span_sew(insn)) - (VL_W + 1)'(1)) >>
+        (3'd5 - 3'(mem_span_sew(insn)));
+  endfunction
+
+  function automatic logic [OPI_W-1:0] mem_ops(insn_t insn);
+    logic [3:0] fields;
+    fields = (insn.mem_mode == MM_WHOLE || insn.mem_mode == MM_MASK) ? 4'd1 : {1'b0, insn.nf} + 4'd1;
+    return (VL_W'(insn.vstart) >= mem_span_evl(insn)) ? '0 :
+        OPI_W'(mem_chunks(insn)[4:0] * fields);
+  endfunction
+
   function automatic logic own_write(vrf_wr_t write);
     grp_t group;
     group = u_dut.insn_r[write.tag].dst;
@@ -276,6 +290,11 @@ module fv_window
         if (i_insn.mask_src && !i_insn.mask_dst && i_insn.dst.valid) begin
           assume (i_insn.dst.base >= EG_IDX_W'(EGS_PER_REG));
         end
+      end
+      // a memory access has as many ops as dispatch counts: its chunks over the span times its
+      // fields
+      if (is_mem_unit(i_insn.unit) && !i_insn.illegal) begin
+        assume (mem_chunks(i_insn) <= (VL_W + 1)'(CHUNKS) && i_insn.nops == mem_ops(i_insn));
       end
       // a two-pass permutation collects its whole vs2 group before its first emit op
       if (is_two_pass(i_insn.unit, i_insn.func)) begin
