@@ -11,10 +11,13 @@ the review of the registered chunk summary, the sixteen-entry load hold buffer, 
 long AXI read bursts, the address generator's kill rule and a store sequence that
 spans consecutive stores, and rows 35 to 51 from the review and the models of the
 store sequence as built, the segment walk under field 0, the window's retire on a
-memory completion and a double-bit error under a store that covers its word, and rows
-52 and 53 from the review of the shared word of unaligned unit-stride AXI stores. Sections named here are those of the Alytus-VPU
-architecture, the Alytus-VPU interface specification and the Memory ordering
-specification. A test marked planned does not exist yet.
+memory completion and a double-bit error under a store that covers its word. Rows 52,
+53, 55 and 56 come from the review of the word shared by two element groups of an
+unaligned unit-stride AXI store, and row 54 from the review of the jump to the first
+active chunk and of the segment walk over inactive segments. The review of segment
+loads that write two fields a cycle found no failing case. Sections named here are those
+of the Alytus-VPU architecture, the Alytus-VPU interface specification and the Memory
+ordering specification. A test marked planned does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -506,3 +509,33 @@ specification. A test marked planned does not exist yet.
      - None in this change, which leaves the address generator as it is. Listed among
        the known issues.
      - ``axi_burst_pmp_word.S``, a known failure.
+   * - 54
+     - The assertions on the first op and on enabled elements read the candidate
+       register, so a correct jump (vmseq writes v0 with element 40 of a SEW 32 vle32
+       alone active, the op is offered at chunk 5 while the register holds chunk 0)
+       fires them.
+     - Low
+     - They are restated on the offered op: a fresh memory op issues at the lowest
+       chunk of the summary, and every memory op but the lone one has an enabled
+       element.
+     - ``make test-window``, ``make formal`` (window), ``empty_first_chunk.S``.
+   * - 55
+     - A vse32.v with vl = 9 at 0x8000_0004 and v0 = 0x180 waits behind an older TCM
+       load, so the tail copy of 0x8000_0020 (element 7) and its repeat (element 8) leave
+       in the release that starts the burst. If every slot of that release were tested
+       against the open burst, the repeat would be written as a new word over its first
+       copy and element 7 would be lost with OKAY.
+     - High
+     - Only the first slot of a release is tested against the open burst. A later slot
+       joins the word before it by its own repeat bit (architecture, Memory system).
+     - Planned: a top-level program with both copies queued behind the write barrier,
+       expecting one 8-byte write at 0x8000_0020 with every strobe of the word set.
+   * - 56
+     - With posted writes, an error recorded while a later burst of the same store is
+       open closes that burst short and sends it. A vse16.v with vl = 255 at 0x800E_18D8
+       and SLVERR on the first burst sends 6 beats at 0x800E_1A50 instead of 8, all after
+       the faulting element.
+     - Medium
+     - An open burst of a store whose fault is recorded is withdrawn whole, so a burst
+       goes out whole or not at all (interface specification, AXI4 manager).
+     - ``axi_posted_burst_shape.S``.
