@@ -218,8 +218,11 @@ module aly_vpu
   logic     [                TAG_W-1:0] oldest_tag;
   vrf_wr_t                              ldu_wr;
   logic                                 ldu_wr_gnt;
+  vrf_wr_t                              ldu_pair;
+  logic                                 ldu_pair_gnt;
   logic                                 perm_wr_gnt;
   vrf_wr_t                              wr1;
+  vrf_wr_t                              wr0_ldu;
   logic                                 store_pending;
   logic                                 head_fault;
   logic                                 idx_valid;
@@ -292,9 +295,12 @@ module aly_vpu
       .o_oldest_tag       (oldest_tag),
       .i_ldu_wr           (ldu_wr),
       .o_ldu_wr_gnt       (ldu_wr_gnt),
+      .i_ldu_pair         (ldu_pair),
+      .o_ldu_pair_gnt     (ldu_pair_gnt),
       .i_perm_wr          (perm_wr),
       .o_perm_wr_gnt      (perm_wr_gnt),
       .o_wr1              (wr1),
+      .o_wr0_ldu          (wr0_ldu),
       .o_store_pending    (store_pending),
       .o_head_fault       (head_fault),
       .i_stamp            (stamp),
@@ -400,8 +406,9 @@ module aly_vpu
       .i_fp_rsp  (fp_red_rsp)
   );
 
-  // write port 0 takes the fixed pipes, whose slots the window reserved; idle pipes drive zero
-  assign wr[0] = alu_wr | mul_wr | fpu_wr;
+  // write port 0 takes the fixed pipes, whose slots the window reserved, and a load's second
+  // field in a cycle left free; idle sources drive zero
+  assign wr[0] = alu_wr | mul_wr | fpu_wr | wr0_ldu;
   assign wr[1] = wr1;
 
   // memory pipeline
@@ -440,6 +447,8 @@ module aly_vpu
       .i_rd_data      (rd_data_packed),
       .o_wr           (ldu_wr),
       .i_wr_gnt       (ldu_wr_gnt),
+      .o_wr_pair      (ldu_pair),
+      .i_wr_pair_gnt  (ldu_pair_gnt),
       .o_done         (mem_done),
       .o_checked_valid(mem_checked_valid),
       .o_checked_tag  (mem_checked_tag),
@@ -690,7 +699,7 @@ module aly_vpu
   // assertions
   property p_one_fixed_writer;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        {alu_wr.valid, mul_wr.valid, fpu_wr.valid}
+        {alu_wr.valid, mul_wr.valid, fpu_wr.valid, wr0_ldu.valid}
     );
   endproperty
   a_one_fixed_writer :

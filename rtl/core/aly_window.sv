@@ -72,12 +72,15 @@ module aly_window
     output logic              o_oldest_valid,
     output logic [ TAG_W-1:0] o_oldest_tag,
 
-    // write port 1
+    // write port 1, and port 0 for the second field of a load pair
     input  vrf_wr_t i_ldu_wr,
     output logic    o_ldu_wr_gnt,
+    input  vrf_wr_t i_ldu_pair,
+    output logic    o_ldu_pair_gnt,
     input  vrf_wr_t i_perm_wr,
     output logic    o_perm_wr_gnt,
     output vrf_wr_t o_wr1,
+    output vrf_wr_t o_wr0_ldu,
 
     output logic o_store_pending,
     output logic o_head_fault,
@@ -132,6 +135,7 @@ module aly_window
   logic   [WINDOW-1:0]            issued_set;
   logic   [WINDOW-1:0][TAG_W-1:0] age;
   logic   [WINDOW-1:0]            barrier;
+  logic                           wr0_free;
 
   // units
   logic   [ UNITS-1:0]            unit_ready;
@@ -421,6 +425,8 @@ module aly_window
       .i_v0            (i_v0),
       .i_v0_next       (i_v0_next),
       .i_wr            (i_wr),
+      .i_wr0_load      (o_wr0_ldu.valid),
+      .o_wr0_free      (wr0_free),
       .o_valid         (unit_valid),
       .o_op            (unit_op),
       .i_unit_ready    (unit_ready),
@@ -445,10 +451,14 @@ module aly_window
       .i_rst_n   (i_rst_n),
       .i_head    (head_r),
       .i_ldu_wr  (i_ldu_wr),
+      .i_ldu_pair(i_ldu_pair),
       .i_perm_wr (i_perm_wr),
+      .i_wr0_free(wr0_free),
       .o_ldu_gnt (o_ldu_wr_gnt),
+      .o_pair_gnt(o_ldu_pair_gnt),
       .o_perm_gnt(o_perm_wr_gnt),
-      .o_wr      (o_wr1)
+      .o_wr      (o_wr1),
+      .o_wr0     (o_wr0_ldu)
   );
 
   // assertions
@@ -532,6 +542,9 @@ module aly_window
   a_ldu_behind_barrier :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ldu_wr_gnt |-> o_mem_clear[i_ldu_wr.tag]);
+  a_pair_completes_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr0_ldu.valid |-> !o_wr0_ldu.last && o_ldu_wr_gnt && is_mem_r[o_wr0_ldu.tag]);
   // the last op of an instruction marks it issued, which ends its hold on later writers
   for (genvar u = 0; u < UNITS; u++) begin : g_issued_assert
     a_issued_on_last_op :
@@ -579,6 +592,9 @@ module aly_window
   a_ldu_behind_barrier :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !o_ldu_wr_gnt || o_mem_clear[i_ldu_wr.tag]);
+  a_pair_completes_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_wr0_ldu.valid || (!o_wr0_ldu.last && o_ldu_wr_gnt && is_mem_r[o_wr0_ldu.tag]));
 `endif
 
 endmodule

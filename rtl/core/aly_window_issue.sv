@@ -32,6 +32,8 @@ module aly_window_issue
     input  logic    [        VLEN-1:0] i_v0,
     input  logic    [        VLEN-1:0] i_v0_next,
     input  vrf_wr_t [VRF_WR_PORTS-1:0] i_wr,
+    input  logic                       i_wr0_load,
+    output logic                       o_wr0_free,
 
     // execution units
     output logic   [UNITS-1:0] o_valid,
@@ -373,8 +375,10 @@ module aly_window_issue
       .i_lat     (lat),
       .i_older   (fixed_older),
       .i_issue   (issue[FIXED_UNITS-1:0]),
-      .i_wr_valid(i_wr[0].valid),
-      .o_slot_ok (slot_ok)
+      .i_wr_valid(i_wr[0].valid && !i_wr0_load),
+      .i_load_wr (i_wr0_load),
+      .o_slot_ok (slot_ok),
+      .o_free    (o_wr0_free)
   );
 
   // read ports are placed from registered state alone, before the hazard checks and the units'

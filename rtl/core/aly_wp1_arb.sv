@@ -5,10 +5,14 @@ module aly_wp1_arb
     input  logic                i_rst_n,
     input  logic    [TAG_W-1:0] i_head,
     input  vrf_wr_t             i_ldu_wr,
+    input  vrf_wr_t             i_ldu_pair,
     input  vrf_wr_t             i_perm_wr,
+    input  logic                i_wr0_free,
     output logic                o_ldu_gnt,
+    output logic                o_pair_gnt,
     output logic                o_perm_gnt,
-    output vrf_wr_t             o_wr
+    output vrf_wr_t             o_wr,
+    output vrf_wr_t             o_wr0
 );
 
   logic [TAG_W-1:0] ldu_age;
@@ -29,11 +33,30 @@ module aly_wp1_arb
     end
   end
 
+  // second field of a segment group on write port 0, only beside its head and only in a cycle
+  // that no fixed pipe reserved; i_wr0_free is a register, so the pipes' issue never reaches here
+  assign o_pair_gnt = o_ldu_gnt && i_ldu_pair.valid && i_wr0_free;
+
+  // a load completes on its memory done, and port 0 completes a fixed-pipe op on last
+  always_comb begin
+    o_wr0 = '0;
+    if (o_pair_gnt) begin
+      o_wr0      = i_ldu_pair;
+      o_wr0.last = 1'b0;
+    end
+  end
+
   // assertions, one expression each, which the proof tools also read
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ldu_gnt && o_perm_gnt));
   a_grant_on_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_ldu_wr.valid || i_perm_wr.valid) || o_wr.valid);
+  a_pair_with_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_ldu_pair.valid || (i_ldu_wr.valid && (i_ldu_pair.tag == i_ldu_wr.tag)));
+  a_pair_other_reg :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_pair_gnt || (i_ldu_pair.dst.eg[EG_IDX_W-1:1] != i_ldu_wr.dst.eg[EG_IDX_W-1:1]));
 
 endmodule

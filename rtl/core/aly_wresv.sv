@@ -10,7 +10,9 @@ module aly_wresv
     input  logic [FIXED_UNITS-1:0][FIXED_UNITS-1:0] i_older,
     input  logic [FIXED_UNITS-1:0]                  i_issue,
     input  logic                                    i_wr_valid,
-    output logic [FIXED_UNITS-1:0]                  o_slot_ok
+    input  logic                                    i_load_wr,
+    output logic [FIXED_UNITS-1:0]                  o_slot_ok,
+    output logic                                    o_free
 );
 
   // bit k: write port 0 is taken k cycles from now
@@ -27,6 +29,9 @@ module aly_wresv
       end
     end
   end
+
+  // no issue reserves its own cycle, so bit 0 is final for this cycle
+  assign o_free = !busy_r[0];
 
   always_comb begin
     busy_set = '0;
@@ -59,5 +64,7 @@ module aly_wresv
   end
   a_write_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_wr_valid || busy_r[0]);
+  a_load_unreserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_load_wr && (busy_r[0] || i_wr_valid)));
 
 endmodule

@@ -74,6 +74,8 @@ module aly_ldu
     output store_rsp_t [TCM_BANKS-1:0]               o_store_rsp,
     output vrf_wr_t                                  o_wr,
     input  logic                                     i_wr_gnt,
+    output vrf_wr_t                                  o_wr_pair,
+    input  logic                                     i_wr_pair_gnt,
 
     // TCM banks
     output tcm_req_t [TCM_BANKS-1:0] o_tcm_req,
@@ -304,11 +306,14 @@ module aly_ldu
     end
   end
 
-  // write port 1, element order, after the barrier
+  // write port 1, element order, after the barrier, and port 0 for the next field beside it
   // the completion flags of the head are read through the group check below
   /* verilator lint_off UNUSEDSIGNAL */
   hold_t                    head;
+  hold_t                    second;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic  [  HOLD_IDX_W-1:0] head_idx;
+  logic  [  HOLD_IDX_W-1:0] second_idx;
   logic                     head_fault;
   logic  [        VL_W-1:0] head_fault_elem;
   logic  [             2:0] head_fault_field;
@@ -317,8 +322,17 @@ module aly_ldu
   logic                     head_skip;
   logic  [MAX_ELEMS_EG-1:0] head_en;
   logic                     hold_pop;
+  logic                     pair_ready;
+  logic                     second_skip;
+  logic  [MAX_ELEMS_EG-1:0] second_en;
+  logic                     pair_pop;
+  logic                     end_last;
+  logic                     end_trap;
 
-  assign head             = hold_r[hold_head_r[HOLD_IDX_W-1:0]];
+  assign head_idx         = hold_head_r[HOLD_IDX_W-1:0];
+  assign second_idx       = head_idx + HOLD_IDX_W'(1'b1);
+  assign head             = hold_r[head_idx];
+  assign second           = hold_r[second_idx];
   assign head_fault       = i_iq_fault[head.iq].valid;
   assign head_fault_elem  = i_iq_fault[head.iq].elem;
   assign head_fault_field = i_iq_fault[head.iq].field;
@@ -327,8 +341,12 @@ module aly_ldu
   // the group's last field op, so once it has been written the group's words are all back, any
   // fault among them is recorded and every field has its entry. The later fields then go as
   // soon as their entries are closed.
-  assign chunk_ready = hold_valid_r[hold_head_r[HOLD_IDX_W-1:0]] && head.closed &&
-      head.pending == '0;
+  assign chunk_ready = hold_valid_r[head_idx] && head.closed && head.pending == '0;
+
+  // Only a later field follows its group's earlier fields in the next entry, so an entry with a
+  // nonzero field after the head is the head's next field, of the same load and fault record.
+  assign pair_ready = hold_valid_r[second_idx] && second.closed && second.pending == '0 &&
+      second.field != '0 && !head.last;
 
   // A load that traps is done at its first skipped EG, because every later EG of it is skipped
   // too, and one skip a cycle through a second group would take the fault report past its bound.
@@ -345,9 +363,13 @@ module aly_ldu
     head_complete = chunk_ready;
     head_skip     = skipping_r ||
         (head_fault && {head_fault_elem, head_fault_field} <= {head.op_elem, head.field});
+    second_skip   = head_fault &&
+        {head_fault_elem, head_fault_field} <= {second.op_elem, second.field};
     for (int unsigned p = 0; p < MAX_ELEMS_EG; p++) begin
       head_en[p] = head.en[p] && (!head_fault ||
           {head.bit0_elem + VL_W'(p), head.field} < {head_fault_elem, head_fault_field});
+      second_en[p] = second.en[p] && (!head_fault ||
+          {second.bit0_elem + VL_W'(p), second.field} < {head_fault_elem, head_fault_field});
     end
     o_wr         = '0;
     o_wr.valid   = head_complete && !head_skip && i_mem_clear[head.tag];
@@ -355,28 +377,43 @@ module aly_ldu
     o_wr.dst     = head.dst;
     o_wr.sew     = head.eew;
     o_wr.elem_en = head_en;
-    o_wr.data    = hold_data_r[hold_head_r[HOLD_IDX_W-1:0]];
+    o_wr.data    = hold_data_r[head_idx];
     o_wr.last    = head.last;
     hold_pop     = head_complete && (head_skip || (o_wr.valid && i_wr_gnt));
+
+    // a cut second field leaves beside the head as a skip, as it would as the next head
+    o_wr_pair         = '0;
+    o_wr_pair.valid   = o_wr.valid && pair_ready && !second_skip;
+    o_wr_pair.tag     = second.tag;
+    o_wr_pair.dst     = second.dst;
+    o_wr_pair.sew     = second.eew;
+    o_wr_pair.elem_en = second_en;
+    o_wr_pair.data    = hold_data_r[second_idx];
+    o_wr_pair.last    = second.last;
+    pair_pop          = o_wr.valid && i_wr_gnt && pair_ready && (second_skip || i_wr_pair_gnt);
+
+    // the last entry that leaves this cycle ends the load or starts its skipping
+    end_last = pair_pop ? second.last : head.last;
+    end_trap = head_trap && (pair_pop ? second_skip : head_skip);
   end
 
   // the open EG of an aborted load is closed as its last
   logic abort_open;
 
   assign abort_open = hold_valid_r[i_abort_hold] && hold_r[i_abort_hold].iq == i_abort_iq &&
-      !(hold_pop && hold_head_r[HOLD_IDX_W-1:0] == i_abort_hold);
+      !(hold_pop && head_idx == i_abort_hold) && !(pair_pop && second_idx == i_abort_hold);
 
   // an aborted load whose EGs have all left ends here
-  assign o_hold_done = (hold_pop && !skipping_r && (head.last || (head_skip && head_trap))) ||
+  assign o_hold_done = (hold_pop && !skipping_r && (end_last || end_trap)) ||
       (i_abort_close && !abort_open);
   assign o_hold_done_iq = i_abort_close ? i_abort_iq : head.iq;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       skipping_r <= 1'b0;
-    end else if (hold_pop && head.last) begin
+    end else if (hold_pop && end_last) begin
       skipping_r <= 1'b0;
-    end else if (hold_pop && head_skip && head_trap) begin
+    end else if (hold_pop && end_trap) begin
       skipping_r <= 1'b1;
     end
   end
@@ -442,8 +479,11 @@ module aly_ldu
         hold_valid_r[hold_tail_r[HOLD_IDX_W-1:0]] <= 1'b1;
       end
       if (hold_pop) begin
-        hold_head_r                               <= hold_head_r + HPTR_W'(1'b1);
-        hold_valid_r[hold_head_r[HOLD_IDX_W-1:0]] <= 1'b0;
+        hold_head_r            <= hold_head_r + (pair_pop ? HPTR_W'(2) : HPTR_W'(1));
+        hold_valid_r[head_idx] <= 1'b0;
+      end
+      if (pair_pop) begin
+        hold_valid_r[second_idx] <= 1'b0;
       end
     end
   end
@@ -490,4 +530,14 @@ module aly_ldu
   ));
   write_barrier_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr.valid |-> i_mem_clear[o_wr.tag]);
+  pair_next_field_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_wr_pair.valid |-> second.iq == head.iq && second.tag == head.tag &&
+      second.field == head.field + 3'd1);
+  pair_with_head_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    pair_pop |-> hold_pop && !head_skip && !head.last);
+  pair_granted_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_wr_pair_gnt |-> o_wr_pair.valid && i_wr_gnt);
 endmodule

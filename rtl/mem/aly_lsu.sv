@@ -13,9 +13,11 @@ module aly_lsu
     output logic                                o_op_ready,
     input  logic   [VRF_RD_PORTS-1:0][EG_W-1:0] i_rd_data,
 
-    // write port 1
+    // write port 1, and port 0 for the second field of a pair
     output vrf_wr_t o_wr,
     input  logic    i_wr_gnt,
+    output vrf_wr_t o_wr_pair,
+    input  logic    i_wr_pair_gnt,
 
     // completion and barrier
     output done_t              o_done,
@@ -330,6 +332,8 @@ module aly_lsu
       .o_store_rsp      (store_rsp),
       .o_wr             (o_wr),
       .i_wr_gnt         (i_wr_gnt),
+      .o_wr_pair        (o_wr_pair),
+      .i_wr_pair_gnt    (i_wr_pair_gnt),
       .o_tcm_req        (o_tcm_req),
       .i_tcm_ready      (i_tcm_ready),
       .i_tcm_rsp        (i_tcm_rsp)

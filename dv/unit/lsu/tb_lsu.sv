@@ -22,6 +22,9 @@ module tb_lsu;
   vrf_wr_t                                       wr;
   logic                                          wr_gnt;
   logic                                          gnt_en;
+  vrf_wr_t                                       wr_pair;
+  logic                                          pair_gnt;
+  logic                                          wr0_free;
   done_t                                         done;
   logic                                          checked_valid;
   logic       [       TAG_W-1:0]                 checked_tag;
@@ -58,6 +61,7 @@ module tb_lsu;
   logic       [       TAG_W-1:0]                 oldest_tag;
 
   assign wr_gnt = wr.valid && gnt_en;
+  assign pair_gnt = wr_gnt && wr_pair.valid && wr0_free;
 
   aly_lsu #(
       .TCM_BASE(TCM_BASE)
@@ -70,6 +74,8 @@ module tb_lsu;
       .i_rd_data      (rd_data),
       .o_wr           (wr),
       .i_wr_gnt       (wr_gnt),
+      .o_wr_pair      (wr_pair),
+      .i_wr_pair_gnt  (pair_gnt),
       .o_done         (done),
       .o_checked_valid(checked_valid),
       .o_checked_tag  (checked_tag),
@@ -125,6 +131,9 @@ module tb_lsu;
   longint unsigned            cycle = 0;
   int unsigned                tcm_ready_pct = 80;
   int unsigned                gnt_pct = 60;
+  // write port 0 left free by the fixed pipes: 0 at random, 1 always, 2 never, 3 every other cycle
+  int unsigned                wr0_mode = 0;
+  int unsigned                pair_writes = 0;
   int unsigned                issue_pct = 80;
 
   function automatic void fail(string msg);
@@ -723,42 +732,56 @@ module tb_lsu;
     end
   end
 
-  // write port 1 with random grants, checked for order and barrier
+  // write ports with random grants, checked for order and barrier; the pair's second field is
+  // taken after the head, as the next write of the same load
   always @(posedge clk) begin
     if (!rst_n) begin
-      gnt_en <= 1'b0;
+      gnt_en   <= 1'b0;
+      wr0_free <= 1'b0;
     end else begin
       gnt_en <= $urandom_range(99) < gnt_pct;
-      if (wr_gnt) begin
-        insn_c       x;
-        bit          found;
-        int unsigned eb;
-        found = 1'b0;
-        foreach (inflight[k]) begin
-          if (inflight[k].tag == wr.tag) begin
-            x     = inflight[k];
-            found = 1'b1;
-          end
-        end
-        if (!found || x.store) begin
-          fail($sformatf("write for tag %0d that is not a live load", wr.tag));
-        end else begin
-          bit matched;
-          if (!mem_clear[wr.tag]) fail("write before the barrier cleared");
-          matched = 1'b0;
-          for (int unsigned k = x.next_wr; k < x.ops.size() && !matched; k++) begin
-            if (x.ops[k].dst.eg == wr.dst.eg && x.ops[k].dst.eg_done == wr.dst.eg_done) begin
-              matched   = 1'b1;
-              x.next_wr = k + 1;
+      case (wr0_mode)
+        1: wr0_free <= 1'b1;
+        2: wr0_free <= 1'b0;
+        3: wr0_free <= !wr0_free;
+        default: wr0_free <= $urandom_range(1) == 1;
+      endcase
+      if (wr_pair.valid && !wr.valid) fail("pair write without the head");
+      if (pair_gnt) pair_writes++;
+      for (int unsigned port = 0; port < 2; port++) begin
+        vrf_wr_t taken;
+        taken = port == 0 ? wr : wr_pair;
+        if (port == 0 ? wr_gnt : pair_gnt) begin
+          insn_c       x;
+          bit          found;
+          int unsigned eb;
+          found = 1'b0;
+          foreach (inflight[k]) begin
+            if (inflight[k].tag == taken.tag) begin
+              x     = inflight[k];
+              found = 1'b1;
             end
           end
-          if (!matched)
-            fail($sformatf("write to EG %0d out of order for tag %0d", wr.dst.eg, wr.tag));
-          eb = 1 << wr.sew;
-          for (int p = 0; p < 32; p++) begin
-            if (p < 32 / eb && wr.elem_en[p]) begin
-              for (int b = 0; b < eb; b++) begin
-                vrf[wr.dst.eg][(p*eb+b)*8+:8] <= wr.data[(p*eb+b)*8+:8];
+          if (!found || x.store) begin
+            fail($sformatf("write for tag %0d that is not a live load", taken.tag));
+          end else begin
+            bit matched;
+            if (!mem_clear[taken.tag]) fail("write before the barrier cleared");
+            matched = 1'b0;
+            for (int unsigned k = x.next_wr; k < x.ops.size() && !matched; k++) begin
+              if (x.ops[k].dst.eg == taken.dst.eg && x.ops[k].dst.eg_done == taken.dst.eg_done) begin
+                matched   = 1'b1;
+                x.next_wr = k + 1;
+              end
+            end
+            if (!matched)
+              fail($sformatf("write to EG %0d out of order for tag %0d", taken.dst.eg, taken.tag));
+            eb = 1 << taken.sew;
+            for (int p = 0; p < 32; p++) begin
+              if (p < 32 / eb && taken.elem_en[p]) begin
+                for (int b = 0; b < eb; b++) begin
+                  vrf[taken.dst.eg][(p*eb+b)*8+:8] <= taken.data[(p*eb+b)*8+:8];
+                end
               end
             end
           end
@@ -2106,6 +2129,7 @@ module tb_lsu;
     verbose = $test$plusargs("verbose");
     void'($value$plusargs("watch=%h", watch));
     void'($urandom(seed));
+    wr0_mode         = seed % 4;
     rst_n            = 1'b0;
     ctrl             = '0;
     ctrl.wdog_budget = WDOG_BUDGET_RESET;
@@ -2176,10 +2200,12 @@ module tb_lsu;
     test_watchdog();
     tcm_ready_pct = 40;
     gnt_pct = 30;
+    wr0_mode = (seed + 1) % 4;
     test_random(20, 8);
     tcm_ready_pct = 95;
     gnt_pct = 95;
     issue_pct = 100;
+    wr0_mode = (seed + 2) % 4;
     test_random(20, 8);
     tcm_ready_pct = 80;
     gnt_pct = 60;
@@ -2189,8 +2215,8 @@ module tb_lsu;
     test_reset();
     test_random(40, 8);
     test_fof_then_segment();
-    $display("tb_lsu seed %0d: %0d checks, %0d errors, %0d ops: %s", seed, checks, errors,
-             issued_ops, errors == 0 ? "PASS" : "FAIL");
+    $display("tb_lsu seed %0d: %0d checks, %0d errors, %0d ops, %0d pair writes: %s", seed, checks,
+             errors, issued_ops, pair_writes, errors == 0 ? "PASS" : "FAIL");
     if (errors != 0) $fatal(1, "tb_lsu failed");
     $finish;
   end
