@@ -1,4 +1,5 @@
 # classes: int,mem,ecc,seg,idx,mask
+# harness: +aly_fault_bound
 # an eight-field indexed segment load whose two groups are both in the hold buffer when a
 # double-bit error comes back on the second group, first on its field 0 word and then on its
 # field 7 word; the fault is reported within its bound and the load resumes from vstart
