@@ -232,9 +232,19 @@ that cycle. Each lane registers its read words, and the spread for widening and
 narrow sources is applied after that register. Write port 0
 serves the fixed-latency pipes (ALU, multiplier, divider, FPU), which reserve their
 write cycle at issue. Write port 1 serves the load unit and the permutation unit,
-oldest first, and both buffer their output. A write is forwarded to a read of the
-same word in the same cycle. The v0 shadow feeds the window's element enables.
-Load data reaches write port 1 only from the load unit's realignment register.
+oldest first, and both buffer their output.
+
+The load unit can also write a second EG on write port 0, in a cycle that no fixed
+pipe has reserved. It does so only beside its own port-1 write of the hold buffer's
+head, and only for the next entry when that entry holds the next field of the same
+segment group. No op reserves the cycle in which it issues, so the reservation of a
+cycle is final when the cycle starts. The window grants port 0 to the load unit from
+that register alone, and the pipes' issue has no path into the grant. A load's write
+on port 0 never completes its instruction, which completes on its memory done.
+
+A write on either port is forwarded to a read of the same word in the same cycle.
+The v0 shadow feeds the window's element enables. Load data reaches the write ports
+only from the load unit's realignment register.
 
 Write barrier
 -------------
@@ -347,7 +357,10 @@ that field, which can happen before the field's op has taken the entry. Field 0 
 written back once every word of the group has returned and the group's last field
 op has taken its entry, so that a watchdog abort never meets a group whose field 0
 is written while a later field has no entry. Each later field follows as soon as its
-op has taken its entry, in field order. A store sets its walk up at
+op has taken its entry, in field order, and two fields leave in one cycle when write
+port 0 is free (Register-file ports). A field that the fault cuts leaves beside the
+field before it as a skip, which raises the load's done in that cycle when the load
+traps. A store sets its walk up at
 field 0, collects the data of each field from its op, and sends the walk under its
 last field op in the cycle that op arrives, merging the fields of a segment into
 each word before the write. The hold buffer has 16 entries, one per field op, so a
@@ -479,14 +492,35 @@ more cycle on the read of its read-modify-write and one on the write, and retire
 after 19 cycles, as does an ordered scatter at SEW 8.
 
 A one-segment gather of eight fields (vluxseg8ei64.v at SEW 16, vl = 1, n = 8)
-retires 30 cycles after its issue, against a budget of 30 (``make test-bound``). Its
-field-0 op is set up in cycle 8 and sends the walk beat with both words of the
-segment in cycle 9, the words return from their banks in cycle 14, and the field
-ops 1 to 7 leave stage 1 in cycles 10 to 16. The last of them reaches stage 3 in
-cycle 18 and closes the group, so the eight fields are written on write port 1 in
-cycles 19 to 26 and the instruction retires in cycle 29. The matching scatter of four fields
-(vsuxseg4ei64.v) retires after 21 cycles, because its walk goes out in the cycle
-its last field op reaches stage 1.
+retires 24 cycles after its issue, against a budget of 30, under the same conditions
+(``make test-bound``). The walk beat carries both words of the segment, and the group
+is closed when its last field op reaches stage 3. The fields are then written in
+pairs, the lower field of each pair on write port 1 and the next on write port 0.
+
+.. list-table:: One-segment gather of eight fields, issue to retire
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 5
+     - Field-0 op issued to the memory pipeline
+   * - 8
+     - Stage 1 sends the walk beat with both words of the segment
+   * - 9 to 15
+     - Field ops 1 to 7 leave stage 1
+   * - 13, 14
+     - Words of the segment return from their banks
+   * - 17
+     - Field op 7 reaches stage 3 and closes the group
+   * - 18 to 21
+     - Fields 0 to 7 written, two a cycle
+   * - 23
+     - Completion reported to the window, which retires the instruction
+   * - 24
+     - Result message on the coprocessor port
+
+The matching scatter of four fields (vsuxseg4ei64.v) retires after 19 cycles,
+because its walk goes out in the cycle its last field op reaches stage 1.
 
 Traps and flush
 ---------------

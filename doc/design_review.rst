@@ -11,7 +11,9 @@ the review of the registered chunk summary, the sixteen-entry load hold buffer, 
 long AXI read bursts, the address generator's kill rule and a store sequence that
 spans consecutive stores, and rows 35 to 51 from the review and the models of the
 store sequence as built, the segment walk under field 0, the window's retire on a
-memory completion and a double-bit error under a store that covers its word. Sections named here are those of the Alytus-VPU
+memory completion and a double-bit error under a store that covers its word. The plan
+for writing two segment fields a cycle, the second on write port 0, was worked through
+the same way and showed no failing case. Sections named here are those of the Alytus-VPU
 architecture, the Alytus-VPU interface specification and the Memory ordering
 specification. A test marked planned does not exist yet.
 
@@ -305,9 +307,12 @@ specification. A test marked planned does not exist yet.
      - A load that traps reports done at its first skipped EG and the later EGs are
        skipped by a flag, so the queue completes it once its reads are back (6 cycles
        from the error to done). When every field EG of the second group holds an
-       earlier segment, all 16 are still written: 16 cycles from the fault record and
-       18 from the SRAM response, listed among the known issues.
-     - ``dv/tests/cases/seg_dbe_two_groups.S`` (``make test-top``).
+       earlier segment, all 16 are still written, since segment fields are written two
+       a cycle in 8 cycles, and the result message comes at most 10 cycles after the later
+       of the fault record and the load becoming oldest.
+     - ``dv/tests/cases/seg_dbe_two_groups.S``, ``seg_fault_report_worst.S`` and
+       ``seg_pair_dbe_fields.S`` with the fault report bound of the testbench
+       (``make test-top``).
    * - 28
      - A watchdog abort of an eight-field segment load with two groups in the hold
        buffer has up to eight more EGs to drain, against a watchdog margin of 3 cycles
@@ -452,9 +457,11 @@ specification. A test marked planned does not exist yet.
      - Writing two fields a cycle, on the register file's second write port, is not in
        the change.
      - Question
-     - Not built: it needs the window's write-port reservation and a review of its
-       own.
-     - None.
+     - Built later, after a review of its own: the load unit writes the next field of the
+       head's group on write port 0 in a cycle that no fixed pipe has reserved, granted
+       from the registered reservation (Register-file ports).
+     - ``seg_pair_port0.S``, ``seg_pair_dbe_fields.S``, ``seg_pair_mask_flush.S``,
+       ``seg_fault_report_worst.S``, ``make test-lsu``.
    * - 47
      - An access allocated in the cycle its v0-writing load completes takes its
        allocation-time chunk summary from v0 before that cycle's write.
