@@ -37,14 +37,7 @@ module aly_wp1_arb
   // that no fixed pipe reserved; i_wr0_free is a register, so the pipes' issue never reaches here
   assign o_pair_gnt = o_ldu_gnt && i_ldu_pair.valid && i_wr0_free;
 
-  // a load completes on its memory done, and port 0 completes a fixed-pipe op on last
-  always_comb begin
-    o_wr0 = '0;
-    if (o_pair_gnt) begin
-      o_wr0      = i_ldu_pair;
-      o_wr0.last = 1'b0;
-    end
-  end
+  assign o_wr0 = o_pair_gnt ? i_ldu_pair : '0;
 
   // assertions, one expression each, which the proof tools also read
   a_one_grant :
@@ -55,6 +48,9 @@ module aly_wp1_arb
   a_pair_with_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_ldu_pair.valid || (i_ldu_wr.valid && (i_ldu_pair.tag == i_ldu_wr.tag)));
+  // port 0 completes a fixed-pipe op on last, a load completes on its memory done
+  a_pair_not_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ldu_pair.valid || !i_ldu_pair.last);
   a_pair_other_reg :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !o_pair_gnt || (i_ldu_pair.dst.eg[EG_IDX_W-1:1] != i_ldu_wr.dst.eg[EG_IDX_W-1:1]));

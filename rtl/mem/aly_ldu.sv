@@ -223,6 +223,7 @@ module aly_ldu
   logic  [HOLD_DEPTH-1:0]            hold_valid_r;
   logic  [HOLD_DEPTH-1:0][ EG_W-1:0] hold_data_r;
   logic  [    HPTR_W-1:0]            hold_head_r;
+  logic  [HOLD_IDX_W-1:0]            hold_second_r;
   logic  [    HPTR_W-1:0]            hold_tail_r;
   logic  [HOLD_DEPTH-1:0][CNT_W-1:0] returned;
   logic  [HOLD_DEPTH-1:0][ EG_W-1:0] merged;
@@ -314,6 +315,8 @@ module aly_ldu
   /* verilator lint_on UNUSEDSIGNAL */
   logic  [  HOLD_IDX_W-1:0] head_idx;
   logic  [  HOLD_IDX_W-1:0] second_idx;
+  logic  [  HOLD_DEPTH-1:0] follows;
+  logic  [  HOLD_DEPTH-1:0] follows_last;
   logic                     head_fault;
   logic  [        VL_W-1:0] head_fault_elem;
   logic  [             2:0] head_fault_field;
@@ -330,7 +333,7 @@ module aly_ldu
   logic                     end_trap;
 
   assign head_idx         = hold_head_r[HOLD_IDX_W-1:0];
-  assign second_idx       = head_idx + HOLD_IDX_W'(1'b1);
+  assign second_idx       = hold_second_r;
   assign head             = hold_r[head_idx];
   assign second           = hold_r[second_idx];
   assign head_fault       = i_iq_fault[head.iq].valid;
@@ -344,9 +347,20 @@ module aly_ldu
   assign chunk_ready = hold_valid_r[head_idx] && head.closed && head.pending == '0;
 
   // Only a later field follows its group's earlier fields in the next entry, so an entry with a
-  // nonzero field after the head is the head's next field, of the same load and fault record.
-  assign pair_ready = hold_valid_r[second_idx] && second.closed && second.pending == '0 &&
-      second.field != '0 && !head.last;
+  // nonzero field after the head is the head's next field, of the same load, chunk and fault
+  // record. The flags are formed per entry and taken at the head's index, one entry on, so the
+  // pop decision never waits for an index increment.
+  always_comb begin
+    for (int unsigned h = 0; h < HOLD_DEPTH; h++) begin
+      logic [HOLD_IDX_W-1:0] n;
+      n               = HOLD_IDX_W'(h + 1);
+      follows[h]      = hold_valid_r[n] && hold_r[n].closed && hold_r[n].pending == '0 &&
+          hold_r[n].field != '0;
+      follows_last[h] = hold_r[n].last;
+    end
+  end
+
+  assign pair_ready = follows[head_idx] && !head.last;
 
   // A load that traps is done at its first skipped EG, because every later EG of it is skipped
   // too, and one skip a cycle through a second group would take the fault report past its bound.
@@ -363,13 +377,14 @@ module aly_ldu
     head_complete = chunk_ready;
     head_skip     = skipping_r ||
         (head_fault && {head_fault_elem, head_fault_field} <= {head.op_elem, head.field});
+    // the second field shares the head's chunk, so its cut compares with the head's element
     second_skip   = head_fault &&
-        {head_fault_elem, head_fault_field} <= {second.op_elem, second.field};
+        {head_fault_elem, head_fault_field} <= {head.op_elem, head.field + 3'd1};
     for (int unsigned p = 0; p < MAX_ELEMS_EG; p++) begin
       head_en[p] = head.en[p] && (!head_fault ||
           {head.bit0_elem + VL_W'(p), head.field} < {head_fault_elem, head_fault_field});
       second_en[p] = second.en[p] && (!head_fault ||
-          {second.bit0_elem + VL_W'(p), second.field} < {head_fault_elem, head_fault_field});
+          {head.bit0_elem + VL_W'(p), head.field + 3'd1} < {head_fault_elem, head_fault_field});
     end
     o_wr         = '0;
     o_wr.valid   = head_complete && !head_skip && i_mem_clear[head.tag];
@@ -384,16 +399,15 @@ module aly_ldu
     // a cut second field leaves beside the head as a skip, as it would as the next head
     o_wr_pair         = '0;
     o_wr_pair.valid   = o_wr.valid && pair_ready && !second_skip;
-    o_wr_pair.tag     = second.tag;
+    o_wr_pair.tag     = head.tag;
     o_wr_pair.dst     = second.dst;
     o_wr_pair.sew     = second.eew;
     o_wr_pair.elem_en = second_en;
     o_wr_pair.data    = hold_data_r[second_idx];
-    o_wr_pair.last    = second.last;
     pair_pop          = o_wr.valid && i_wr_gnt && pair_ready && (second_skip || i_wr_pair_gnt);
 
     // the last entry that leaves this cycle ends the load or starts its skipping
-    end_last = pair_pop ? second.last : head.last;
+    end_last = pair_pop ? follows_last[head_idx] : head.last;
     end_trap = head_trap && (pair_pop ? second_skip : head_skip);
   end
 
@@ -401,7 +415,8 @@ module aly_ldu
   logic abort_open;
 
   assign abort_open = hold_valid_r[i_abort_hold] && hold_r[i_abort_hold].iq == i_abort_iq &&
-      !(hold_pop && head_idx == i_abort_hold) && !(pair_pop && second_idx == i_abort_hold);
+      !(hold_pop && head_idx == i_abort_hold) &&
+      !(pair_pop && head_idx == i_abort_hold - HOLD_IDX_W'(1'b1));
 
   // an aborted load whose EGs have all left ends here
   assign o_hold_done = (hold_pop && !skipping_r && (end_last || end_trap)) ||
@@ -470,9 +485,10 @@ module aly_ldu
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      hold_head_r  <= '0;
-      hold_tail_r  <= '0;
-      hold_valid_r <= '0;
+      hold_head_r   <= '0;
+      hold_second_r <= HOLD_IDX_W'(1'b1);
+      hold_tail_r   <= '0;
+      hold_valid_r  <= '0;
     end else begin
       if (i_hold_alloc) begin
         hold_tail_r                               <= hold_tail_r + HPTR_W'(1'b1);
@@ -480,6 +496,7 @@ module aly_ldu
       end
       if (hold_pop) begin
         hold_head_r            <= hold_head_r + (pair_pop ? HPTR_W'(2) : HPTR_W'(1));
+        hold_second_r          <= hold_second_r + (pair_pop ? HOLD_IDX_W'(2) : HOLD_IDX_W'(1));
         hold_valid_r[head_idx] <= 1'b0;
       end
       if (pair_pop) begin
@@ -532,8 +549,16 @@ module aly_ldu
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr.valid |-> i_mem_clear[o_wr.tag]);
   pair_next_field_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_wr_pair.valid |-> second.iq == head.iq && second.tag == head.tag &&
-      second.field == head.field + 3'd1);
+    o_wr.valid && pair_ready |-> second.iq == head.iq && second.tag == head.tag &&
+      second.field == head.field + 3'd1 && second.op_elem == head.op_elem &&
+      second.bit0_elem == head.bit0_elem && second.last == follows_last[head_idx]);
+  second_follows_head_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    hold_second_r == head_idx + HOLD_IDX_W'(1'b1));
+  pair_cut_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_wr.valid && pair_ready |-> second_skip == (head_fault &&
+      {head_fault_elem, head_fault_field} <= {second.op_elem, second.field}));
   pair_with_head_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     pair_pop |-> hold_pop && !head_skip && !head.last);
