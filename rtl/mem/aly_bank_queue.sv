@@ -355,6 +355,7 @@ module aly_bank_queue
     logic                                   hold_merge_ok;
     logic      [$clog2(HOLD)-1:0]           hold_idx;
     logic      [      SEQ_W-1:0]            hold_next_seq;
+    logic                                   hold_tail_hit;
     logic                                   hold_seal;
     logic                                   hold_seal_r;
     logic                                   queue_store;
@@ -442,6 +443,7 @@ module aly_bank_queue
         .o_merge_ok      (hold_merge_ok),
         .o_tail_idx      (hold_idx),
         .o_next_seq      (hold_next_seq),
+        .o_tail_hit      (hold_tail_hit),
         .i_seal          (hold_seal_r),
         .i_alloc         (alloc),
         .i_alloc_merge   (merge),
@@ -510,15 +512,19 @@ module aly_bank_queue
 
     // The last held word is sealed once the next word of the sequence can never merge into it:
     // that word is numbered and is not the first store word of this queue, it is at the head and
-    // does not merge, or the store unit has said that nothing joins the words numbered so far.
-    // Every store word of this bank numbered before it has left the queue, so a queued word
-    // numbered next is the first store word here. A seal stays true until the last word changes,
-    // and a new last word fails its read two cycles later at the earliest, so the seal is
-    // registered to keep the queue search off the answer path.
+    // does not merge, the store unit has said that nothing joins the words numbered so far, or a
+    // load of the last word is at the head. Every store word of this bank numbered before it has
+    // left the queue, so a queued word numbered next is the first store word here. A seal stays
+    // true until the last word changes, and a new last word fails its read two cycles later at
+    // the earliest, so the seal is registered to keep the queue search off the answer path.
+    // A load can enter between two words of a store when the store's release pauses for an
+    // abort of an older store. It waits for the held word's write and holds back every later
+    // word of this queue, so without the seal a failed read would wait for good.
     assign hold_seal = (seal_valid_r && seal_seq_r == hold_next_seq) ||
         (earlier(hold_next_seq, push_seq_r) &&
          !(queue_store && queue_store_seq == hold_next_seq)) ||
-        (head_store && seq_r[issue_idx] == hold_next_seq && !hold_merge_ok);
+        (head_store && seq_r[issue_idx] == hold_next_seq && !hold_merge_ok) ||
+        (head_load && hold_tail_hit);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || i_flush) begin

@@ -22,6 +22,7 @@ module aly_store_hold
     output logic                   o_merge_ok,
     output logic [      IDX_W-1:0] o_tail_idx,
     output logic [      SEQ_W-1:0] o_next_seq,
+    output logic                   o_tail_hit,
     input  logic                   i_seal,
 
     // the head taken: a new word, or merged into the last one
@@ -136,6 +137,7 @@ module aly_store_hold
   assign o_full   = count_r == COUNT_W'(DEPTH);
   assign o_tail_idx = i_alloc_merge ? tail_idx : new_idx;
   assign o_next_seq = tail.last + SEQ_W'(1);
+  assign o_tail_hit = count_r != '0 && tail.word == i_head_word;
 
   // a later request to a held word waits for its write, except the next element of the same word
   // and a full word, which takes an entry of its own behind it; a partial word whose only held
