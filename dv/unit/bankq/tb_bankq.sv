@@ -18,6 +18,8 @@ module tb_bankq;
   localparam int unsigned PAT_SPLIT = 4;
   // directed: clean full words, then a failing partial word of bank 2 and its next word in bank 3
   localparam int unsigned PAT_WRAP = 5;
+  // directed: a failing partial word of bank 2, a load of that word, then the next word in bank 2
+  localparam int unsigned PAT_LOAD_BETWEEN = 6;
   // cycles from the last push within which a failing word sealed by that push must fault
   localparam int unsigned SEAL_BOUND = 16;
 
@@ -109,6 +111,7 @@ module tb_bankq;
   int          expect_bad = -1;
   bit          split_partial;
   int unsigned wrap_pad;
+  int unsigned load_delay;
   longint      pushed_at;
   longint      settle;
   int unsigned late_aborts;
@@ -276,6 +279,7 @@ module tb_bankq;
     int unsigned abort_at;
     int unsigned gap_left;
     int          seal_at;
+    int          load_at;
     longint      start;
     elems.delete();
     done_count.delete();
@@ -312,6 +316,12 @@ module tb_bankq;
         ded[el.bank][el.word] = 1'b1;
         if (split_partial && e == n - 1) el.word = 40;
       end
+      if (pat == PAT_LOAD_BETWEEN) begin
+        el.bank = 2;
+        el.word = 30 + e;
+        el.strb = 8'h0c;
+        if (e == 0) ded[el.bank][el.word] = 1'b1;
+      end
       if (pat == PAT_WRAP) begin
         el.bank = 4 + e % 4;
         el.word = e % WORDS;
@@ -337,6 +347,7 @@ module tb_bankq;
     gap_left     = 0;
     seal_at      = -1;
     pushed_at    = -1;
+    load_at      = -1;
     abort_at     = !abort ? 0 : abort_delay >= 0 ? '1 : $urandom_range(n + 8);
     start        = cycle;
     while (answered < n) begin
@@ -349,9 +360,17 @@ module tb_bankq;
       drop         = abort && guard == abort_at;
       if (drop && abort_delay >= 0) late_aborts++;
       if (seal_at >= 0 && guard == seal_at) push_seal = 1'b1;
-      if (gap_left != 0) begin
+      if (load_at >= 0 && int'(guard) >= load_at && free[elems[0].bank] != 0) begin
+        push[0].valid       = 1'b1;
+        push[0].bank        = TCM_BANK_W'(elems[0].bank);
+        push[0].req.word    = TCM_WORD_AW'(elems[0].word);
+        push[0].req.meta.iq = IQ_IDX_W'(1);
+        push_go             = 1'b1;
+        load_at             = -1;
+        gap_left            = 1;
+      end else if (gap_left != 0) begin
         gap_left--;
-      end else if (next < n && !drop && !(abort && guard > abort_at)) begin
+      end else if (next < n && load_at < 0 && !drop && !(abort && guard > abort_at)) begin
         int unsigned taken[BANKS];
         for (int unsigned b = 0; b < BANKS; b++) taken[b] = 0;
         for (int unsigned k = 0; k < PUSH_N && next < n; k++) begin
@@ -370,8 +389,10 @@ module tb_bankq;
           push_ordered[k]        = is_ordered;
           next++;
           if (push_gap != 0) break;
+          if (pat == PAT_LOAD_BETWEEN && next == 1) break;
         end
         gap_left  = push_gap;
+        if (pat == PAT_LOAD_BETWEEN && next == 1) load_at = int'(guard) + 1 + int'(load_delay);
         push_go   = push[0].valid;
         push_seal = next == n && seal_delay < 0;
         if (next == n && seal_delay >= 0) seal_at = int'(guard) + 1 + seal_delay;
@@ -430,7 +451,7 @@ module tb_bankq;
       if (commits[b].size() != 0) fail($sformatf("bank %0d wrote %0d words nobody answered", b, commits[b].size()));
     end
     // without an abort or a failing read every element is written
-    if (!abort && ded_pct == 0 && pat != PAT_SPLIT && pat != PAT_WRAP &&
+    if (!abort && ded_pct == 0 && pat != PAT_SPLIT && pat != PAT_WRAP && pat != PAT_LOAD_BETWEEN &&
         first_bad < n) fail($sformatf("element %0d of a clean store not written", first_bad));
     if (expect_bad >= 0 && first_bad != expect_bad) begin
       fail($sformatf("store over failing words ends at element %0d, expected %0d", first_bad,
@@ -536,6 +557,19 @@ module tb_bankq;
       if (settle > SEAL_BOUND) fail("failing word not sealed by its next word in another bank");
     end
     sub_pct = 50;
+
+    // A load of a failing partial word enters the queue behind it and ahead of the store's next
+    // word, pushed before and after the read returns. The load waits for the held word and the
+    // next word waits behind the load, so the held word must fault without its next word.
+    for (int unsigned delay = 0; delay < 5; delay++) begin
+      load_delay = delay;
+      expect_bad = 0;
+      run_store(PAT_LOAD_BETWEEN, 2, 1'b0, 0, 0, 1'b0, took);
+      expect_bad = -1;
+      $display("tb_bankq: load between a failing word and the next, %0d cycles after it: faulted %0d cycles after the last push, bound %0d",
+               delay + 1, settle, SEAL_BOUND);
+      if (settle > SEAL_BOUND) fail("failing word not sealed by a load of its word at the head");
+    end
 
     // throughput with the subordinate port in every slot: partial words need a read and a
     // write slot, full words and consecutive pairs one
