@@ -11,7 +11,8 @@ the review of the registered chunk summary, the sixteen-entry load hold buffer, 
 long AXI read bursts, the address generator's kill rule and a store sequence that
 spans consecutive stores, and rows 35 to 51 from the review and the models of the
 store sequence as built, the segment walk under field 0, the window's retire on a
-memory completion and a double-bit error under a store that covers its word. Sections named here are those of the Alytus-VPU
+memory completion and a double-bit error under a store that covers its word, and
+row 52 from the grant bound of the bank queue proofs. Sections named here are those of the Alytus-VPU
 architecture, the Alytus-VPU interface specification and the Memory ordering
 specification. A test marked planned does not exist yet.
 
@@ -488,3 +489,16 @@ specification. A test marked planned does not exist yet.
      - It counts as detected when the sealed word faults (memory ordering, Faults,
        aborts and flush).
      - ``ecc_split_word_partial.S``, the fault report check of every top-level program.
+   * - 52
+     - A partial store word whose read returns a double-bit error is the last held
+       word of its bank, and a younger load of that word enters the bank queue ahead
+       of the store's next word, which happens when the release pauses for a watchdog
+       abort of an older store that the store follows. The load waits for the held
+       word, the held word waits for its seal and the next word waits behind the
+       load, so the bank stalls until the store's own watchdog abort, which reports
+       an abort instead of the double-bit error.
+     - High
+     - The last held word is sealed when a load of its word is at the head of the
+       bank queue (Memory ordering, Faults, aborts and flush).
+     - ``dv/tests/cases/store_hold_load_dbe.S``, ``make test-bankq`` (a load between a
+       failing word and the next).

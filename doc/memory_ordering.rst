@@ -14,18 +14,22 @@ models check the rules.
 Normal operation
 ----------------
 
-Loads. A TCM load element takes a slot in the hold buffer when it passes the
-address generator and only then enters its bank queue, so a granted read always
-finds space for its data. A segment load takes the slots of every field of a group
-at the first beat of its walk, because each word feeds the slots of the fields it
-holds, possibly before those fields' ops have taken them. A word of an aborted load
-never merges into a slot that a younger load has taken since. An element whose
-word is held by an older store in the store data queue waits in the address
-generator until that store element has entered its bank queue. The bank may serve
-a load ahead of older queue entries for other words, never ahead of an older entry
-for the same word. Load data waits in
-the hold buffer and is written to the register file in element order, only when
-no older memory instruction is unchecked. The slot is freed by that write.
+Loads. A TCM load element takes a slot in the hold buffer when it passes the address
+generator and only then enters its bank queue, so a granted read always finds space
+for its data. A segment load takes the slots of every field of a group at the first
+beat of its walk, because each word feeds the slots of the fields it holds, possibly
+before those fields' ops have taken them. A word of an aborted load never merges
+into a slot that a younger load has taken since. An element whose word is held by an
+older store in the store data queue waits in the address generator until that store
+element has entered its bank queue. A load beat enters the bank queues only in a
+cycle in which the word at the head of the store data queue is not cleared to leave,
+so the words of one store normally enter a bank queue with no load between them. The
+release of a store that follows an older store pauses while the older store is
+aborted by the watchdog, and a younger load of the store's last released word can
+then enter between that word and the next. The bank may serve a load ahead of older
+queue entries for other words, never ahead of an older entry for the same word. Load
+data waits in the hold buffer and is written to the register file in element order,
+only when no older memory instruction is unchecked. The slot is freed by that write.
 
 Stores. Store elements leave the store data queue in element order once no older
 memory instruction is unchecked, up to four a cycle. Consecutive TCM elements of
@@ -170,6 +174,9 @@ into it:
 - the next word has entered another bank queue, or belongs to a later store;
 - the next word reaches the head of the bank queue and cannot merge, because it is
   for another word or the merge count of the word is full;
+- a load of the word reaches the head of the bank queue, because the load waits
+  for the word to be written and every later word of that queue waits behind the
+  load;
 - a later word has entered the hold of the bank;
 - a cut lies after the word;
 - the store data queue reports that nothing follows the words released so far,
