@@ -699,11 +699,14 @@ module aly_bank_queue
     end
 
     // a word of the aborted instruction is answered as dropped only once the loss is recorded,
-    // or in the cycle it leaves, so the abort cut never ends between a drop and its fault
+    // or in the cycle it leaves, so the abort cut never ends between a drop and its fault. A
+    // failure cut at or before the abort cut drops those words itself and stands until the flush,
+    // which covers a watchdog abort that lands while a failed word's cut is still draining
     abort_drop_lost_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       !(o_store_rsp[b].valid && o_store_rsp[b].dropped && abort_valid_r &&
-        o_store_rsp[b].meta.iq == abort_iq_r) || lost_r || bank_lost != '0);
+        o_store_rsp[b].meta.iq == abort_iq_r) || lost_r || bank_lost != '0 ||
+      (cut_valid_r && !earlier(abort_seq_r, cut_seq_r)));
     free_count_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       free_r == PTR_W'(DEPTH) - (write_ptr_r - free_ptr_r));
