@@ -12,7 +12,7 @@ long AXI read bursts, the address generator's kill rule and a store sequence tha
 spans consecutive stores, and rows 35 to 51 from the review and the models of the
 store sequence as built, the segment walk under field 0, the window's retire on a
 memory completion and a double-bit error under a store that covers its word, and
-row 52 from the grant bound of the bank queue proofs. Sections named here are those of the Alytus-VPU
+rows 52 and 53 from the grant bound of the bank queue proofs and the programs written for it. Sections named here are those of the Alytus-VPU
 architecture, the Alytus-VPU interface specification and the Memory ordering
 specification. A test marked planned does not exist yet.
 
@@ -502,3 +502,12 @@ specification. A test marked planned does not exist yet.
        bank queue (Memory ordering, Faults, aborts and flush).
      - ``dv/tests/cases/store_hold_load_dbe.S``, ``make test-bankq`` (a load between a
        failing word and the next).
+   * - 53
+     - A watchdog abort of a store lands while the failure cut of the store's own
+       failed word is still dropping its later words. The dropped words are answered
+       without a recorded loss of the abort, and the bank queue's assertion stops the
+       simulation, although the store faults at the failed element as it must.
+     - Low
+     - The assertion accepts a failure cut at or before the abort cut, because that
+       cut stands until the flush.
+     - ``dv/tests/cases/store_dbe_abort_drain.S``.
