@@ -15,7 +15,8 @@ memory completion and a double-bit error under a store that covers its word. Row
 53, 55 and 56 come from the review of the word shared by two element groups of an
 unaligned unit-stride AXI store, and row 54 from the review of the jump to the first
 active chunk and of the segment walk over inactive segments. The review of segment
-loads that write two fields a cycle found no failing case. Sections named here are those
+loads that write two fields a cycle found no failing case. Rows 57 and 58 come from the
+grant bound of the bank queue proofs and the programs written for it. Sections named here are those
 of the Alytus-VPU architecture, the Alytus-VPU interface specification and the Memory
 ordering specification. A test marked planned does not exist yet.
 
@@ -544,3 +545,25 @@ ordering specification. A test marked planned does not exist yet.
      - An open burst of a store whose fault is recorded is withdrawn whole, so a burst
        goes out whole or not at all (interface specification, AXI4 manager).
      - ``axi_posted_burst_shape.S``.
+   * - 57
+     - A partial store word whose read returns a double-bit error is the last held
+       word of its bank, and a younger load of that word enters the bank queue ahead
+       of the store's next word, which happens when the release pauses for a watchdog
+       abort of an older store that the store follows. The load waits for the held
+       word, the held word waits for its seal and the next word waits behind the
+       load, so the bank stalls until the store's own watchdog abort, which reports
+       an abort instead of the double-bit error.
+     - High
+     - The last held word is sealed when a load of its word is at the head of the
+       bank queue (Memory ordering, Faults, aborts and flush).
+     - ``dv/tests/cases/store_hold_load_dbe.S``, ``make test-bankq`` (a load between a
+       failing word and the next).
+   * - 58
+     - A watchdog abort of a store lands while the failure cut of the store's own
+       failed word is still dropping its later words. The dropped words are answered
+       without a recorded loss of the abort, and the bank queue's assertion stops the
+       simulation, although the store faults at the failed element as it must.
+     - Low
+     - The assertion accepts a failure cut at or before the abort cut, because that
+       cut stands until the flush.
+     - ``dv/tests/cases/store_dbe_abort_drain.S``.
