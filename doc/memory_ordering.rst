@@ -581,10 +581,10 @@ and inputs.
      - Unbounded
      - 6 s
    * - ``bank/bound``
-     - Grant bound, without aborts
+     - Grant bound, without aborts or read errors
      - BMC (abc bmc3)
      - Depth 68
-     - 46 s
+     - 69 s
    * - ``bank/bmc``
      - ``seq_window_a``, ``resolved_monotonic_a``, ``held_in_order_a``,
        ``cut_side_a``, ``abort_cut_a``, ``ordered_run_a``, with aborts and read
@@ -607,10 +607,15 @@ and inputs.
      - BMC (abc bmc3)
      - Fails at step 4
      - 6 s
+   * - ``bank/errors``
+     - Grant bound with read errors, one bank
+     - BMC (abc bmc3)
+     - Fails at step 38
+     - 61 s
 
-``make formal`` runs every task but ``bank/seq`` and ``bank/retire``, and
-``make formal-prove`` runs the three induction tasks, ``bank/seq`` and
-``bank/retire`` outside CI. The times are from one run of ``make formal`` with
+``make formal`` runs every task but ``bank/seq``, ``bank/retire`` and
+``bank/errors``, and ``make formal-prove`` runs the three induction tasks and
+those three outside CI. The times are from one run of ``make formal`` with
 two tasks at a time on a shared machine, which took 396 s for all nine tasks of
 the target, and from single runs of the other two. Under load they were up to
 four times longer (``bank/order`` 356 s).
@@ -622,17 +627,40 @@ the entry never retires. The bank then has one entry fewer for good, and after a
 many such flushes as it has entries it takes no further push. The other tasks let
 such an entry sit, so they still prove the rest.
 
-The grant bound is bounded, not proved. At depth 68 the first step at which the
-bound can be missed is checked, so the proof covers a request pushed in the first
-cycle after reset, and a request pushed later is not covered. Each further step
-took over eight minutes. A 26-induction of a 24-cycle bound in ordered runs without
-aborts or read errors ended with a counterexample to induction in which every bank
-keeps moving, slowed only by subordinate slots and write-backs. That suggests a
-wait above 24 cycles at this size, but the trace was not reached from reset. An abort freezes the
-store for three cycles, so aborts in a row would stall it without end, and the
-watchdog's own bound covers an aborted instruction instead. After a store word is
-lost to a fault no further store word is pushed until the flush, as the window
-does, so that one store's sequence stays within half its range.
+The grant bound is bounded, not proved. The tracked request can be pushed in step
+1, the cycle after reset, and granted in the cycle after its push, so its bound
+can first be missed in step ``MAX_AGE`` + 2 (step 66). Depth 68 checks steps 0 to
+67, so the grant bound is covered for a request pushed in step 1 or 2 and the
+answer bound for a request pushed in step 1 and granted in step 2. In both the
+queues hold no more than two cycles of pushes put there, and a request pushed
+later is not covered. Each step past 67 took several minutes. A 26-induction of a
+24-cycle bound in ordered runs without aborts or read errors ended with a
+counterexample to induction in which every bank keeps moving, slowed only by
+subordinate slots and write-backs. That suggests a wait above 24 cycles at this
+size, but the trace was not reached from reset.
+
+The bounded task (``BOUND``) drives the queues as the load-store unit does and
+adds what a bound needs from the store unit:
+
+- every store word presented is pushed, and none is presented while the queues
+  are busy with an abort;
+- after a store word is lost to a fault no further store word is pushed until the
+  flush, as the window does, so that one store's sequence stays within half its
+  range;
+- the store unit pushes another store word or seals the words pushed so far
+  within two cycles, because a partial word whose read failed waits for that seal.
+
+``bank/bound`` runs without aborts and read errors. An abort freezes the store for
+three cycles, so aborts in a row would stall it without end, and the watchdog's
+own bound covers an aborted instruction instead. With at most one abort the step
+at which the bound can first be missed did not finish within the CI time. With read
+errors the bound fails (``bank/errors``), at one bank so that the trace is short.
+A partial store word whose read fails waits, as the last held word, for the next
+word of the sequence. When a load of the same word enters the queue ahead of that
+next word, the load waits for the held word and the held word for the next word
+behind the load, and the bank stalls until a flush or the watchdog. The next
+word's push carries the seal, but the seal names the words after the next word,
+so it does not seal the held word.
 
 Element order is proved for runs without aborts and read errors. With them
 ``ordered_run_a`` is proved by ``bank/seq``, and ``ordered_in_order_a`` and

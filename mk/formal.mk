@@ -7,10 +7,11 @@ FORMAL_JOBS ?= 4
 
 # unbounded proofs of the bank queues and the store release at the harness's reduced size, outside
 # CI; the sequence properties go to pdr one by one, and each one left undecided is listed; the
-# retire check fails until a store read granted in a flush cycle leaves its entry an outcome;
-# bank/prove and store/prove assume the sequence window, which bank/bmc and store/bmc check to
-# their depth only
-FORMAL_PROVE_PROOFS ?= bank/prove bank/order store/prove bank/seq bank/retire
+# retire check fails until a store read granted in a flush cycle leaves its entry an outcome, and
+# the errors check, the grant bound with read errors, until a partial word whose read failed is
+# sealed when a load of its word waits ahead of the next store word; bank/prove and store/prove
+# assume the sequence window, which bank/bmc and store/bmc check to their depth only
+FORMAL_PROVE_PROOFS ?= bank/prove bank/order store/prove bank/seq bank/retire bank/errors
 FORMAL_PROVE_SECONDS ?= 3600
 
 .PHONY: formal formal-prove formal-bank formal-axi formal-window

@@ -15,7 +15,7 @@ module fv_bank
     parameter  bit          ORDERED     = 1'b0,
     parameter  bit          RETIRE      = 1'b0,
     localparam int unsigned PTR_W       = $clog2(DEPTH) + 1,
-    localparam int unsigned BANK_W      = $clog2(BANKS),
+    localparam int unsigned BANK_W      = BANKS > 1 ? $clog2(BANKS) : 1,
     localparam int unsigned SLOT_W      = $clog2(SLOT_PERIOD),
     // element numbers of store words wrap at twice every word the queues and holds can keep
     localparam int unsigned ELEM_W      = $clog2(BANKS * (DEPTH + HOLD)) + 1,
@@ -126,6 +126,33 @@ module fv_bank
     for (int unsigned k = 0; k < PUSH_N; k++) begin
       if (BOUND && faulted_r) assume (!(i_push_valid[k] && i_push_we[k]));
     end
+  end
+
+  // with BOUND store words are pushed as the load-store unit pushes them: every store word
+  // presented is taken, and none is presented while an abort keeps the queues busy
+  always_comb begin
+    if (BOUND && i_rst_n && |(i_push_valid & i_push_we)) assume (i_push_go && !drop_busy);
+  end
+
+  // With BOUND the store unit pushes another store word or seals the words pushed so far within
+  // SEAL_WAIT cycles. A partial word whose read failed waits for that seal before it faults, so
+  // an open store would hold it without end.
+  localparam int unsigned SEAL_WAIT = 2;
+  logic [1:0] open_r;
+  logic       store_pushed;
+
+  assign store_pushed = i_push_go && !i_flush && |(i_push_valid & i_push_we);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_push_seal || store_pushed) begin
+      open_r <= '0;
+    end else if (open_r != 2'(SEAL_WAIT)) begin
+      open_r <= open_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (BOUND && i_rst_n && open_r == 2'(SEAL_WAIT)) assume (i_push_seal);
   end
 
   // banks: the subordinate port takes bank b only in cycles t mod SLOT_PERIOD = b, and a partial
