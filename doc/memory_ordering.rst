@@ -566,7 +566,7 @@ and inputs.
    * - ``bank/prove``
      - No loss, no duplication, the queue and hold assertions other than the
        sequence ones, and the invariants, with aborts and read errors
-     - 3-induction (yices)
+     - 3-induction (bitwuzla)
      - Unbounded
      - 6 s
    * - ``bank/order``
@@ -577,7 +577,7 @@ and inputs.
      - 133 s
    * - ``store/prove``
      - As ``bank/prove``, with later elements merged into held words
-     - 3-induction (yices)
+     - 3-induction (bitwuzla)
      - Unbounded
      - 6 s
    * - ``bank/bound``

@@ -23,7 +23,7 @@ retire: mode bmc
 retire: depth 8
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 order: smtbmc bitwuzla
 bound: abc bmc3
 errors: abc bmc3

@@ -9,7 +9,7 @@ bmc: mode bmc
 bmc: depth 10
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 bmc: abc bmc3
 
 [script]
