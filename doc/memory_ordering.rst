@@ -605,7 +605,7 @@ and inputs.
    * - ``bank/retire``
      - ``entry_retires_a``: an issued store entry has its outcome
      - BMC (abc bmc3)
-     - Fails at step 4
+     - Depth 8
      - 6 s
    * - ``bank/errors``
      - Grant bound with read errors, one bank
@@ -613,19 +613,19 @@ and inputs.
      - Fails at step 38
      - 61 s
 
-``make formal`` runs every task but ``bank/seq``, ``bank/retire`` and
-``bank/errors``, and ``make formal-prove`` runs the three induction tasks and
-those three outside CI. The times are from one run of ``make formal`` with
+``make formal`` runs every task but ``bank/seq`` and ``bank/errors``, and
+``make formal-prove`` runs the three induction tasks, ``bank/seq``,
+``bank/retire`` and ``bank/errors`` outside CI. The times are from one run of ``make formal`` with
 two tasks at a time on a shared machine, which took 396 s for all nine tasks of
 the target, and from single runs of the other two. Under load they were up to
 four times longer (``bank/order`` 356 s).
 
-``bank/retire`` shows a fault of the bank queue. A flush in the cycle that a
-partial store word at a queue head has its read granted moves the issue pointer
-past the entry but gives it neither outcome, and the read returns to the hold, so
-the entry never retires. The bank then has one entry fewer for good, and after as
-many such flushes as it has entries it takes no further push. The other tasks let
-such an entry sit, so they still prove the rest.
+``bank/retire`` checks that a store entry which has left the queue head has its
+outcome. A flush in the cycle that a partial store word at the head has its read
+granted moves the issue pointer past the entry while the read returns to the hold,
+so the entry takes its outcome in that cycle, or it would never retire and the bank
+would lose an entry for good. The invariants of the other tasks still let such an
+entry sit, so they do not depend on it.
 
 The grant bound is bounded, not proved. The tracked request can be pushed in step
 1, the cycle after reset, and granted in the cycle after its push, so its bound
@@ -633,11 +633,18 @@ can first be missed in step ``MAX_AGE`` + 2 (step 66). Depth 68 checks steps 0 t
 67, so the grant bound is covered for a request pushed in step 1 or 2 and the
 answer bound for a request pushed in step 1 and granted in step 2. In both the
 queues hold no more than two cycles of pushes put there, and a request pushed
-later is not covered. Each step past 67 took several minutes. A 26-induction of a
-24-cycle bound in ordered runs without aborts or read errors ended with a
-counterexample to induction in which every bank keeps moving, slowed only by
-subordinate slots and write-backs. That suggests a wait above 24 cycles at this
-size, but the trace was not reached from reset.
+later is not covered. Step 68 ran for more than three minutes without an answer,
+so the depth stays at 68.
+
+No induction proof of the grant bound has closed. A 26-induction of a 24-cycle
+bound in ordered runs without aborts or read errors ended with a counterexample to
+induction in which every bank keeps moving, slowed only by subordinate slots and
+write-backs. That suggests a wait above 24 cycles at this size, but the trace was
+not reached from reset. pdr on the 64-cycle bound alone, with the strengthening
+invariants assumed, was stopped undecided after 27 minutes. A bounded run from any
+state that the invariants and the assertions proved by ``bank/prove`` and
+``bank/order`` allow, with the tracked request at age 0, would cover a request
+pushed in any cycle, but it had not finished step 64 after 45 minutes.
 
 The bounded task (``BOUND``) drives the queues as the load-store unit does and
 adds what a bound needs from the store unit:
@@ -652,9 +659,8 @@ adds what a bound needs from the store unit:
 
 ``bank/bound`` runs without aborts and read errors. An abort freezes the store for
 three cycles, so aborts in a row would stall it without end, and the watchdog's
-own bound covers an aborted instruction instead. With at most one abort the step
-at which the bound can first be missed did not finish within the CI time. With read
-errors the bound fails (``bank/errors``), at one bank so that the trace is short.
+own bound covers an aborted instruction instead. A run with at most one abort had
+not finished step 67 after 14 minutes. With read errors the bound fails (``bank/errors``), at one bank so that the trace is short.
 A partial store word whose read fails waits, as the last held word, for the next
 word of the sequence. When a load of the same word enters the queue ahead of that
 next word, the load waits for the held word and the held word for the next word

@@ -1,14 +1,13 @@
 # proofs of the bank arbiter, the AXI manager, the window and the store release, and the
 # window environment reaching its cover points
 
-FORMAL_PROOFS ?= axi/bmc bank/prove bank/order bank/bound bank/bmc store/prove store/bmc window/bmc window/cover
+FORMAL_PROOFS ?= axi/bmc bank/prove bank/order bank/bound bank/bmc bank/retire store/prove store/bmc window/bmc window/cover
 FORMAL_SECONDS ?= 1800
 FORMAL_JOBS ?= 4
 
 # unbounded proofs of the bank queues and the store release at the harness's reduced size, outside
 # CI; the sequence properties go to pdr one by one, and each one left undecided is listed; the
-# retire check fails until a store read granted in a flush cycle leaves its entry an outcome, and
-# the errors check, the grant bound with read errors, until a partial word whose read failed is
+# errors check, the grant bound with read errors, fails until a partial word whose read failed is
 # sealed when a load of its word waits ahead of the next store word; bank/prove and store/prove
 # assume the sequence window, which bank/bmc and store/bmc check to their depth only
 FORMAL_PROVE_PROOFS ?= bank/prove bank/order store/prove bank/seq bank/retire bank/errors
@@ -23,7 +22,7 @@ formal-prove:
 	FORMAL_SECONDS=$(FORMAL_PROVE_SECONDS) FORMAL_JOBS=$(FORMAL_JOBS) dv/formal/run.sh $(FORMAL_PROVE_PROOFS)
 
 formal-bank:
-	FORMAL_SECONDS=$(FORMAL_SECONDS) dv/formal/run.sh bank/prove bank/order bank/bound bank/bmc
+	FORMAL_SECONDS=$(FORMAL_SECONDS) dv/formal/run.sh bank/prove bank/order bank/bound bank/bmc bank/retire
 
 formal-axi:
 	FORMAL_SECONDS=$(FORMAL_SECONDS) dv/formal/run.sh axi/bmc
