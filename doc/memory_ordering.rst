@@ -568,57 +568,62 @@ and inputs.
        sequence ones, and the invariants, with aborts and read errors
      - 3-induction (bitwuzla)
      - Unbounded
-     - 6 s
+     - 21 s
    * - ``bank/order``
      - Element order and ``ordered_run_a`` with the above, in runs without aborts
        or read errors
      - 2-induction (bitwuzla)
      - Unbounded
-     - 133 s
+     - 98 s
    * - ``store/prove``
      - As ``bank/prove``, with later elements merged into held words
      - 3-induction (bitwuzla)
      - Unbounded
-     - 6 s
+     - 19 s
    * - ``bank/bound``
      - Grant bound, without aborts or read errors
      - BMC (abc bmc3)
      - Depth 68
-     - 69 s
+     - 19 s
    * - ``bank/bmc``
      - ``seq_window_a``, ``resolved_monotonic_a``, ``held_in_order_a``,
        ``cut_side_a``, ``abort_cut_a``, ``ordered_run_a``, with aborts and read
        errors
      - BMC (abc bmc3)
      - Depth 10
-     - 26 s
+     - 56 s
    * - ``store/bmc``
      - As ``bank/bmc``, with merging
      - BMC (abc bmc3)
      - Depth 10
-     - 29 s
+     - 61 s
    * - ``bank/seq``
      - As ``bank/bmc``, and element order with aborts and read errors
      - pdr, one property at a time, the invariants of ``bank/prove`` assumed
-     - ``ordered_run_a`` proved, the other ten undecided
-     - 900 s limit
+     - ``ordered_run_a`` on both banks, ``abort_cut_once_a``,
+       ``drop_when_idle_a`` and ``lost_in_abort_a`` proved, the other twelve
+       undecided
+     - 3600 s limit
    * - ``bank/retire``
      - ``entry_retires_a``: an issued store entry has its outcome
      - BMC (abc bmc3)
      - Depth 8
-     - 6 s
+     - 5 s
    * - ``bank/errors``
      - Grant bound with read errors, one bank
      - BMC (abc bmc3)
      - Fails at step 38
-     - 61 s
+     - 15 s
 
 ``make formal`` runs every task but ``bank/seq`` and ``bank/errors``, and
 ``make formal-prove`` runs the three induction tasks, ``bank/seq``,
-``bank/retire`` and ``bank/errors`` outside CI. The times are from one run of ``make formal`` with
-two tasks at a time on a shared machine, which took 396 s for all nine tasks of
-the target, and from single runs of the other two. Under load they were up to
-four times longer (``bank/order`` 356 s).
+``bank/retire`` and ``bank/errors`` outside CI. The times are from one run of
+``make formal`` with three tasks at a time on a shared machine, which took 243 s
+for all ten tasks of the target, from one run of ``bank/errors`` alone and from
+one run of ``make formal-prove`` with one task at a time for ``bank/seq``. Under
+heavier load the same tasks took up to four times longer (``bank/bound`` 69 s).
+The two 3-inductions run on bitwuzla, because yices took 1,178 s and 368 s for
+them under that load.
 
 ``bank/retire`` checks that a store entry which has left the queue head has its
 outcome. A flush in the cycle that a partial store word at the head has its read
@@ -644,7 +649,7 @@ not reached from reset. pdr on the 64-cycle bound alone, with the strengthening
 invariants assumed, was stopped undecided after 27 minutes. A bounded run from any
 state that the invariants and the assertions proved by ``bank/prove`` and
 ``bank/order`` allow, with the tracked request at age 0, would cover a request
-pushed in any cycle, but it had not finished step 64 after 45 minutes.
+pushed in any cycle, but it had not finished step 64 after 42 minutes.
 
 The bounded task (``BOUND``) drives the queues as the load-store unit does and
 adds what a bound needs from the store unit:
@@ -660,9 +665,11 @@ adds what a bound needs from the store unit:
 ``bank/bound`` runs without aborts and read errors. An abort freezes the store for
 three cycles, so aborts in a row would stall it without end, and the watchdog's
 own bound covers an aborted instruction instead. A run with at most one abort had
-not finished step 67 after 14 minutes. With read errors the bound fails (``bank/errors``), at one bank so that the trace is short.
-A partial store word whose read fails waits, as the last held word, for the next
-word of the sequence. When a load of the same word enters the queue ahead of that
+not finished step 67 after 14 minutes.
+
+With read errors the bound fails (``bank/errors``, at one bank with ``MAX_AGE``
+32, so that the trace is short). A partial store word whose read fails waits, as
+the last held word, for the next word of the sequence. When a load of the same word enters the queue ahead of that
 next word, the load waits for the held word and the held word for the next word
 behind the load, and the bank stalls until a flush or the watchdog. The next
 word's push carries the seal, but the seal names the words after the next word,
