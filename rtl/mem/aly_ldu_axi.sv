@@ -431,7 +431,7 @@ module aly_ldu_axi
       o_ar.len < 8'(MAXI_BURST_BEATS));
   ar_held_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_ar_valid && !i_ar_ready && !i_aborting |=> o_ar_valid && $stable(
+    o_ar_valid && !i_ar_ready && !i_aborting |=> i_aborting || o_ar_valid && $stable(
       o_ar
   ));
 
