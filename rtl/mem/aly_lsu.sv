@@ -90,6 +90,7 @@ module aly_lsu
   logic       [ VL_W-1:0] abort_vstart;
   logic                   agu_kill;
   logic                   abort_close;
+  logic                   abort_cut;
   logic                   abort_busy;
   logic                   stu_abort_valid;
   logic       [ VL_W-1:0] stu_abort_elem;
@@ -102,6 +103,12 @@ module aly_lsu
   lsu_iq_t                head;
   logic                   head_valid;
   logic                   head_complete;
+  logic                   head_reads;
+  logic                   cut_ready;
+  logic                   axi_fault;
+  logic       [ IQ_IDX_W-1:0] taken_iq_r;
+  logic       [        2:0] taken_field_r;
+  lsu_iq_t                head_report;
   mem_fault_t             head_fault;
   logic                   check_valid;
   logic       [TAG_W-1:0] check_tag;
@@ -305,7 +312,7 @@ module aly_lsu
       .i_hold_seal_idx  (beat_hold - beat.field),
       .o_hold_done      (hold_done),
       .o_hold_done_iq   (hold_done_iq),
-      .i_abort          (abort_go),
+      .i_abort          (abort_go && !abort_cut),
       .i_aborting       (aborting),
       .i_abort_iq       (iq_head),
       .i_abort_close    (abort_close),
@@ -417,6 +424,7 @@ module aly_lsu
       .i_head_complete(head_complete),
       .i_check_valid  (check_valid),
       .i_check_tag    (check_tag),
+      .i_cut_ready    (cut_ready),
       .i_alloc_tag    (beat.tag),
       .o_alloc_vstart (alloc_vstart),
       .o_ordered      (tag_ordered),
@@ -428,7 +436,8 @@ module aly_lsu
       .o_abort_store  (abort_store),
       .o_abort_vstart (abort_vstart),
       .o_agu_kill     (agu_kill),
-      .o_abort_close  (abort_close)
+      .o_abort_close  (abort_close),
+      .o_abort_cut    (abort_cut)
   );
 
   // instruction queue
@@ -475,6 +484,7 @@ module aly_lsu
       .o_head_valid   (head_valid),
       .o_head_idx     (iq_head),
       .o_head_complete(head_complete),
+      .o_head_reads   (head_reads),
       .o_store_busy   (iq_store_busy),
       .o_chainable    (o_store_chainable),
       .o_check_valid  (check_valid),
@@ -498,7 +508,7 @@ module aly_lsu
       .i_full            (iq_full),
       .i_beat_iq         (beat_iq),
       .i_tail            (iq_tail),
-      .i_abort_go        (abort_early),
+      .i_abort_go        (abort_early && !abort_cut),
       .i_abort_in_iq     (abort_in_iq),
       .i_abort_tag       (abort_tag),
       .i_abort_store     (abort_store),
@@ -526,13 +536,51 @@ module aly_lsu
     end
   end
 
+  // A response fault ends its instruction through the abort once everything before it has an
+  // outcome. AXI responses return in issue order, so an AXI fault has every earlier AXI element
+  // answered and the later ones can be abandoned. A double-bit error of a load that went to AXI
+  // waits for its reads, and a store waits until its store data queue holds no earlier element.
+  // A check fault has stopped the walk already. A fault-only-first load that trims is left to
+  // drain, because no flush follows it.
+  assign axi_fault = head_fault.src == FSRC_SLVERR || head_fault.src == FSRC_DECERR ||
+      head_fault.src == FSRC_TIMEOUT;
+  assign cut_ready = head_valid && head_fault.valid && !head.aborted &&
+      (axi_fault || (head_fault.src == FSRC_ECC && (head.store || !head.axi))) &&
+      (!head.fof || head_fault.elem == '0) &&
+      ({head_fault.elem, head_fault.field} < {head.cursor, head.cursor_field} ||
+       (fire && beat.seg_close && beat_iq == iq_head) ||
+       (head_fault.elem == head.cursor && !head.agu_done && taken_iq_r == iq_head &&
+        {1'b0, head_fault.field} <= {1'b0, taken_field_r} + 4'd1)) &&
+      (head.store ? !stu_abort_valid ||
+       {head_fault.elem, head_fault.field} < {stu_abort_elem, stu_abort_field} :
+       !head.agu_done || head_reads);
+
+  // A segment load needs the hold entries of the fields below its fault. Those of a group before
+  // the cursor are all taken, the group's close takes the last of them a cycle ahead of the
+  // cursor, and in the group at the cursor the field ops up to the last one taken have theirs.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      taken_iq_r    <= '0;
+      taken_field_r <= '0;
+    end else if (hold_alloc) begin
+      taken_iq_r    <= beat_iq;
+      taken_field_r <= beat.field;
+    end
+  end
+
+  // a cut reports its own fault, not a watchdog abort
+  always_comb begin
+    head_report         = head;
+    head_report.aborted = head.aborted && !abort_cut;
+  end
+
   // done, checked and events
   aly_lsu_report u_report (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_flush        (i_flush),
       .i_head_complete(head_complete),
-      .i_head         (head),
+      .i_head         (head_report),
       .i_head_fault   (head_fault),
       .i_check_valid  (check_valid),
       .i_check_tag    (check_tag),
@@ -547,7 +595,7 @@ module aly_lsu
   assign o_store_busy = !stu_idle || iq_store_busy;
 
   // every transaction still open belongs to the aborted instruction or to a flushed one
-  assign o_axi_abort = abort_go;
+  assign o_axi_abort = abort_go && (!abort_cut || head.axi);
 
   idle_when_empty_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

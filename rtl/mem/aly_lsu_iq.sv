@@ -63,6 +63,7 @@ module aly_lsu_iq
     output logic                o_head_valid,
     output logic [IQ_IDX_W-1:0] o_head_idx,
     output logic                o_head_complete,
+    output logic                o_head_reads,
     output logic                o_store_busy,
 
     // stores whose words a younger store may follow in the bank queues
@@ -84,9 +85,11 @@ module aly_lsu_iq
   logic    [  IQ_DEPTH-1:0]              drained;
 
   logic [IQ_IDX_W:0] iq_count;
+  logic [IQ_DEPTH-1:0] reads_out;
 
   assign iq_count    = iq_tail_r - iq_head_r;
-  assign o_full      = iq_count == (IQ_IDX_W + 1)'(IQ_DEPTH);
+  // an aborted load completes with reads still out, its entry is taken again once they are back
+  assign o_full      = iq_count == (IQ_IDX_W + 1)'(IQ_DEPTH) || reads_out[iq_tail_r[IQ_IDX_W-1:0]];
   assign o_empty     = iq_head_r == iq_tail_r;
   assign o_alloc     = i_beat.op_first && i_beat.beat_first;
   assign o_tail      = iq_tail_r[IQ_IDX_W-1:0];
@@ -152,7 +155,8 @@ module aly_lsu_iq
   always_comb begin
     for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
       drained[i]    = iq_r[i].outstanding == finished_r[i];
-      reads_idle[i] = reads_r[i] == '0 || iq_r[i].aborted;
+      reads_out[i]  = reads_r[i] != '0;
+      reads_idle[i] = !reads_out[i] || iq_r[i].aborted;
     end
   end
 
@@ -162,6 +166,7 @@ module aly_lsu_iq
   assign o_head_idx      = iq_head_r[IQ_IDX_W-1:0];
   assign o_head          = iq_r[o_head_idx];
   assign o_head_valid    = iq_valid_r[o_head_idx];
+  assign o_head_reads    = reads_out[o_head_idx];
   assign o_head_complete = o_head_valid && o_head.agu_done &&
       (o_head.store ? drained[o_head_idx] : o_head.load_done && reads_idle[o_head_idx]) &&
       !(o_head.aborted && i_abort_busy);

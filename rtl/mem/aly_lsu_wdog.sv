@@ -30,6 +30,9 @@ module aly_lsu_wdog
     input logic             i_check_valid,
     input logic [TAG_W-1:0] i_check_tag,
 
+    // the head's fault may end it
+    input logic             i_cut_ready,
+
     // per-instruction lookups
     input  logic [ TAG_W-1:0] i_alloc_tag,
     output logic [  VL_W-1:0] o_alloc_vstart,
@@ -44,7 +47,8 @@ module aly_lsu_wdog
     output logic             o_abort_store,
     output logic [ VL_W-1:0] o_abort_vstart,
     output logic             o_agu_kill,
-    output logic             o_abort_close
+    output logic             o_abort_close,
+    output logic             o_abort_cut
 );
 
   logic [WINDOW-1:0]           mine_r;
@@ -59,6 +63,7 @@ module aly_lsu_wdog
   logic                        abort_r;
   logic [ TAG_W-1:0]           abort_tag_r;
   logic                        aborting_r;
+  logic                        cut_r;
 
   // instruction attributes by tag
   always_ff @(posedge i_clk) begin
@@ -84,6 +89,7 @@ module aly_lsu_wdog
       wd_fired_r  <= 1'b0;
       abort_r     <= 1'b0;
       abort_tag_r <= '0;
+      cut_r       <= 1'b0;
     end else begin
       if (i_head_complete) mine_r[i_head_tag] <= 1'b0;
       if (i_check_valid) mine_r[i_check_tag] <= 1'b0;
@@ -98,11 +104,22 @@ module aly_lsu_wdog
         wd_fired_r <= 1'b0;
       end else begin
         if (wd_count_r != '1) wd_count_r <= wd_count_r + 32'd1;
-        if (!wd_fired_r && wd_count_r >= i_budget) begin
+        if (!wd_fired_r && wd_count_r >= i_budget && !abort_r && (!aborting_r || cut_r)) begin
           abort_r     <= 1'b1;
           abort_tag_r <= wd_tag_r;
           wd_fired_r  <= 1'b1;
+          cut_r       <= 1'b0;
         end
+      end
+
+      // A fault ends the oldest instruction through the abort as soon as nothing before it is
+      // left, and takes precedence over a budget that runs out in the same cycle. The budget
+      // stays armed, so a cut that does not drain is still ended by a watchdog abort.
+      if (watching && i_cut_ready && i_head_valid && i_head_tag == i_oldest_tag &&
+          !abort_r && !aborting_r) begin
+        abort_r     <= 1'b1;
+        abort_tag_r <= i_head_tag;
+        cut_r       <= 1'b1;
       end
     end
   end
@@ -122,6 +139,7 @@ module aly_lsu_wdog
   assign o_abort_tag    = abort_tag_r;
   assign o_abort_store  = mine_store_r[abort_tag_r];
   assign o_abort_vstart = mine_vstart_r[abort_tag_r];
+  assign o_abort_cut    = cut_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -136,16 +154,20 @@ module aly_lsu_wdog
   early_covers_go_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_abort_go |-> o_abort_early);
   abort_once_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_abort_go |-> !aborting_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_abort_go |-> !aborting_r || (!o_abort_cut && $past(o_abort_cut)));
   abort_fired_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_abort_go |-> $past(wd_valid_r) && $past(wd_tag_r) == abort_tag_r);
+    o_abort_go && !o_abort_cut |-> $past(wd_valid_r) && $past(wd_tag_r) == abort_tag_r);
   abort_known_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     o_abort_go |-> mine_r[abort_tag_r]);
   checked_not_aborted_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_check_valid |-> !((aborting_r || o_abort_go) && i_check_tag == abort_tag_r));
+  cut_on_head_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_abort_go && o_abort_cut |-> o_abort_in_iq);
   abort_ends_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_head_complete && i_head_aborted |-> o_aborting);
