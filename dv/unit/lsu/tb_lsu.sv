@@ -1001,6 +1001,15 @@ module tb_lsu;
         b_valid <= 1'b1;
         b_err   <= p.lost ? AXR_TIMEOUT : axi_status(p.req.addr);
       end
+      // quarantine ends once every abandoned transaction has been answered
+      if (axi_quarantine) begin
+        bit open;
+        open = 1'b0;
+        foreach (rq[k]) open = open || rq[k].lost;
+        foreach (wq[k]) open = open || wq[k].lost;
+        foreach (aw_hold[k]) open = open || aw_hold[k].lost;
+        if (!open && !axi_hang) axi_quarantine = 1'b0;
+      end
       ar_ready <= $urandom_range(99) < 70;
       aw_ready <= $urandom_range(99) < 70;
       // beats are taken only for an address already accepted
