@@ -595,6 +595,38 @@ vill set. vmv.x.s and vfmv.f.s read element 0 whatever vl and vstart are.
 
 Tail and masked-off elements are left undisturbed.
 
+A memory instruction does not run to the end of its walk after a response fault (a
+double-bit error, SLVERR, DECERR or an AXI timeout). Once the first fault of the
+oldest memory instruction is recorded at element k and every element before k has
+its outcome, the load-store unit ends the instruction through the watchdog's abort
+path, fired by the fault instead of the budget (the fault cut). The address
+generator drops the rest of the walk, the AXI read queue drops the reads it has not
+issued, the store data queue drops the rest of a store and AXI transactions still
+open are abandoned as for a timeout. The report carries the fault's own cause,
+element and address, and it neither counts nor flags a watchdog abort. A check fault
+needs no cut, because it stops the walk at its element. The earlier elements are
+known to be final as follows:
+
+- AXI responses return in issue order on the single ID, so an AXI error at element k
+  comes after the answers of every earlier AXI element of the instruction.
+- A load is cut while its walk or its reads are still going. A load that sent an
+  element to AXI is cut on an AXI fault only, and after a double-bit error it runs
+  to the end of its walk and its reads. Its TCM reads are never dropped. The hold
+  buffer writes every EG below k before the load completes. Reads still out at the
+  completion return to hold entries that are skipped, and the load's queue entry is
+  not taken again until they are back.
+- A segment load is cut once the fields below the fault have their hold entries:
+  every field of the segments before the faulting one, and the fields below the
+  faulting field. In the first segment of a group that can be at once, and otherwise
+  it is when the group's last field op takes its entry.
+- A store is cut once its store data queue holds no element below k. The bank queues
+  take no part. A double-bit error has already set the failure cut after its word,
+  and the words before it are written.
+- A fault-only-first load that trims vl is never cut, because no flush follows it.
+
+The watchdog stays armed during a cut, so a cut store that does not drain is still
+ended at its budget (interface specification, Watchdog).
+
 Choices left open by RVV 1.0
 ----------------------------
 

@@ -567,3 +567,53 @@ ordering specification. A test marked planned does not exist yet.
      - The assertion accepts a failure cut at or before the abort cut, because that
        cut stands until the flush.
      - ``dv/tests/cases/store_dbe_abort_drain.S``.
+   * - 59
+     - A fault cut of a store with a check fault waits on a failed word below it that is
+       never sealed, and a cut that blocks the watchdog leaves it hanging.
+     - High
+     - Only response faults are cut, since a check fault stops the walk. The watchdog
+       stays armed during a cut and takes over as a normal abort at its budget.
+     - Not exercised: the bank-queue stall it needs no longer occurs.
+   * - 60
+     - A store cut while its store data queue still holds elements below the fault would
+       drop them.
+     - High
+     - A store is cut only once its store data queue holds no element below the fault.
+     - ``store_fault_cut.S``.
+   * - 61
+     - A cut load that waits for its later reads, up to a full bank queue of them, misses
+       the report bound.
+     - High
+     - A cut load completes without waiting for its reads. Its queue entry is not taken
+       again until they are back, so none reaches a younger load.
+     - ``tcm_fault_latency.S``, ``sub_fault_cut.S``, ``make test-lsu``.
+   * - 62
+     - The planned cycle count from the macro read to the result message was one cycle
+       short.
+     - Low
+     - Figures are taken from the testbench instead.
+     - ``tcm_fault_latency.S``, ``axi_fault_latency.S``.
+   * - 63
+     - A load whose earlier elements wait in one bank queue cannot report within 16 cycles
+       of the failing read while keeping the trap precise.
+     - Medium
+     - A fault counts as detected once every earlier element has its outcome (interface
+       specification, Result).
+     - ``store_fault_cut.S``.
+   * - 64
+     - A cut and a watchdog budget that runs out in the same cycle give different fault
+       log, interrupt and counter results.
+     - Low
+     - The cut wins, as the interface specification (Watchdog) states.
+     - None.
+   * - 65
+     - A segment cut that waits for every field op of the group also waits for fields
+       above the fault.
+     - Medium
+     - In the first segment of a group only the field ops below the fault are waited for.
+       A fault in a later segment still waits for the whole group, listed among the known
+       issues.
+     - ``tcm_fault_latency.S``, ``seg_dbe_two_groups.S``, ``seg_fault_cut_late.S`` (a known
+       failure).
+
+Rows 59 to 65 come from the review of the fault cut (architecture, Traps and flush).

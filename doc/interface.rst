@@ -206,6 +206,9 @@ A trapped instruction reports ``exc`` = 1 with the standard cause:
 
 The report is presented within 16 cycles of the later of two moments: the
 instruction becoming the oldest in the window, and the fault being detected.
+A fault at element k of a memory instruction counts as detected once its response
+has returned and every element before k has its outcome, because those elements
+must be written first.
 When the message has been taken, the VPU discards every younger instruction it
 holds (in the buffer or the window), restores its speculative vtype, vl, vxrm and
 vstart from the architectural state, and sets vstart to the faulting element.
@@ -634,3 +637,8 @@ written, IRQ_STATUS.WATCHDOG is set and ERRCNT[9] counts. The abort ends within
 WDOG_BUDGET + 32 cycles of the instruction becoming oldest, also when the AXI
 target never responds. Nothing is retried, so no element is written twice. An
 aborted fault-only-first load faults rather than trimming vl.
+
+The watchdog stays armed while a memory instruction ends early after a response
+fault. If the budget runs out before that instruction has completed, the
+instruction ends as a watchdog abort. When the fault ends the instruction in the
+cycle the budget runs out, the fault's own report is given.

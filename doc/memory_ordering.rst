@@ -255,6 +255,14 @@ The abort is counted and
 sets the watchdog status as usual (rule M3). Nothing is retried, and no element
 before the cut is written twice on the resume from vstart.
 
+A fault cut (architecture, Traps and flush) uses the same abort without the bank
+queues. They are neither frozen nor given an abort cut, and no waiting read is
+dropped. For a store the commit point can lie below the faulting word, so the abort
+cut would drop earlier words. A double-bit error has already set the failure cut
+after its word, and after an AXI error the later elements are still in the store
+data queue, which drops the rest of the store. A load's reads at or after
+the fault return and are not written, because its fault record masks them.
+
 Rules from the models
 ---------------------
 
