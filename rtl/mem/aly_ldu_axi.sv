@@ -195,14 +195,33 @@ module aly_ldu_axi
   logic                   form_ready;
   logic                   form_drop;
   axi_areq_t              form_ar;
+  logic                   drop_on;
+  logic      [IQ_IDX_W-1:0] drop_iq;
+  logic                   drop_r;
+  logic      [IQ_IDX_W-1:0] drop_iq_r;
 
   assign form_first = queue_r[form_r[QIDX_W-1:0]];
   // the burst at the form pointer is closed once a word beyond it is queued or the run ends
   assign form_count = burst_count_r[form_r[QIDX_W-1:0]];
   assign form_closed = form_count < waiting || !last_open_r || last_full_r;
 
-  // reads of an aborted instruction never reach the bus, they return as dropped
-  assign form_drop = waiting != '0 && i_aborting && form_first.meta.iq == i_abort_iq;
+  // Reads of an aborted instruction never reach the bus, they return as dropped. The drop goes on
+  // after the abort has ended, because an instruction cut by its fault completes before its last
+  // words are dropped. Its queue entry is not taken again until they are answered.
+  assign drop_on   = i_aborting || drop_r;
+  assign drop_iq   = i_aborting ? i_abort_iq : drop_iq_r;
+  assign form_drop = waiting != '0 && drop_on && form_first.meta.iq == drop_iq;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      drop_r    <= 1'b0;
+      drop_iq_r <= '0;
+    end else begin
+      drop_r    <= i_aborting || form_drop;
+      drop_iq_r <= drop_iq;
+    end
+  end
+
   assign form_ready = waiting != '0 && form_closed && i_mem_clear[form_first.tag] &&
       !form_drop && txn_r != TXN_W'(MAXI_OUTSTANDING);
 
@@ -298,7 +317,7 @@ module aly_ldu_axi
     drop_count = '0;
     if (form_drop && !ar_valid_r) begin
       drop_count = 2'd1;
-      if (waiting > QPTR_W'(1) && queue_r[QIDX_W'(form_r+QPTR_W'(1))].meta.iq == i_abort_iq) begin
+      if (waiting > QPTR_W'(1) && queue_r[QIDX_W'(form_r+QPTR_W'(1))].meta.iq == drop_iq) begin
         drop_count = 2'd2;
       end
     end
