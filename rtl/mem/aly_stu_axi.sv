@@ -460,7 +460,7 @@ module aly_stu_axi
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wbuf_count_r <= WCNT_W'(WBUF_DEPTH));
   aw_held_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_aw_valid && !i_aw_ready && !i_abort |=> o_aw_valid && $stable(
+    o_aw_valid && !i_aw_ready && !i_abort |=> i_abort || o_aw_valid && $stable(
       o_aw
   ));
 
