@@ -85,11 +85,12 @@ module aly_lsu_iq
   logic    [  IQ_DEPTH-1:0]              drained;
 
   logic [IQ_IDX_W:0] iq_count;
-  logic [IQ_DEPTH-1:0] reads_out;
+  logic [IQ_DEPTH-1:0] reads_out_r;
 
   assign iq_count    = iq_tail_r - iq_head_r;
   // an aborted load completes with reads still out, its entry is taken again once they are back
-  assign o_full      = iq_count == (IQ_IDX_W + 1)'(IQ_DEPTH) || reads_out[iq_tail_r[IQ_IDX_W-1:0]];
+  assign o_full      = iq_count == (IQ_IDX_W + 1)'(IQ_DEPTH) ||
+      reads_out_r[iq_tail_r[IQ_IDX_W-1:0]];
   assign o_empty     = iq_head_r == iq_tail_r;
   assign o_alloc     = i_beat.op_first && i_beat.beat_first;
   assign o_tail      = iq_tail_r[IQ_IDX_W-1:0];
@@ -155,8 +156,7 @@ module aly_lsu_iq
   always_comb begin
     for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
       drained[i]    = iq_r[i].outstanding == finished_r[i];
-      reads_out[i]  = reads_r[i] != '0;
-      reads_idle[i] = !reads_out[i] || iq_r[i].aborted;
+      reads_idle[i] = !reads_out_r[i] || iq_r[i].aborted;
     end
   end
 
@@ -166,7 +166,7 @@ module aly_lsu_iq
   assign o_head_idx      = iq_head_r[IQ_IDX_W-1:0];
   assign o_head          = iq_r[o_head_idx];
   assign o_head_valid    = iq_valid_r[o_head_idx];
-  assign o_head_reads    = reads_out[o_head_idx];
+  assign o_head_reads    = reads_out_r[o_head_idx];
   assign o_head_complete = o_head_valid && o_head.agu_done &&
       (o_head.store ? drained[o_head_idx] : o_head.load_done && reads_idle[o_head_idx]) &&
       !(o_head.aborted && i_abort_busy);
@@ -218,7 +218,8 @@ module aly_lsu_iq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      reads_r <= '0;
+      reads_r     <= '0;
+      reads_out_r <= '0;
     end else begin
       for (int unsigned i = 0; i < IQ_DEPTH; i++) begin
         logic [READS_W-1:0] kept;
@@ -229,6 +230,8 @@ module aly_lsu_iq
         added = i_fire && !i_beat.store && o_beat_iq == IQ_IDX_W'(i);
         if (fresh) reads_r[i] <= added ? READS_W'(i_go_count) : '0;
         else reads_r[i] <= added ? kept + READS_W'(i_go_count) : kept;
+        // a flag per entry keeps the count's zero test off the allocation path
+        reads_out_r[i] <= (added && i_go_count != '0) || (!fresh && kept != '0);
       end
     end
   end
@@ -404,6 +407,9 @@ module aly_lsu_iq
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       o_check_valid && check_pick[i] |-> iq_r[i].agu_done && reads_r[i] == returned[i] &&
         !rsp_err[i] && !i_fault_valid[i]);
+    reads_out_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      reads_out_r[i] == (reads_r[i] != '0));
     reads_underflow_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       iq_valid_r[i] && !iq_r[i].aborted |-> returned[i] <= reads_r[i]);
