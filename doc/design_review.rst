@@ -16,7 +16,8 @@ memory completion and a double-bit error under a store that covers its word. Row
 unaligned unit-stride AXI store, and row 54 from the review of the jump to the first
 active chunk and of the segment walk over inactive segments. The review of segment
 loads that write two fields a cycle found no failing case. Rows 57 and 58 come from the
-grant bound of the bank queue proofs and the programs written for it. Sections named here are those
+grant bound of the bank queue proofs and the programs written for it, and rows 59 to 65
+from the review of the fault cut (architecture, Traps and flush). Sections named here are those
 of the Alytus-VPU architecture, the Alytus-VPU interface specification and the Memory
 ordering specification. A test marked planned does not exist yet.
 
@@ -604,7 +605,9 @@ ordering specification. A test marked planned does not exist yet.
      - A cut and a watchdog budget that runs out in the same cycle give different fault
        log, interrupt and counter results.
      - Low
-     - The cut wins, as the interface specification (Watchdog) states.
+     - The cut wins, as the interface specification (Watchdog) states. After such a
+       tie the watchdog is not armed again for that instruction, so that cut has no
+       watchdog behind it (listed among the known issues).
      - None.
    * - 65
      - A segment cut that waits for every field op of the group also waits for fields
@@ -615,5 +618,3 @@ ordering specification. A test marked planned does not exist yet.
        issues.
      - ``tcm_fault_latency.S``, ``seg_dbe_two_groups.S``, ``seg_fault_cut_late.S`` (a known
        failure).
-
-Rows 59 to 65 come from the review of the fault cut (architecture, Traps and flush).
