@@ -297,7 +297,6 @@ module aly_lsu_iq
           next.cursor       = i_abort_vstart;
           next.cursor_field = '0;
           next.unsure       = '0;
-          next.axi          = 1'b0;
         end
         next.agu_done = 1'b1;
         next.aborted  = 1'b1;
