@@ -1,4 +1,4 @@
-# top-level testbench: make test-top, make spike-check
+# top-level testbench: make test-top, make spike-check; TB_ONLY=regex runs the matching programs alone
 
 TB_DIR := dv/tb
 TB_BUILD := build/test-top
@@ -43,7 +43,7 @@ test-top-build: $(TB_TOP_BIN)
 test-top: $(TB_TOP_BIN)
 	python3 $(TB_DIR)/run_top.py --bin $(TB_TOP_BIN) --build $(TB_BUILD) --cases $(TB_CASES) --gen $(TB_GEN) \
 		--ld $(TB_LD) --cc $(RISCV_CC) --classes "$(TB_CLASSES)" --jobs $(TB_JOBS) \
-		--known dv/tests/known_failures.txt --results $(TB_BUILD)/results.txt
+		--known dv/tests/known_failures.txt --results $(TB_BUILD)/results.txt $(if $(TB_ONLY),--only '$(TB_ONLY)')
 
 spike-check: $(TB_TOP_BIN)
 	python3 $(TB_DIR)/run_top.py --bin $(TB_TOP_BIN) --build $(TB_BUILD)/spike --cases $(TB_CASES) --gen $(TB_GEN) \
