@@ -69,6 +69,16 @@ module aly_ldu_axi
   logic                             last_multi_r;
   logic                             last_full_r;
 
+  // a tail copy that is a half on its own stands as a whole word until its repeat decides
+  logic                             pend_r;
+  logic                             pend_hi_r;
+  logic                             pend_joined_r;
+  logic   [ QIDX_W-1:0]             pend_index;
+  logic   [ QIDX_W-1:0]             undo_first_r;
+  logic   [ QPTR_W-1:0]             undo_count_r;
+  logic   [  POS_W-1:0]             undo_pos_r;
+  logic                             undo_multi_r;
+
   // each burst's record, kept at its first word: words, last beat, more than one word
   logic   [ QDEPTH-1:0][QPTR_W-1:0] burst_count_r;
   logic   [ QDEPTH-1:0][ POS_W-1:0] burst_len_r;
@@ -104,6 +114,15 @@ module aly_ldu_axi
   logic   [   QPTR_W-1:0]             chain_count;
   logic                               chain_multi;
   logic                               chain_full;
+  logic                               chain_pend;
+  logic                               chain_pend_hi;
+  logic                               chain_pend_joined;
+  logic                               repeat_whole;
+  logic                               repeat_join;
+  logic                               pend_resolve;
+  logic                               pend_undo;
+
+  assign pend_index  = QIDX_W'(tail_r - QPTR_W'(1'b1));
 
   always_comb begin
     logic [WADDR_W-1:0] waddr;
@@ -115,29 +134,48 @@ module aly_ldu_axi
     logic [ QPTR_W-1:0] prev_count;
     logic               prev_multi;
     logic               prev_full;
+    logic               prev_pend;
+    logic               prev_pend_hi;
+    logic               prev_pend_joined;
+    logic               prev_hold;
+    logic               prev_link;
     logic               same;
     logic               next;
     logic               wrap;
+    logic               alone;
+    logic               pending;
+    logic               same_half;
     prev_waddr = last_waddr_r;
     prev_tag   = last_tag_r;
     prev_pos   = last_pos_r;
     prev_open  = last_open_r;
+    prev_hold  = pend_r;
+    prev_link  = last_open_r && last_tag_r == i_alq_tag;
     prev_first = last_first_r;
     prev_count = last_count_r;
     prev_multi = last_multi_r;
     prev_full  = last_full_r;
+    prev_pend = 1'b0;
+    prev_pend_hi = 1'b0;
+    prev_pend_joined = 1'b0;
+    repeat_whole = 1'b0;
+    repeat_join = 1'b0;
     push_count = '0;
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
       waddr = i_alq_meta[k].addr[PA_WIDTH-1:3];
       push_entry[k].tag = i_alq_tag;
       push_entry[k].epoch = epoch_r;
       push_entry[k].meta = i_alq_meta[k];
-      push_entry[k].half = i_alq_meta[k].word && i_alq_meta[k].size < 3'd3;
+      alone = i_alq_meta[k].word && i_alq_meta[k].size < 3'd3;
+      pending = k == 0 && alone && i_alq_meta[k].shift > 6'd32;
+      push_entry[k].half = alone && !pending;
       push_index[k] = QIDX_W'(tail_r + push_count);
 
-      // the repeated word of an unaligned group rides the beat of its first copy
-      same = prev_open && prev_tag == i_alq_tag && i_alq_meta[k].word && waddr == prev_waddr;
-      next = prev_open && prev_tag == i_alq_tag && i_alq_meta[k].word &&
+      // the repeated word of an unaligned group rides the beat of its first copy, which is read
+      // alone as a half when the repeat adds no byte of the other half
+      same = prev_link && i_alq_meta[k].word && waddr == prev_waddr;
+      same_half = k == 0 && pend_r && alone && i_alq_meta[k].addr[2] == pend_hi_r;
+      next = prev_link && !prev_hold && i_alq_meta[k].word &&
           !push_entry[k].half && waddr == prev_waddr + WADDR_W'(1) && waddr[8:0] != '0;
       wrap = next && !waddr[0] && prev_pos == POS_W'(MAXI_BURST_BEATS - 1);
       push_entry[k].start = 1'b1;
@@ -167,7 +205,16 @@ module aly_ldu_axi
         prev_waddr = waddr;
         prev_tag = i_alq_tag;
         prev_pos = push_entry[k].pos;
-        prev_open = same || (i_alq_meta[k].word && !push_entry[k].half);
+        prev_open = same && !same_half || (i_alq_meta[k].word && !push_entry[k].half);
+        prev_link = prev_open;
+        prev_pend = pending;
+        prev_hold = 1'b0;
+        prev_pend_hi = i_alq_meta[k].addr[2];
+        prev_pend_joined = !push_entry[k].start;
+        if (k == 0) begin
+          repeat_whole = same && !same_half && pend_r;
+          repeat_join  = same && same_half;
+        end
         prev_first = record_first[k];
         prev_count = record_count[k];
         prev_multi = record_multi[k];
@@ -184,6 +231,9 @@ module aly_ldu_axi
     chain_tag   = prev_tag;
     chain_pos   = prev_pos;
     chain_open  = prev_open;
+    chain_pend  = prev_pend;
+    chain_pend_hi = prev_pend_hi;
+    chain_pend_joined = prev_pend_joined;
   end
 
   // the tag, the route and the first address of the burst are read from its first word
@@ -203,7 +253,7 @@ module aly_ldu_axi
   assign form_first = queue_r[form_r[QIDX_W-1:0]];
   // the burst at the form pointer is closed once a word beyond it is queued or the run ends
   assign form_count = burst_count_r[form_r[QIDX_W-1:0]];
-  assign form_closed = form_count < waiting || !last_open_r || last_full_r;
+  assign form_closed = form_count < waiting || !(last_open_r || pend_r) || last_full_r;
 
   // Reads of an aborted instruction never reach the bus, they return as dropped. The drop goes on
   // after the abort has ended, because an instruction cut by its fault completes before its last
@@ -323,11 +373,31 @@ module aly_ldu_axi
     end
   end
 
+  // the pending copy is decided by the next word queued or by the end of its run
+  assign pend_resolve = pend_r && (i_alq_push != '0 || i_alq_end || drop_count != '0 || !last_open_r);
+  assign pend_undo = pend_resolve && !repeat_whole;
+
   // queue and pointers
   always_ff @(posedge i_clk) begin
+    if (pend_undo && !i_flush) begin
+      if (pend_joined_r) begin
+        burst_count_r[undo_first_r] <= undo_count_r;
+        burst_len_r[undo_first_r]   <= undo_pos_r;
+        burst_multi_r[undo_first_r] <= undo_multi_r;
+      end
+      queue_r[pend_index].start <= 1'b1;
+      queue_r[pend_index].joins <= 1'b0;
+      queue_r[pend_index].half  <= 1'b1;
+      burst_count_r[pend_index] <= repeat_join ? QPTR_W'(2'd2) : QPTR_W'(1'b1);
+      burst_len_r[pend_index]   <= '0;
+      burst_multi_r[pend_index] <= 1'b0;
+    end
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
       if (i_alq_push[k] && !i_flush) begin
-        queue_r[push_index[k]]         <= push_entry[k];
+        queue_r[push_index[k]] <= push_entry[k];
+      end
+      // a repeat read with its copy as one half leaves the record to the rollback
+      if (i_alq_push[k] && !i_flush && !(k == 0 && repeat_join)) begin
         burst_count_r[record_first[k]] <= record_count[k];
         burst_len_r[record_first[k]]   <= push_entry[k].pos;
         burst_multi_r[record_first[k]] <= record_multi[k];
@@ -372,6 +442,7 @@ module aly_ldu_axi
       last_count_r <= '0;
       last_multi_r <= 1'b0;
       last_full_r  <= 1'b0;
+      pend_r       <= 1'b0;
     end else begin
       logic [QPTR_W-1:0] issue;
       logic [QPTR_W-1:0] form;
@@ -394,6 +465,8 @@ module aly_ldu_axi
       last_multi_r <= chain_multi;
       last_full_r  <= chain_full;
       last_open_r  <= chain_open && !i_alq_end && drop_count == '0;
+      if (push_count != '0) pend_r <= chain_pend;
+      else if (pend_resolve) pend_r <= 1'b0;
       tail_r       <= tail_r + push_count;
       // a flush drops every word the manager has not taken, taken reads return unmatched
       if (i_flush) begin
@@ -401,6 +474,7 @@ module aly_ldu_axi
         form = issue;
         tail_r      <= issue;
         last_open_r <= 1'b0;
+        pend_r      <= 1'b0;
         if (ar_valid_r && !ar_fire && !ar_withdraw) txn = txn - TXN_W'(1'b1);
       end
       issue_r <= issue;
@@ -415,6 +489,17 @@ module aly_ldu_axi
       ar_count_r <= form_count;
       ar_iq_r    <= form_first.meta.iq;
       ar_tag_r   <= form_first.tag;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push_count != '0 && chain_pend) begin
+      pend_hi_r     <= chain_pend_hi;
+      pend_joined_r <= chain_pend_joined;
+      undo_first_r  <= last_first_r;
+      undo_count_r  <= last_count_r;
+      undo_pos_r    <= last_pos_r;
+      undo_multi_r  <= last_multi_r;
     end
   end
 
@@ -440,6 +525,33 @@ module aly_ldu_axi
   burst_end_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     beat_taken |-> i_r.last == burst_last_r[QIDX_W'(head_r+QPTR_W'(answered)-QPTR_W'(1'b1))]);
+  // a tail copy is the only word of its beat, in slot 0
+  logic tail_late;
+
+  always_comb begin
+    tail_late = 1'b0;
+    for (int unsigned k = 1; k < AGU_SLOTS; k++) begin
+      tail_late = tail_late || i_alq_push[k] && i_alq_meta[k].word && i_alq_meta[k].shift > 6'd32;
+    end
+  end
+
+  tail_alone_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !tail_late && (!chain_pend || push_count <= QPTR_W'(1'b1)));
+  // the repeat of a pending copy is word 0 of its group's first beat, so it comes in slot 0
+  logic repeat_late;
+
+  always_comb begin
+    repeat_late = 1'b0;
+    for (int unsigned k = 1; k < AGU_SLOTS; k++) begin
+      repeat_late = repeat_late || i_alq_push[k] && i_alq_meta[k].word &&
+          i_alq_meta[k].addr[PA_WIDTH-1:3] == last_waddr_r;
+    end
+  end
+
+  repeat_first_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pend_r && last_open_r && i_alq_tag == last_tag_r |-> !repeat_late);
   burst_start_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ar_load |-> form_first.start || !form_first.meta.word);

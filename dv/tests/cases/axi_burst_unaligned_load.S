@@ -26,7 +26,8 @@
   vmv.x.s a0, v20
   tb_check a0, 0x0000000000000011, 2
 
-  # bytes 0x102 to 0x141 with 16-bit elements: half, 7 words, half
+  # bytes 0x102 to 0x141 with 16-bit elements: word 0x100 holds bytes of both halves, so the run
+  # is 8 words from 0x100 and only word 0x140 is a half
   li s2, 0x80096102
   li t0, 32
   vsetvli x0, t0, e16, m1, ta, ma
@@ -50,8 +51,7 @@ resume_table: .dword 0
   .ascii "ar 0x80096004 0 2\n"
   .ascii "ar 0x80096008 7 4\n"
   .ascii "ar 0x80096080 0 2\n"
-  .ascii "ar 0x80096100 0 2\n"
-  .ascii "ar 0x80096108 3 4\n"
+  .ascii "ar 0x80096100 3 4\n"
   .ascii "ar 0x80096140 0 2\n"
   .ascii "ar 0x80096ff4 0 2\n"
   .ascii "ar 0x80096ff8 0 3\n"
