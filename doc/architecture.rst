@@ -408,8 +408,41 @@ which is when a word beyond it is queued, its last beat or the end of its page i
 complete, or the run has ended. A run ends at the instruction's last beat, at a
 fault, and at any accepted beat whose last word is not an AXI load word. The burst
 then waits in the address register ahead of the manager. The response side answers
-up to two words a cycle from the beat at the head. The repeated word of an unaligned
-access shares a beat with two others, and that beat is then held for a second cycle.
+up to two words a cycle from the beat at the head.
+
+When a unit-stride load does not start on a word, the last word of each 32-byte
+group also holds the first bytes of the next group, and the address generator sends
+it with both groups. The two copies enter the queue one after the other, and the
+second (the repeat) shares the beat of the first, so the word is read once and each
+copy writes its own group's hold-buffer entry from that beat. Whether the word is a
+whole word of its run or a 4-byte read of its own depends on the active bytes of
+both copies, and the repeat is not known when the first copy is queued. A first copy
+whose bytes lie in one half is therefore linked as a whole word of its run (pending),
+but only the registers of the last queued word carry it. The record of the burst it
+joined is left without it, and the copy's own record is written as a read of one
+word. The next word queued, or the end of the run, decides it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Next event
+     - The pending copy
+   * - The repeat, with a byte in the other half
+     - Stays a whole word of its run, the repeat joins its beat
+   * - The repeat, in the same half
+     - Becomes a 4-byte read of its own that also answers the repeat
+   * - Any other word, the end of the run or an abort
+     - Becomes a 4-byte read of its own
+
+A repeat that makes the copy whole writes the joined burst's record with both
+copies. A copy that becomes a 4-byte read keeps its own record (two words with a
+repeat in its half), and its queue entry and that of the repeat are rewritten in the
+next cycle as the start of a burst and a word on its beat. The last burst of the
+queue is not formed while a copy is pending, nor is any burst in the cycle of a
+rewrite. The repeat of a group is always word 0 of its first beat, in slot 0, and the first copy
+is the only word of the group's second beat, so at most one copy is pending. When the
+odd word after a shared even word also shares its beat, three words are answered
+from one beat, which is then held for a second cycle.
 
 Stores read their data through the normal port allocation and hold checked
 element writes in the store data queue until the store may write memory, under the

@@ -69,15 +69,15 @@ module aly_ldu_axi
   logic                             last_multi_r;
   logic                             last_full_r;
 
-  // a tail copy that is a half on its own stands as a whole word until its repeat decides
+  // a tail copy that is a half on its own links as a whole word until its repeat decides, and
+  // only the link registers above carry it; the record of the burst it joined stays without it
   logic                             pend_r;
   logic                             pend_hi_r;
   logic                             pend_joined_r;
   logic   [ QIDX_W-1:0]             pend_index;
-  logic   [ QIDX_W-1:0]             undo_first_r;
-  logic   [ QPTR_W-1:0]             undo_count_r;
-  logic   [  POS_W-1:0]             undo_pos_r;
-  logic                             undo_multi_r;
+  logic                             undo_valid_r;
+  logic                             undo_pair_r;
+  logic   [ QIDX_W-1:0]             undo_index_r;
 
   // each burst's record, kept at its first word: words, last beat, more than one word
   logic   [ QDEPTH-1:0][QPTR_W-1:0] burst_count_r;
@@ -108,6 +108,10 @@ module aly_ldu_axi
   logic   [    POS_W-1:0]             chain_pos;
   logic                               chain_open;
   logic   [AGU_SLOTS-1:0][QIDX_W-1:0] record_first;
+  logic   [AGU_SLOTS-1:0][QIDX_W-1:0] write_first;
+  logic   [AGU_SLOTS-1:0][QPTR_W-1:0] write_count;
+  logic   [AGU_SLOTS-1:0][ POS_W-1:0] write_len;
+  logic   [AGU_SLOTS-1:0]             write_multi;
   logic   [AGU_SLOTS-1:0][QPTR_W-1:0] record_count;
   logic   [AGU_SLOTS-1:0]             record_multi;
   logic   [   QIDX_W-1:0]             chain_first;
@@ -140,6 +144,8 @@ module aly_ldu_axi
     logic               prev_hold;
     logic               prev_link;
     logic               same;
+    logic               copy;
+    logic               repeat_pair;
     logic               next;
     logic               wrap;
     logic               alone;
@@ -167,14 +173,18 @@ module aly_ldu_axi
       push_entry[k].epoch = epoch_r;
       push_entry[k].meta = i_alq_meta[k];
       alone = i_alq_meta[k].word && i_alq_meta[k].size < 3'd3;
-      pending = k == 0 && alone && i_alq_meta[k].shift > 6'd32;
+      // slot 0 holds word 0 of a group (shift at most 8) or its tail word (shift above 32)
+      pending = k == 0 && alone && i_alq_meta[k].shift[5];
       push_entry[k].half = alone && !pending;
       push_index[k] = QIDX_W'(tail_r + push_count);
 
-      // the repeated word of an unaligned group rides the beat of its first copy, which is read
-      // alone as a half when the repeat adds no byte of the other half
-      same = prev_link && i_alq_meta[k].word && waddr == prev_waddr;
+      // the repeated word of an unaligned group rides the beat of its first copy. A repeat that
+      // adds no byte of the other half is queued as a half of its own, and the rollback of its
+      // pending copy joins the two into one read
+      copy = prev_link && i_alq_meta[k].word && waddr == prev_waddr;
       same_half = k == 0 && pend_r && alone && i_alq_meta[k].addr[2] == pend_hi_r;
+      same = copy && !same_half;
+      repeat_pair = copy && same_half;
       next = prev_link && !prev_hold && i_alq_meta[k].word &&
           !push_entry[k].half && waddr == prev_waddr + WADDR_W'(1) && waddr[8:0] != '0;
       wrap = next && !waddr[0] && prev_pos == POS_W'(MAXI_BURST_BEATS - 1);
@@ -200,20 +210,33 @@ module aly_ldu_axi
         record_multi[k]     = 1'b1;
       end
 
+      // a pending copy writes its own record as a read of its own, and a repeat in its half
+      // turns that record into a read of both
+      write_first[k] = record_first[k];
+      write_count[k] = record_count[k];
+      write_len[k]   = push_entry[k].pos;
+      write_multi[k] = record_multi[k];
+      if (pending || repeat_pair) begin
+        write_first[k] = pending ? push_index[k] : pend_index;
+        write_count[k] = pending ? QPTR_W'(1'b1) : QPTR_W'(2'd2);
+        write_len[k]   = '0;
+        write_multi[k] = 1'b0;
+      end
+
       if (i_alq_push[k]) begin
         push_count = push_count + QPTR_W'(1'b1);
         prev_waddr = waddr;
         prev_tag = i_alq_tag;
         prev_pos = push_entry[k].pos;
-        prev_open = same && !same_half || (i_alq_meta[k].word && !push_entry[k].half);
+        prev_open = same || (i_alq_meta[k].word && !push_entry[k].half);
         prev_link = prev_open;
         prev_pend = pending;
         prev_hold = 1'b0;
         prev_pend_hi = i_alq_meta[k].addr[2];
         prev_pend_joined = !push_entry[k].start;
         if (k == 0) begin
-          repeat_whole = same && !same_half && pend_r;
-          repeat_join  = same && same_half;
+          repeat_whole = same && pend_r;
+          repeat_join  = repeat_pair;
         end
         prev_first = record_first[k];
         prev_count = record_count[k];
@@ -253,7 +276,9 @@ module aly_ldu_axi
   assign form_first = queue_r[form_r[QIDX_W-1:0]];
   // the burst at the form pointer is closed once a word beyond it is queued or the run ends
   assign form_count = burst_count_r[form_r[QIDX_W-1:0]];
-  assign form_closed = form_count < waiting || !(last_open_r || pend_r) || last_full_r;
+  // the burst a pending copy joined holds the copy only in the link registers, so it waits
+  assign form_closed = (form_count < waiting || !(last_open_r || pend_r) || last_full_r) &&
+      !(pend_r && pend_joined_r && form_count + QPTR_W'(1'b1) == waiting);
 
   // Reads of an aborted instruction never reach the bus, they return as dropped. The drop goes on
   // after the abort has ended, because an instruction cut by its fault completes before its last
@@ -272,7 +297,8 @@ module aly_ldu_axi
     end
   end
 
-  assign form_ready = waiting != '0 && form_closed && i_mem_clear[form_first.tag] &&
+  // a rollback is written a cycle after it is decided, and the burst waits for it
+  assign form_ready = waiting != '0 && form_closed && !undo_valid_r && i_mem_clear[form_first.tag] &&
       !form_drop && txn_r != TXN_W'(MAXI_OUTSTANDING);
 
   always_comb begin
@@ -379,28 +405,23 @@ module aly_ldu_axi
 
   // queue and pointers
   always_ff @(posedge i_clk) begin
-    if (pend_undo && !i_flush) begin
-      if (pend_joined_r) begin
-        burst_count_r[undo_first_r] <= undo_count_r;
-        burst_len_r[undo_first_r]   <= undo_pos_r;
-        burst_multi_r[undo_first_r] <= undo_multi_r;
+    if (undo_valid_r) begin
+      queue_r[undo_index_r].start <= 1'b1;
+      queue_r[undo_index_r].joins <= 1'b0;
+      queue_r[undo_index_r].half  <= 1'b1;
+      if (undo_pair_r) begin
+        queue_r[undo_index_r+QIDX_W'(1'b1)].start <= 1'b0;
+        queue_r[undo_index_r+QIDX_W'(1'b1)].joins <= 1'b1;
       end
-      queue_r[pend_index].start <= 1'b1;
-      queue_r[pend_index].joins <= 1'b0;
-      queue_r[pend_index].half  <= 1'b1;
-      burst_count_r[pend_index] <= repeat_join ? QPTR_W'(2'd2) : QPTR_W'(1'b1);
-      burst_len_r[pend_index]   <= '0;
-      burst_multi_r[pend_index] <= 1'b0;
     end
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
       if (i_alq_push[k] && !i_flush) begin
         queue_r[push_index[k]] <= push_entry[k];
       end
-      // a repeat read with its copy as one half leaves the record to the rollback
-      if (i_alq_push[k] && !i_flush && !(k == 0 && repeat_join)) begin
-        burst_count_r[record_first[k]] <= record_count[k];
-        burst_len_r[record_first[k]]   <= push_entry[k].pos;
-        burst_multi_r[record_first[k]] <= record_multi[k];
+      if (i_alq_push[k] && !i_flush) begin
+        burst_count_r[write_first[k]] <= write_count[k];
+        burst_len_r[write_first[k]]   <= write_len[k];
+        burst_multi_r[write_first[k]] <= write_multi[k];
       end
     end
     if (ar_load) begin
@@ -443,10 +464,12 @@ module aly_ldu_axi
       last_multi_r <= 1'b0;
       last_full_r  <= 1'b0;
       pend_r       <= 1'b0;
+      undo_valid_r <= 1'b0;
     end else begin
       logic [QPTR_W-1:0] issue;
       logic [QPTR_W-1:0] form;
       logic [ TXN_W-1:0] txn;
+      undo_valid_r <= pend_undo && !i_flush;
       issue = issue_r + (ar_fire ? ar_count_r : '0) + QPTR_W'(drop_count);
       form  = form_r + (ar_load ? form_count : '0) + QPTR_W'(drop_count);
       txn   = txn_r + TXN_W'(ar_load) - TXN_W'(beat_taken && i_r.last) - TXN_W'(ar_withdraw);
@@ -496,10 +519,10 @@ module aly_ldu_axi
     if (push_count != '0 && chain_pend) begin
       pend_hi_r     <= chain_pend_hi;
       pend_joined_r <= chain_pend_joined;
-      undo_first_r  <= last_first_r;
-      undo_count_r  <= last_count_r;
-      undo_pos_r    <= last_pos_r;
-      undo_multi_r  <= last_multi_r;
+    end
+    if (pend_undo) begin
+      undo_pair_r  <= repeat_join;
+      undo_index_r <= pend_index;
     end
   end
 
@@ -535,6 +558,10 @@ module aly_ldu_axi
     end
   end
 
+  slot0_shift_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alq_push[0] && i_alq_meta[0].word |->
+      i_alq_meta[0].shift <= 6'd8 || i_alq_meta[0].shift > 6'd32);
   tail_alone_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !tail_late && (!chain_pend || push_count <= QPTR_W'(1'b1)));
