@@ -156,7 +156,7 @@ module aly_ldu_axi
     prev_pos   = last_pos_r;
     prev_open  = last_open_r;
     prev_hold  = pend_r;
-    prev_link  = last_open_r && last_tag_r == i_alq_tag;
+    prev_link  = last_open_r;
     prev_first = last_first_r;
     prev_count = last_count_r;
     prev_multi = last_multi_r;
@@ -181,11 +181,11 @@ module aly_ldu_axi
       // the repeated word of an unaligned group rides the beat of its first copy. A repeat that
       // adds no byte of the other half is queued as a half of its own, and the rollback of its
       // pending copy joins the two into one read
-      copy = prev_link && i_alq_meta[k].word && waddr == prev_waddr;
+      copy = prev_link && prev_tag == i_alq_tag && i_alq_meta[k].word && waddr == prev_waddr;
       same_half = k == 0 && pend_r && alone && i_alq_meta[k].addr[2] == pend_hi_r;
       same = copy && !same_half;
       repeat_pair = copy && same_half;
-      next = prev_link && !prev_hold && i_alq_meta[k].word &&
+      next = prev_link && !prev_hold && prev_tag == i_alq_tag && i_alq_meta[k].word &&
           !push_entry[k].half && waddr == prev_waddr + WADDR_W'(1) && waddr[8:0] != '0;
       wrap = next && !waddr[0] && prev_pos == POS_W'(MAXI_BURST_BEATS - 1);
       push_entry[k].start = 1'b1;
