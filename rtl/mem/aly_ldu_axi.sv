@@ -69,8 +69,8 @@ module aly_ldu_axi
   logic                             last_multi_r;
   logic                             last_full_r;
 
-  // a tail copy that is a half on its own links as a whole word until its repeat decides, and
-  // only the link registers above carry it; the record of the burst it joined stays without it
+  // A tail copy that is a half on its own links as a whole word until its repeat decides. Only
+  // the registers above carry it, and the record of the burst it joined stays without it.
   logic                             pend_r;
   logic                             pend_hi_r;
   logic                             pend_joined_r;
@@ -178,9 +178,9 @@ module aly_ldu_axi
       push_entry[k].half = alone && !pending;
       push_index[k] = QIDX_W'(tail_r + push_count);
 
-      // the repeated word of an unaligned group rides the beat of its first copy. A repeat that
+      // The repeated word of an unaligned group rides the beat of its first copy. A repeat that
       // adds no byte of the other half is queued as a half of its own, and the rollback of its
-      // pending copy joins the two into one read
+      // pending copy joins the two into one read.
       copy = prev_link && prev_tag == i_alq_tag && i_alq_meta[k].word && waddr == prev_waddr;
       same_half = k == 0 && pend_r && alone && i_alq_meta[k].addr[2] == pend_hi_r;
       same = copy && !same_half;
