@@ -69,6 +69,16 @@ module aly_ldu_axi
   logic                             last_multi_r;
   logic                             last_full_r;
 
+  // A tail copy that is a half on its own links as a whole word until its repeat decides. Only
+  // the registers above carry it, and the record of the burst it joined stays without it.
+  logic                             pend_r;
+  logic                             pend_hi_r;
+  logic                             pend_joined_r;
+  logic   [ QIDX_W-1:0]             pend_index;
+  logic                             undo_valid_r;
+  logic                             undo_pair_r;
+  logic   [ QIDX_W-1:0]             undo_index_r;
+
   // each burst's record, kept at its first word: words, last beat, more than one word
   logic   [ QDEPTH-1:0][QPTR_W-1:0] burst_count_r;
   logic   [ QDEPTH-1:0][ POS_W-1:0] burst_len_r;
@@ -98,12 +108,25 @@ module aly_ldu_axi
   logic   [    POS_W-1:0]             chain_pos;
   logic                               chain_open;
   logic   [AGU_SLOTS-1:0][QIDX_W-1:0] record_first;
+  logic   [AGU_SLOTS-1:0][QIDX_W-1:0] write_first;
+  logic   [AGU_SLOTS-1:0][QPTR_W-1:0] write_count;
+  logic   [AGU_SLOTS-1:0][ POS_W-1:0] write_len;
+  logic   [AGU_SLOTS-1:0]             write_multi;
   logic   [AGU_SLOTS-1:0][QPTR_W-1:0] record_count;
   logic   [AGU_SLOTS-1:0]             record_multi;
   logic   [   QIDX_W-1:0]             chain_first;
   logic   [   QPTR_W-1:0]             chain_count;
   logic                               chain_multi;
   logic                               chain_full;
+  logic                               chain_pend;
+  logic                               chain_pend_hi;
+  logic                               chain_pend_joined;
+  logic                               repeat_whole;
+  logic                               repeat_join;
+  logic                               pend_resolve;
+  logic                               pend_undo;
+
+  assign pend_index  = QIDX_W'(tail_r - QPTR_W'(1'b1));
 
   always_comb begin
     logic [WADDR_W-1:0] waddr;
@@ -115,29 +138,54 @@ module aly_ldu_axi
     logic [ QPTR_W-1:0] prev_count;
     logic               prev_multi;
     logic               prev_full;
+    logic               prev_pend;
+    logic               prev_pend_hi;
+    logic               prev_pend_joined;
+    logic               prev_hold;
+    logic               prev_link;
     logic               same;
+    logic               copy;
+    logic               repeat_pair;
     logic               next;
     logic               wrap;
+    logic               alone;
+    logic               pending;
+    logic               same_half;
     prev_waddr = last_waddr_r;
     prev_tag   = last_tag_r;
     prev_pos   = last_pos_r;
     prev_open  = last_open_r;
+    prev_hold  = pend_r;
+    prev_link  = last_open_r;
     prev_first = last_first_r;
     prev_count = last_count_r;
     prev_multi = last_multi_r;
     prev_full  = last_full_r;
+    prev_pend = 1'b0;
+    prev_pend_hi = 1'b0;
+    prev_pend_joined = 1'b0;
+    repeat_whole = 1'b0;
+    repeat_join = 1'b0;
     push_count = '0;
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
       waddr = i_alq_meta[k].addr[PA_WIDTH-1:3];
       push_entry[k].tag = i_alq_tag;
       push_entry[k].epoch = epoch_r;
       push_entry[k].meta = i_alq_meta[k];
-      push_entry[k].half = i_alq_meta[k].word && i_alq_meta[k].size < 3'd3;
+      alone = i_alq_meta[k].word && i_alq_meta[k].size < 3'd3;
+      // slot 0 holds word 0 of a group (shift at most 8) or its tail word (shift above 32)
+      pending = k == 0 && alone && i_alq_meta[k].shift[5];
+      push_entry[k].half = alone && !pending;
       push_index[k] = QIDX_W'(tail_r + push_count);
 
-      // the repeated word of an unaligned group rides the beat of its first copy
-      same = prev_open && prev_tag == i_alq_tag && i_alq_meta[k].word && waddr == prev_waddr;
-      next = prev_open && prev_tag == i_alq_tag && i_alq_meta[k].word &&
+      // The repeated word of an unaligned group rides the beat of its first copy. A repeat that
+      // adds no byte of the other half is queued as a half of its own, and the rollback of its
+      // pending copy joins the two into one read.
+      copy = prev_link && prev_tag == i_alq_tag && i_alq_meta[k].word && waddr == prev_waddr;
+      same_half = k == 0 && pend_r && alone && i_alq_meta[k].addr[2] == pend_hi_r;
+      same = copy && !same_half;
+      repeat_pair = copy && same_half;
+      next = prev_link && !prev_hold && prev_tag == i_alq_tag && i_alq_meta[k].word &&
           !push_entry[k].half && waddr == prev_waddr + WADDR_W'(1) && waddr[8:0] != '0;
       wrap = next && !waddr[0] && prev_pos == POS_W'(MAXI_BURST_BEATS - 1);
       push_entry[k].start = 1'b1;
@@ -162,12 +210,34 @@ module aly_ldu_axi
         record_multi[k]     = 1'b1;
       end
 
+      // a pending copy writes its own record as a read of its own, and a repeat in its half
+      // turns that record into a read of both
+      write_first[k] = record_first[k];
+      write_count[k] = record_count[k];
+      write_len[k]   = push_entry[k].pos;
+      write_multi[k] = record_multi[k];
+      if (pending || repeat_pair) begin
+        write_first[k] = pending ? push_index[k] : pend_index;
+        write_count[k] = pending ? QPTR_W'(1'b1) : QPTR_W'(2'd2);
+        write_len[k]   = '0;
+        write_multi[k] = 1'b0;
+      end
+
       if (i_alq_push[k]) begin
         push_count = push_count + QPTR_W'(1'b1);
         prev_waddr = waddr;
         prev_tag = i_alq_tag;
         prev_pos = push_entry[k].pos;
         prev_open = same || (i_alq_meta[k].word && !push_entry[k].half);
+        prev_link = prev_open;
+        prev_pend = pending;
+        prev_hold = 1'b0;
+        prev_pend_hi = i_alq_meta[k].addr[2];
+        prev_pend_joined = !push_entry[k].start;
+        if (k == 0) begin
+          repeat_whole = same && pend_r;
+          repeat_join  = repeat_pair;
+        end
         prev_first = record_first[k];
         prev_count = record_count[k];
         prev_multi = record_multi[k];
@@ -184,6 +254,9 @@ module aly_ldu_axi
     chain_tag   = prev_tag;
     chain_pos   = prev_pos;
     chain_open  = prev_open;
+    chain_pend  = prev_pend;
+    chain_pend_hi = prev_pend_hi;
+    chain_pend_joined = prev_pend_joined;
   end
 
   // the tag, the route and the first address of the burst are read from its first word
@@ -203,7 +276,9 @@ module aly_ldu_axi
   assign form_first = queue_r[form_r[QIDX_W-1:0]];
   // the burst at the form pointer is closed once a word beyond it is queued or the run ends
   assign form_count = burst_count_r[form_r[QIDX_W-1:0]];
-  assign form_closed = form_count < waiting || !last_open_r || last_full_r;
+  // the burst a pending copy joined holds the copy only in the link registers, so it waits
+  assign form_closed = (form_count < waiting || !(last_open_r || pend_r) || last_full_r) &&
+      !(pend_r && pend_joined_r && form_count + QPTR_W'(1'b1) == waiting);
 
   // Reads of an aborted instruction never reach the bus, they return as dropped. The drop goes on
   // after the abort has ended, because an instruction cut by its fault completes before its last
@@ -222,7 +297,8 @@ module aly_ldu_axi
     end
   end
 
-  assign form_ready = waiting != '0 && form_closed && i_mem_clear[form_first.tag] &&
+  // a rollback is written a cycle after it is decided, and the burst waits for it
+  assign form_ready = waiting != '0 && form_closed && !undo_valid_r && i_mem_clear[form_first.tag] &&
       !form_drop && txn_r != TXN_W'(MAXI_OUTSTANDING);
 
   always_comb begin
@@ -323,14 +399,29 @@ module aly_ldu_axi
     end
   end
 
+  // the pending copy is decided by the next word queued or by the end of its run
+  assign pend_resolve = pend_r && (i_alq_push != '0 || i_alq_end || drop_count != '0 || !last_open_r);
+  assign pend_undo = pend_resolve && !repeat_whole;
+
   // queue and pointers
   always_ff @(posedge i_clk) begin
+    if (undo_valid_r) begin
+      queue_r[undo_index_r].start <= 1'b1;
+      queue_r[undo_index_r].joins <= 1'b0;
+      queue_r[undo_index_r].half  <= 1'b1;
+      if (undo_pair_r) begin
+        queue_r[undo_index_r+QIDX_W'(1'b1)].start <= 1'b0;
+        queue_r[undo_index_r+QIDX_W'(1'b1)].joins <= 1'b1;
+      end
+    end
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
       if (i_alq_push[k] && !i_flush) begin
-        queue_r[push_index[k]]         <= push_entry[k];
-        burst_count_r[record_first[k]] <= record_count[k];
-        burst_len_r[record_first[k]]   <= push_entry[k].pos;
-        burst_multi_r[record_first[k]] <= record_multi[k];
+        queue_r[push_index[k]] <= push_entry[k];
+      end
+      if (i_alq_push[k] && !i_flush) begin
+        burst_count_r[write_first[k]] <= write_count[k];
+        burst_len_r[write_first[k]]   <= write_len[k];
+        burst_multi_r[write_first[k]] <= write_multi[k];
       end
     end
     if (ar_load) begin
@@ -372,10 +463,13 @@ module aly_ldu_axi
       last_count_r <= '0;
       last_multi_r <= 1'b0;
       last_full_r  <= 1'b0;
+      pend_r       <= 1'b0;
+      undo_valid_r <= 1'b0;
     end else begin
       logic [QPTR_W-1:0] issue;
       logic [QPTR_W-1:0] form;
       logic [ TXN_W-1:0] txn;
+      undo_valid_r <= pend_undo && !i_flush;
       issue = issue_r + (ar_fire ? ar_count_r : '0) + QPTR_W'(drop_count);
       form  = form_r + (ar_load ? form_count : '0) + QPTR_W'(drop_count);
       txn   = txn_r + TXN_W'(ar_load) - TXN_W'(beat_taken && i_r.last) - TXN_W'(ar_withdraw);
@@ -394,6 +488,8 @@ module aly_ldu_axi
       last_multi_r <= chain_multi;
       last_full_r  <= chain_full;
       last_open_r  <= chain_open && !i_alq_end && drop_count == '0;
+      if (push_count != '0) pend_r <= chain_pend;
+      else if (pend_resolve) pend_r <= 1'b0;
       tail_r       <= tail_r + push_count;
       // a flush drops every word the manager has not taken, taken reads return unmatched
       if (i_flush) begin
@@ -401,6 +497,7 @@ module aly_ldu_axi
         form = issue;
         tail_r      <= issue;
         last_open_r <= 1'b0;
+        pend_r      <= 1'b0;
         if (ar_valid_r && !ar_fire && !ar_withdraw) txn = txn - TXN_W'(1'b1);
       end
       issue_r <= issue;
@@ -415,6 +512,17 @@ module aly_ldu_axi
       ar_count_r <= form_count;
       ar_iq_r    <= form_first.meta.iq;
       ar_tag_r   <= form_first.tag;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push_count != '0 && chain_pend) begin
+      pend_hi_r     <= chain_pend_hi;
+      pend_joined_r <= chain_pend_joined;
+    end
+    if (pend_undo) begin
+      undo_pair_r  <= repeat_join;
+      undo_index_r <= pend_index;
     end
   end
 
@@ -440,6 +548,37 @@ module aly_ldu_axi
   burst_end_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     beat_taken |-> i_r.last == burst_last_r[QIDX_W'(head_r+QPTR_W'(answered)-QPTR_W'(1'b1))]);
+  // a tail copy is the only word of its beat, in slot 0
+  logic tail_late;
+
+  always_comb begin
+    tail_late = 1'b0;
+    for (int unsigned k = 1; k < AGU_SLOTS; k++) begin
+      tail_late = tail_late || i_alq_push[k] && i_alq_meta[k].word && i_alq_meta[k].shift > 6'd32;
+    end
+  end
+
+  slot0_shift_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alq_push[0] && i_alq_meta[0].word |->
+      i_alq_meta[0].shift <= 6'd8 || i_alq_meta[0].shift > 6'd32);
+  tail_alone_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !tail_late && (!chain_pend || push_count <= QPTR_W'(1'b1)));
+  // the repeat of a pending copy is word 0 of its group's first beat, so it comes in slot 0
+  logic repeat_late;
+
+  always_comb begin
+    repeat_late = 1'b0;
+    for (int unsigned k = 1; k < AGU_SLOTS; k++) begin
+      repeat_late = repeat_late || i_alq_push[k] && i_alq_meta[k].word &&
+          i_alq_meta[k].addr[PA_WIDTH-1:3] == last_waddr_r;
+    end
+  end
+
+  repeat_first_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pend_r && last_open_r && i_alq_tag == last_tag_r |-> !repeat_late);
   burst_start_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ar_load |-> form_first.start || !form_first.meta.word);
