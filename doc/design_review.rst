@@ -16,8 +16,10 @@ memory completion and a double-bit error under a store that covers its word. Row
 unaligned unit-stride AXI store, and row 54 from the review of the jump to the first
 active chunk and of the segment walk over inactive segments. The review of segment
 loads that write two fields a cycle found no failing case. Rows 57 and 58 come from the
-grant bound of the bank queue proofs and the programs written for it, and rows 59 to 65
-from the review of the fault cut (architecture, Traps and flush). Sections named here are those
+grant bound of the bank queue proofs and the programs written for it, rows 59 to 65
+from the review of the fault cut (architecture, Traps and flush), and rows 66 and 67
+from the review of the word shared by two element groups of an unaligned unit-stride
+AXI load. Sections named here are those
 of the Alytus-VPU architecture, the Alytus-VPU interface specification and the Memory
 ordering specification. A test marked planned does not exist yet.
 
@@ -618,3 +620,24 @@ ordering specification. A test marked planned does not exist yet.
        issues.
      - ``tcm_fault_latency.S``, ``seg_dbe_two_groups.S``, ``seg_fault_cut_late.S`` (a known
        failure).
+   * - 66
+     - A beat that carries three queue entries is held for one cycle, and the read timer
+       restarts only when the load unit takes a beat. Every shared word of a load whose
+       base lies 1 to 4 bytes past a word now makes such a beat (vle32.v vl 32 at
+       0x8000_0004: the beat of word 0x20 holds both copies and word 0x28), so a target
+       that answers that beat in the last cycle AXI_TIMEOUT allows gets a timeout, and
+       the load traps at element 9 with elements 7 and 8 written from the beat.
+     - Low
+     - None in this change. The timer should also restart when a beat enters the
+       response slot. Listed among the known issues.
+     - Planned: a response in the last allowed cycle into a held beat.
+   * - 67
+     - The first copy of a shared word whose bytes lie in one half is placed
+       provisionally and rewritten when the next word, the end of the run or a drop
+       arrives, while the architecture said that a queued word's burst and beat are
+       fixed from the word queued before it and described the shared word for stores
+       only.
+     - Low
+     - The architecture (Memory system) describes the pending copy, the repeat that
+       joins it and the 4-byte read that otherwise ends the run.
+     - Document check.
