@@ -476,7 +476,7 @@ module aly_stu
 
   // A posted store whose earlier write failed drops the rest of its run, so its open burst is
   // withdrawn whole rather than sent short. The fault of this cycle is checked, as for the head.
-  assign burst_withdraw = burst_open && at_fault(burst_iq, burst_elem, burst_field);
+  always_comb burst_withdraw = burst_open && at_fault(burst_iq, burst_elem, burst_field);
 
   // The last beat of a store without a word in it ends the run of the word pushed before. Both
   // pop counts are compared ahead, so the AXI release, which waits on this cycle's fault record,

@@ -76,6 +76,7 @@ module aly_stu_axi
   localparam int unsigned TXN_DEPTH = MAXI_OUTSTANDING;
   localparam int unsigned TPTR_W = $clog2(TXN_DEPTH);
   localparam int unsigned TCNT_W = TPTR_W + 1;
+  localparam int unsigned WORD_IDX_W = $clog2(WORDS_MAX);
 
   // one write transaction from its close to its response
   typedef struct packed {
@@ -327,8 +328,8 @@ module aly_stu_axi
 
   always_ff @(posedge i_clk) begin
     if (i_release) begin
-      last_data_r <= write_data[i_release_writes-3'd1];
-      last_strb_r <= write_strb[i_release_writes-3'd1];
+      last_data_r <= write_data[WORD_IDX_W'(i_release_writes - 3'd1)];
+      last_strb_r <= write_strb[WORD_IDX_W'(i_release_writes - 3'd1)];
     end
   end
 
