@@ -10,8 +10,9 @@ PNR_EFFORT ?= 2
 # submodules kept in synthesis, so that the equivalence check of a large unit takes them one by one
 PNR_KEEP_aly_lsu ?= aly_agu aly_ldu aly_stu aly_lsu_wdog aly_lsu_iq aly_lsu_fault aly_lsu_report \
 	aly_bank_queue aly_ldu_axi
-PNR_UNITS ?= aly_csr aly_axi aly_tcm_bank aly_alu_cluster aly_mul aly_vrf_lane aly_dispatch aly_window \
-	aly_agu aly_stu aly_lsu aly_perm aly_fpu
+PNR_KEEP_aly_ldu ?= aly_bank_queue aly_ldu_axi
+PNR_UNITS ?= aly_csr aly_axi aly_tcm aly_alu_cluster aly_mul_cluster aly_vrf aly_dispatch aly_window \
+	aly_agu aly_ldu aly_stu aly_lsu aly_perm aly_fpu_cluster
 
 .PHONY: pnr pnr-report $(PNR_UNITS:%=pnr-%)
 
@@ -26,13 +27,14 @@ $(PNR_UNITS:%=pnr-%): pnr-%:
 	@for tool in $(GATESYN) $(LAYPNR) $(EQCHECK); do \
 	  command -v $$tool >/dev/null || { echo "pnr: $$tool not found"; exit 1; }; done
 	rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/eq
+	cat $(REPO)/syn/pnr/aly_unit.sdc $(wildcard $(REPO)/syn/pnr/units/$*.sdc) > $(PNR_DIR)/$*/unit.sdc
 	cd $(PNR_DIR)/$* && TMPDIR=/tmp $(GATESYN) $(REPO)/tools/synth_layout.tcl $(REPO) $(ASAP7_LIB_DIR) \
 	  $(PNR_CORES) $* $(PNR_DIR)/$* $(or $(PNR_EFFORT_$*),$(PNR_EFFORT)) "$(PNR_KEEP_$*)" > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
 	cd $(PNR_DIR)/$* && TMPDIR=/tmp $(MAKE) -j 1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(REPO)/syn/pnr/config.mk \
-	  UNIT=$* UNIT_NETLIST=$(PNR_DIR)/$*/net.v UNIT_ROOT=$(REPO) WORK_HOME=$(PNR_DIR)/$*/flow \
+	  UNIT=$* UNIT_NETLIST=$(PNR_DIR)/$*/net.v UNIT_SDC=$(PNR_DIR)/$*/unit.sdc WORK_HOME=$(PNR_DIR)/$*/flow \
 	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
 	cd $(PNR_DIR)/$* && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(REPO)/syn/pnr/config.mk \
-	  UNIT=$* UNIT_NETLIST=$(PNR_DIR)/$*/net.v UNIT_ROOT=$(REPO) WORK_HOME=$(PNR_DIR)/$*/flow \
+	  UNIT=$* UNIT_NETLIST=$(PNR_DIR)/$*/net.v UNIT_SDC=$(PNR_DIR)/$*/unit.sdc WORK_HOME=$(PNR_DIR)/$*/flow \
 	  OPENROAD_EXE=$$(command -v $(LAYPNR)) RUN_SCRIPT=$(REPO)/syn/pnr/corners.tcl RUN_LOG_NAME_STEM=corners run \
 	  > corners.out 2>&1 || { tail -20 corners.out; exit 1; }
 	cp $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/eq/routed.v
@@ -42,7 +44,7 @@ $(PNR_UNITS:%=pnr-%): pnr-%:
 # and is checked in steps: each module kept in synthesis (PNR_KEEP_<unit>) and the unit's own
 # module against their RTL, with the kept modules below them as boxes, then the routed netlist
 # against the synthesized one, register by register. eq-steps lists the steps that must pass
-PNR_EQ_STEPS ?= aly_lsu
+PNR_EQ_STEPS ?= aly_lsu aly_ldu
 EQ_BUDGET ?= 1800
 # PNR_EQ_ONLY=STEPS repeats those steps alone and keeps the logs of the others
 PNR_EQ_ONLY ?=

@@ -26,7 +26,7 @@ read_rtl -top $unit -ignore_assertions -blackbox fakeram7_2048x39 $files
 if {$keep ne ""} { set_keep_hierarchy -in_place $keep }
 set_design_rules -same_polarity
 set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
-read_sdc $repo/syn/pnr/aly_unit.sdc
+read_sdc $out/unit.sdc
 write_reference -findings $out/ref.found $out/ref.v
 synthesize -effort $effort -stages $out/stages
 report_results
