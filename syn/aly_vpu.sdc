@@ -13,5 +13,7 @@ set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
-# the synchronous reset reaches every register through a buffer tree added after placement
-set_false_path -from [get_ports i_rst_n]
+# the reset comes from the SoC's reset register early in the cycle. It reaches each unit's pin
+# through the top-level buffer tree within another tenth of the cycle, and every register of
+# the unit through the unit's own tree (syn/pnr/aly_unit.sdc), so all units leave reset in one cycle
+set_input_delay -max [expr {$clock_period * 0.1}] -clock clk [get_ports i_rst_n]

@@ -1,10 +1,11 @@
-# layout of one unit at a time; the caller sets UNIT, UNIT_NETLIST and UNIT_ROOT
+# layout of one unit at a time; the caller sets UNIT, UNIT_NETLIST and UNIT_SDC, the shared
+# constraints followed by the unit's own
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 export VERILOG_FILES = $(UNIT_NETLIST)
 export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
-export SDC_FILE = $(UNIT_ROOT)/syn/pnr/aly_unit.sdc
+export SDC_FILE = $(UNIT_SDC)
 
 # both corners, slow for setup and fast for hold
 export CORNER = WC
@@ -12,15 +13,15 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# the TCM bank holds two 2048x39 macros, each 20.3 by 166.6 um, so its core is sized
-# by hand: a core from the utilization alone is square and too short for them
-ifeq ($(UNIT),aly_tcm_bank)
+# the TCM holds sixteen 2048x39 macros, each 20.3 by 166.6 um, two to a bank, so its core
+# is sized by hand for two rows of eight with room for the bank logic between them
+ifeq ($(UNIT),aly_tcm)
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
-export DIE_AREA = 0 0 100 185
-export CORE_AREA = 4 4 96 181
+export DIE_AREA = 0 0 420 400
+export CORE_AREA = 4 4 416 396
 else ifeq ($(UNIT),aly_perm)
 # the crossbar is wires more than cells: at 50% detailed routing started from 88,000
 # violations, at 35% it starts from about 32,000 and clears them

@@ -1,0 +1,9 @@
+# register port and interrupt
+set_input_delay -max $port_chip -clock clk [get_ports {i_apb_* i_result_fire i_sub_error}]
+set_input_delay -min $port_chip_min -clock clk [get_ports {i_apb_* i_result_fire i_sub_error}]
+set_output_delay -max $port_chip -clock clk [get_ports {o_apb_* o_irq}]
+set_output_delay -min $port_chip_min -clock clk [get_ports {o_apb_* o_irq}]
+
+# controls feed paths through the AXI manager, and its events come through it
+set_output_delay -max $port_tight -clock clk [get_ports o_ctrl]
+set_input_delay -max $port_tight -clock clk [get_ports i_mem_event]
