@@ -15,6 +15,9 @@ step = os.environ.get("EQ_STEP", "rtl")
 budget = int(os.environ.get("EQ_BUDGET", "1800"))
 threads = os.environ.get("EQ_THREADS")
 kept = os.environ.get("EQ_KEPT", "").split()
+# a glue unit: the RTL module and the wrapper that puts the routed unit between its boxes
+module = os.environ.get("EQ_TOP") or unit
+wrapper = os.environ.get("EQ_WRAP")
 
 libs = []
 for group in ("AO", "INVBUF", "OA", "SIMPLE"):
@@ -65,7 +68,7 @@ def split(top):
 # golden and candidate of each step; synthesis and layout together make rtl
 boxes = "eq/ref.v.boxes"
 if step == "rtl":
-    golden, candidate, top = "eq/ref.v", "eq/routed.v", unit
+    golden, candidate, top = "eq/ref.v", "eq/routed.v", module
 elif step == "layout":
     golden, candidate, top = "eq/net.v", "eq/routed.v", unit
 else:
@@ -75,7 +78,10 @@ else:
 
 print("input_paths:")
 print(f"  - ['{golden}', '{boxes}']")
-print(f"  - ['{candidate}', '{boxes}']")
+if wrapper:
+    print(f"  - ['{wrapper}', '{candidate}', '{boxes}']")
+else:
+    print(f"  - ['{candidate}', '{boxes}']")
 print(f"verilog_design1_top: '{top}'")
 print(f"verilog_design2_top: '{top}'")
 print("liberty_files: [" + ", ".join(f"'{lib}'" for lib in libs) + "]")
@@ -87,7 +93,8 @@ else:
     print("mode: replace")
     print("golden_x: free")
     print("coarse_cells: true")
-    print("hints: ['stages']")
+    if not wrapper:
+        print("hints: ['stages']")
 print("clock: ['i_clk']")
 print(f"budget_wall_s: {budget}")
 if threads:

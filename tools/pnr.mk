@@ -12,7 +12,13 @@ PNR_KEEP_aly_lsu ?= aly_agu aly_ldu aly_stu aly_lsu_wdog aly_lsu_iq aly_lsu_faul
 	aly_bank_queue aly_ldu_axi
 PNR_KEEP_aly_ldu ?= aly_bank_queue aly_ldu_axi
 PNR_UNITS ?= aly_csr aly_axi aly_tcm aly_alu_cluster aly_mul_cluster aly_vrf aly_dispatch aly_window \
-	aly_agu aly_ldu aly_stu aly_lsu aly_perm aly_fpu_cluster
+	aly_agu aly_ldu aly_stu aly_lsu_glue aly_perm aly_fpu_cluster aly_vpu_glue
+# a unit named MODULE_glue is the logic of MODULE outside the children of PNR_BOXES_<unit>: MODULE is
+# synthesized with them as black boxes, syn/pnr/glue.py takes its own cells out as the unit, and the
+# equivalence check compares a wrapper of the boxes and the routed unit with the RTL
+PNR_BOXES_aly_vpu_glue ?= aly_dispatch aly_window aly_vrf aly_alu_cluster aly_mul_cluster aly_fpu_cluster \
+	aly_perm aly_lsu aly_tcm aly_axi aly_csr
+PNR_BOXES_aly_lsu_glue ?= aly_agu aly_ldu aly_stu
 
 .PHONY: pnr pnr-report $(PNR_UNITS:%=pnr-%)
 
@@ -29,7 +35,10 @@ $(PNR_UNITS:%=pnr-%): pnr-%:
 	rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/eq
 	cat $(REPO)/syn/pnr/aly_unit.sdc $(wildcard $(REPO)/syn/pnr/units/$*.sdc) > $(PNR_DIR)/$*/unit.sdc
 	cd $(PNR_DIR)/$* && TMPDIR=/tmp $(GATESYN) $(REPO)/tools/synth_layout.tcl $(REPO) $(ASAP7_LIB_DIR) \
-	  $(PNR_CORES) $* $(PNR_DIR)/$* $(or $(PNR_EFFORT_$*),$(PNR_EFFORT)) "$(PNR_KEEP_$*)" > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
+	  $(PNR_CORES) $(patsubst %_glue,%,$*) $(PNR_DIR)/$* $(or $(PNR_EFFORT_$*),$(PNR_EFFORT)) "$(PNR_KEEP_$*)" \
+	  "$(PNR_BOXES_$*)" > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
+	$(if $(PNR_BOXES_$*),cd $(PNR_DIR)/$* && mv net.v boxed.v && python3 $(REPO)/syn/pnr/glue.py boxed.v \
+	  $(patsubst %_glue,%,$*) $(ASAP7_LIB_DIR) net.v wrap.v > glue.log 2>&1 || { cat glue.log; exit 1; })
 	cd $(PNR_DIR)/$* && TMPDIR=/tmp $(MAKE) -j 1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(REPO)/syn/pnr/config.mk \
 	  UNIT=$* UNIT_NETLIST=$(PNR_DIR)/$*/net.v UNIT_SDC=$(PNR_DIR)/$*/unit.sdc WORK_HOME=$(PNR_DIR)/$*/flow \
 	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
@@ -54,11 +63,11 @@ PNR_RTL_FILES = $(addprefix $(REPO)/,$(shell cat $(REPO)/rtl/aly_vpu.f))
 $(PNR_UNITS:%=pnr-eq-%): pnr-eq-%:
 	@command -v $(EQCHECK) >/dev/null || { echo "pnr: $(EQCHECK) not found"; exit 1; }
 	@test -f $(PNR_DIR)/$*/eq/routed.v || { echo "pnr: $* has no routed netlist"; exit 1; }
-	cp $(PNR_DIR)/$*/net.v $(PNR_DIR)/$*/ref.v $(PNR_DIR)/$*/ref.v.boxes $(PNR_DIR)/$*/eq/
+	cp $(PNR_DIR)/$*/net.v $(PNR_DIR)/$*/ref.v $(PNR_DIR)/$*/ref.v.boxes $(wildcard $(PNR_DIR)/$*/wrap.v) $(PNR_DIR)/$*/eq/
 	echo $(call pnr_eq_list,$*) > $(PNR_DIR)/$*/eq-steps
 	for step in $(or $(PNR_EQ_ONLY),$(call pnr_eq_list,$*)); do \
 	  rm -f $(PNR_DIR)/$*/eq-$$step.log; \
-	  REPO=$(REPO) UNIT=$* LIBDIR=$(ASAP7_LIB_DIR) EQ_STEP=$$step EQ_BUDGET=$(EQ_BUDGET) EQ_THREADS=$(PNR_CORES) \
+	  REPO=$(REPO) UNIT=$* EQ_TOP=$(patsubst %_glue,%,$*) EQ_WRAP=$(if $(PNR_BOXES_$*),eq/wrap.v) LIBDIR=$(ASAP7_LIB_DIR) EQ_STEP=$$step EQ_BUDGET=$(EQ_BUDGET) EQ_THREADS=$(PNR_CORES) \
 	    EQ_KEPT="$(PNR_KEEP_$*)" python3 $(REPO)/tools/eq_job.py > $(PNR_DIR)/$*/eq-$$step.yaml || exit 1; \
 	  if [ $$step != rtl ] && [ $$step != layout ]; then \
 	    (cd $(PNR_DIR)/$* && TMPDIR=/tmp $(GATESYN) ref --top $$step --lib $(ASAP7_LIB_DIR)/fakeram7_2048x39.lib \

@@ -1,8 +1,9 @@
 # synthesis of one unit for its layout, with the hints and the reference that the
 # equivalence check of the routed netlist reads
 # arguments: repository, ASAP7 Liberty folder, threads, unit, output folder, effort (2 or 3),
-# and the submodules kept as modules, so that the equivalence check can take them one by one
-lassign $argv repo libdir threads unit out effort keep
+# the submodules kept as modules, so that the equivalence check can take them one by one,
+# and the children kept as black boxes, whose own layouts cover them
+lassign $argv repo libdir threads unit out effort keep boxes
 if {$effort eq ""} { set effort 2 }
 
 set libs [concat \
@@ -21,7 +22,9 @@ foreach line [split [read $list] "\n"] {
   if {$line ne ""} { lappend files $repo/$line }
 }
 close $list
-read_rtl -top $unit -ignore_assertions -blackbox fakeram7_2048x39 $files
+set blackboxes [list -blackbox fakeram7_2048x39]
+foreach box $boxes { lappend blackboxes -blackbox $box }
+read_rtl -top $unit -ignore_assertions {*}$blackboxes $files
 # each kept module is built in place, with the timing of the whole unit and the ports of its text
 if {$keep ne ""} { set_keep_hierarchy -in_place $keep }
 set_design_rules -same_polarity
