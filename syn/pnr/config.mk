@@ -22,6 +22,13 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export DIE_AREA = 0 0 420 400
 export CORE_AREA = 4 4 416 396
+# the tree builder left 297 ps of skew between the registers beside the macros and the rest,
+# which hold repair could not pad out, so the skew is bounded
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 40
+else ifeq ($(UNIT),aly_vpu_glue)
+# a few hundred gates with some 1,600 ports, so the die is sized for its pins
+export DIE_AREA = 0 0 45 45
+export CORE_AREA = 2 2 43 43
 else ifeq ($(UNIT),aly_perm)
 # the crossbar is wires more than cells: at 50% detailed routing started from 88,000
 # violations, at 35% it starts from about 32,000 and clears them

@@ -27,3 +27,12 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $report "unrouted nets $unrouted"
 close $report
+
+# worst setup paths at the slow corner and the paths from port to port, for the record
+set paths [open $::env(REPORTS_DIR)/paths.rpt w]
+close $paths
+report_checks -corner WC -path_delay max -group_path_count 20 -format end >> $::env(REPORTS_DIR)/paths.rpt
+report_checks -corner WC -path_delay max -fields {fanout} >> $::env(REPORTS_DIR)/paths.rpt
+set port_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports i_clk]]
+report_checks -corner WC -path_delay max -from $port_inputs -to [all_outputs] -group_path_count 20 \
+  -format end >> $::env(REPORTS_DIR)/paths.rpt

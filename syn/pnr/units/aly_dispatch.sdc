@@ -4,8 +4,9 @@ set_input_delay -min $port_chip_min -clock clk [get_ports {i_issue_* i_commit_*}
 set_output_delay -max $port_chip -clock clk [get_ports o_issue_ready]
 set_output_delay -min $port_chip_min -clock clk [get_ports o_issue_ready]
 
-# flush reaches o_issue_ready through the instruction buffer
-set_input_delay -max $port_through -clock clk [get_ports i_flush]
+# flush reaches o_issue_ready through the instruction buffer. Dispatch sits beside the window,
+# so this net takes half the wire's share and the path through keeps a twentieth of the cycle
+set_input_delay -max [expr {$clock_period * 0.30}] -clock clk [get_ports i_flush]
 
 # the store-drained flag at the coprocessor port is made from this
 set_output_delay -max $port_chip -clock clk [get_ports o_ibuf_store]

@@ -20,3 +20,6 @@ set_output_delay -min $port_chip_min -clock clk [get_ports o_result_*]
 set_input_delay -max $port_chip -clock clk [get_ports i_result_ready]
 set_input_delay -min $port_chip_min -clock clk [get_ports i_result_ready]
 set_output_delay -max $port_chip -clock clk [get_ports o_store_pending]
+
+# the write ports come back from the top-level OR and from o_wr1
+set_input_delay -max $port_tight -clock clk [get_ports i_wr]
