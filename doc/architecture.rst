@@ -698,3 +698,79 @@ Where the vector specification leaves a choice, Alytus-VPU behaves as follows.
      - A store faults on such a word only when its merged writes do not cover the whole word. A full-word write replaces the word and its check bits. Elements that merge into the held word after its read has returned count as well, so the fault waits until no later element can merge (memory ordering, Faults, aborts and flush).
    * - vstart width
      - 9 writable bits. CSR instructions leave vstart unchanged.
+
+Implementation
+--------------
+
+The design is placed and routed unit by unit (README, Measured results), so each unit is
+timed alone against port budgets that add up to the 2.60 ns cycle on every path between
+units. A share below is a fraction of the cycle. A unit's share of a path includes its own
+clock insertion delay, and each unit's check also takes off the 50 ps setup uncertainty.
+The top level's own gates are laid out as a unit of their own and sit in the wire's share.
+
+.. list-table:: Budgets of the paths between units (``syn/pnr/aly_unit.sdc`` and the unit fragments)
+   :header-rows: 1
+
+   * - Path
+     - Driver
+     - Wire
+     - Through unit
+     - Receiver
+   * - Register to register across a unit boundary
+     - 0.45
+     - 0.10
+     - none
+     - 0.45
+   * - Through one unit from port to port
+     - 0.25
+     - 0.10 on each side
+     - 0.30
+     - 0.25
+   * - Chip input to a unit register, or unit register to chip output
+     - 0.60 outside the chip
+     - 0.05 from the pin
+     - none
+     - 0.35
+   * - Window op to multiplier or FPU latency, back to the window's valid, to the unit
+     - 0.25
+     - 0.10 on each of three
+     - 0.10 in the unit, 0.20 in the window
+     - 0.15
+   * - Window flush through dispatch to the issue ready at the chip port
+     - 0.25
+     - 0.05, then 0.05 with the top-level gate
+     - 0.05
+     - 0.60 outside the chip
+   * - Chip AXI ready through the AXI manager to the load or store unit
+     - 0.60 outside the chip
+     - 0.05, then 0.10
+     - 0.15
+     - 0.10
+   * - Write port 0: the fixed pipes' and the window's writes, joined by the top-level OR
+     - 0.25 (fixed pipes), 0.65 (window)
+     - 0.10 with the OR
+     - none
+     - 0.25
+
+A unit port takes the default unless its unit's fragment names it. The fragment of a unit
+with a path through it names the neighbour whose share shrinks: a port that feeds a path
+through another unit, or that is fed by one, is given 0.25 of the cycle instead of 0.45.
+
+Two paths cannot fit these sums, because each passes through two units in a row. The
+permutation unit's write, which its flush gates, goes through the window's write-port
+arbitration to the register file, and the register file's v0_next comes through from its
+write ports, which themselves come through the window. Each is given the sums above, so
+its layout misses until the RTL registers one of the two hops (README, Known issues).
+
+Reset distribution
+~~~~~~~~~~~~~~~~~~
+
+i_rst_n comes from the SoC's reset register and reaches the VPU pin 0.10 of the cycle
+after the clock edge, where the chip constraints time it. A buffer tree at the top level
+takes it to every unit's pin within another 0.10, so every unit's constraints give i_rst_n
+an arrival of 0.20 of the cycle, and each unit's layout builds and times its own tree to
+every register from there. Every register of every unit therefore sees the reset by a timed
+path in the same cycle, and all units leave reset together, which a transfer in the first
+cycle after reset needs. Outputs gated by the reset (o_cp_issue_ready, o_flush and the
+other ready and valid outputs) are timed from the same arrival. The top-level tree and the
+wires between units are budgets, which no layout of the whole design checks.
