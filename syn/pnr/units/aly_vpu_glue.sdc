@@ -18,8 +18,14 @@ set_output_delay -max $chip_share -clock clk [get_ports o_cp_*]
 set_output_delay -min $port_chip_min -clock clk [get_ports o_cp_*]
 set behind_pins {u_window_o_result_* u_dispatch_o_issue_ready u_dispatch_o_ibuf_store u_window_o_store_pending
   u_lsu_o_store_busy u_tcm_o_saxi_*}
-set_input_delay -max [expr {$clock_period * 0.35}] -clock clk [get_ports $behind_pins]
-set_output_delay -max [expr {$clock_period * 0.35}] -clock clk [get_ports {u_dispatch_i_issue_valid u_csr_i_result_fire u_csr_i_sub_error}]
+set_input_delay -max [expr {$clock_period * 0.30}] -clock clk [get_ports $behind_pins]
+set_output_delay -max [expr {$clock_period * 0.30}] -clock clk [get_ports {u_dispatch_i_issue_valid u_csr_i_result_fire u_csr_i_sub_error}]
+
+# flush reaches the issue ready through dispatch at 0.35 of the cycle, after the window's reset
+# gate, so this gate keeps 0.05
+set_input_delay -max [expr {$clock_period * 0.35}] -clock clk [get_ports u_dispatch_o_issue_ready]
+# the subordinate port's responses leave the TCM at its chip-port figure
+set_input_delay -max [expr {$clock_period * 0.35}] -clock clk [get_ports u_tcm_o_saxi_*]
 
 # the reset gates of the chip ports sit at the pins, before the top-level reset tree
 set_input_delay -max $reset_arrival -clock clk [get_ports i_rst_n]

@@ -19,7 +19,10 @@ set_output_delay -max $port_chip -clock clk [get_ports o_result_*]
 set_output_delay -min $port_chip_min -clock clk [get_ports o_result_*]
 set_input_delay -max $port_chip -clock clk [get_ports i_result_ready]
 set_input_delay -min $port_chip_min -clock clk [get_ports i_result_ready]
-set_output_delay -max $port_chip -clock clk [get_ports o_store_pending]
+
+# result valid, exception and store pending also pass the top-level gates on their way to
+# the coprocessor port, so the window keeps 0.30 of the cycle and the gates 0.10
+set_output_delay -max [expr {$clock_period * 0.70}] -clock clk [get_ports {o_result_valid o_result_exc o_store_pending}]
 
 # the write ports come back from the top-level OR and from o_wr1
 set_input_delay -max $port_tight -clock clk [get_ports i_wr]
