@@ -736,12 +736,17 @@ The top level's own gates are laid out as a unit of their own and sit in the wir
      - 0.10 on each of three
      - 0.10 in the unit, 0.20 in the window
      - 0.15
+   * - Unit port through a top-level gate to or from a chip port (result valid, store drained, issue valid, result fire)
+     - 0.30 in the unit, or 0.60 outside the chip
+     - 0.10 with the gate
+     - none
+     - 0.60 outside the chip, or 0.30 in the unit
    * - Window flush through dispatch to the issue ready at the chip port
      - 0.25
      - 0.05, then 0.05 with the top-level gate
      - 0.05
      - 0.60 outside the chip
-   * - Chip AXI ready through the AXI manager to the load or store unit
+   * - Chip AXI ready or response through the AXI manager to the load or store unit or to the error counters
      - 0.60 outside the chip
      - 0.05, then 0.10
      - 0.15
