@@ -382,7 +382,9 @@ been answered. A target that never answers keeps the port in quarantine until
 reset. This also holds for a transaction whose instruction has already ended, such
 as the read of a later element that was issued before an earlier element's error
 response returned. Its timeout raises no fault of its own, because the instruction
-has already trapped at the earlier element, but the port enters quarantine.
+has already trapped at the earlier element, but the port enters quarantine. An error response that ends its instruction abandons that instruction's
+transactions still open in the same way, so the port is in quarantine until they
+are answered.
 
 AXI4 subordinate
 ----------------
@@ -426,13 +428,17 @@ unchanged.
 The port registers addresses and write beats when it accepts them and sends read
 beats from a register. A burst therefore starts one cycle after its address
 handshake, and read data takes one more cycle to reach the R channel. Each address
-channel can accept the next address while a burst is in progress.
+channel can accept the next address while a burst is in progress. The first read
+beat is on the R channel 6 cycles after the address handshake plus the wait for its
+bank's slot (up to 7 cycles).
 
 The TCM has eight banks of 64-bit words, interleaved by word (bank = address bits
 5:3). In every cycle t, bank t mod 8 belongs to the subordinate port if it has a
 request for that bank. The vector side uses the bank in every other cycle, so it
 gets at least 7 of every 8 cycles on every bank, and a subordinate burst of
-consecutive words moves one beat per cycle.
+consecutive words moves one beat per cycle. A write burst's W channel takes up to
+three beats and then waits, up to 7 cycles, for the first beat's bank slot; from
+then on consecutive words move one beat per cycle.
 
 Accesses that meet on one word
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -558,12 +564,12 @@ to read-only registers are ignored without error. Byte strobes apply to RW field
      - FLOG_WRITTEN
      - RO
      - 0
-     - Elements at or after FLOG_ELEM that may have been written.
+     - Elements at or after FLOG_ELEM that may have been written, including the active elements of a failing write burst; a failing single transfer counts only on a timeout, a refused one never.
    * - 0x040 + 4k
      - ERRCNT[k]
      - RO, write clears
      - 0
-     - Saturating 32-bit count per cause k: 0 illegal, 1 misaligned, 2 PMP, 3 address range, 4 ECC corrected, 5 ECC uncorrected, 6 SLVERR, 7 DECERR, 8 AXI timeout, 9 watchdog, 10 subordinate error (a cycle in which the subordinate port returns SLVERR on R or B).
+     - Saturating 32-bit count per cause k: 0 illegal, 1 misaligned, 2 PMP, 3 address range, 4 ECC corrected, 5 ECC uncorrected, 6 SLVERR, 7 DECERR, 8 AXI timeout, 9 watchdog, 10 subordinate error (a cycle in which the subordinate port returns SLVERR on R or B). 6 SLVERR and 7 DECERR count each R beat and B response that carries it, except responses dropped in quarantine.
    * - 0x080
      - WCL_GATHER
      - RO, write clears
