@@ -376,15 +376,15 @@ Every transaction has a response timeout (AXI_TIMEOUT cycles). On a timeout the
 transaction ends as an access fault and the port enters quarantine. In quarantine
 the manager completes the handshakes it has started (every asserted valid and its
 payload is held until accepted, and the remaining W beats of an open burst are sent
-with WSTRB = 0), keeps RREADY and BREADY high, drops late responses, and fails
-every new AXI access at once. Quarantine ends when every abandoned transaction has
-been answered. A target that never answers keeps the port in quarantine until
-reset. This also holds for a transaction whose instruction has already ended, such
-as the read of a later element that was issued before an earlier element's error
-response returned. Its timeout raises no fault of its own, because the instruction
-has already trapped at the earlier element, but the port enters quarantine. An error response that ends its instruction abandons that instruction's
-transactions still open in the same way, so the port is in quarantine until they
-are answered.
+with WSTRB = 0), keeps RREADY and BREADY high, drops late responses, and fails every
+new AXI access at once. Quarantine ends when every abandoned transaction has been
+answered. A target that never answers keeps the port in quarantine until reset. This
+also holds for a transaction whose instruction has already ended, such as the read
+of a later element that was issued before an earlier element's error response
+returned. Its timeout raises no fault of its own, because the instruction has
+already trapped at the earlier element, but the port enters quarantine. An error
+response that ends its instruction abandons that instruction's transactions still
+open in the same way, so the port is in quarantine until they are answered.
 
 AXI4 subordinate
 ----------------
