@@ -19,7 +19,11 @@ loads that write two fields a cycle found no failing case. Rows 57 and 58 come f
 grant bound of the bank queue proofs and the programs written for it, rows 59 to 65
 from the review of the fault cut (architecture, Traps and flush), and rows 66 and 67
 from the review of the word shared by two element groups of an unaligned unit-stride
-AXI load. Sections named here are those
+AXI load. Rows 68 to 80 come from the review of the rules proposed for the AXI manager
+and the store unit before their RTL: a refusal in quarantine ends its instruction,
+posted-write mode is held per store, an error response leaves offered bursts whole, and
+a refused write never counts as possibly written. Those cases were worked by hand
+against the rules and the present RTL, and none has been run yet. Sections named here are those
 of the Alytus-VPU architecture, the Alytus-VPU interface specification and the Memory
 ordering specification. A test marked planned does not exist yet.
 
@@ -641,3 +645,155 @@ ordering specification. A test marked planned does not exist yet.
      - The architecture (Memory system) describes the pending copy, the repeat that
        joins it and the 4-byte read that otherwise ends the run.
      - Document check.
+   * - 68
+     - Posted vse64.v with vl = 64 at 0x8000_0000 (four bursts of 8 beats). Burst 0 gets
+       SLVERR after the addresses of bursts 1 and 2 are taken, and the target then holds
+       WREADY low. If the beats of offered bursts keep coming from the store unit, an
+       abandoned write is answered to the store only after its beats have gone, so the
+       store never drains. The watchdog that stays armed during the cut fires, but the
+       manager is already in quarantine and ignores the abort, so the store hangs. With
+       one beat a cycle the 16 owed beats still put the report past 16 cycles.
+     - High
+     - The manager answers an abandoned or refused write to the store unit at once,
+       not after its beats. The store unit's W buffer sends the offered bursts on its
+       own, across completion and flush, and the count of possibly written elements
+       is taken from the transactions the manager had taken at the cut.
+     - Planned: a top-level program with posted writes, SLVERR on burst 0 and WREADY
+       held low, once for 200 cycles and once for good, checking the report time, the
+       fault log and that the abort bound holds.
+   * - 69
+     - The same store is resumed at vstart 0 while the beats of the dead bursts are still
+       owed. They fill the 16-beat W buffer and the write tracker, so the resumed store's
+       first AXI write is never offered and never refused. It ends as a watchdog abort
+       (source 9, tval 0) at its budget instead of a refusal (source 10) within the
+       report bound.
+     - High
+     - In quarantine the store unit refuses an AXI element at its release, without a W
+       buffer slot or a tracker slot. Alternatively room ignores dead transactions, and
+       a refused entry is answered without waiting for the entries ahead of it.
+     - Planned: the program of row 68 followed by the resumed store, expecting source 10
+       at vstart 0 within 16 cycles of the store becoming oldest.
+   * - 70
+     - "Offered" is not defined for the bursts that an error response leaves whole. A
+       burst whose address waits in the store unit's address register when burst 0's
+       SLVERR arrives is withdrawn at the cut, and in quarantine the manager would refuse
+       it. A burst taken by the manager in the cycles between the error reaching the
+       store unit and the cut goes out whole, although it was offered after the error.
+     - Medium
+     - A later burst that the manager has taken before the cut is sent whole and counted
+       in FLOG_WRITTEN. A burst not taken by then is withdrawn with its beats and never
+       sent. The store unit's address register checks the fault record of its own cycle,
+       as the head AXI element does, so nothing is taken after the error is recorded.
+     - Planned: a top-level program with posted writes that delays AWREADY so that the
+       error arrives with a burst in each of the two address registers.
+   * - 71
+     - After a write timeout in burst 0, bursts 1 to 3 whose addresses the interconnect
+       has accepted still owe 8 beats each, but the rule allows WSTRB = 0 only for the open
+       burst. A watchdog abort between an error response and its cut zero-fills a burst
+       that the rule promises whole.
+     - Medium
+     - After a timeout or a watchdog abort every owed W beat is sent with WSTRB = 0, for
+       the open burst and every later burst whose address the manager has taken. After an
+       error response alone the owed beats carry their data, and a timeout or abort before
+       the cut switches the rest to WSTRB = 0. Every such burst is counted.
+     - ``make test-axi``, planned: a timeout with three later bursts taken, and an abort
+       timed between an error response and its cut.
+   * - 72
+     - vle64.v on AXI is refused at element 0 and the quarantine ends three cycles later.
+       The flush resets the issue queue, so the resumed load takes the same index. If the
+       manager keeps the refusal mark of that index, every read of the resumed load is
+       dropped and the load traps with source 10 on every resume while the bus is
+       healthy.
+     - High
+     - The mark is set at the refusal and cleared when its instruction completes or is
+       flushed, and by reset, so every request carries its instruction index.
+       Alternatively the load and store units refuse at release from the quarantine flag
+       and stop the instruction's AXI release in the same cycle.
+     - Planned: a top-level program with a refusal at element 0, the quarantine ending
+       within 3 cycles, and the resumed load and store completing without a fault.
+   * - 73
+     - vle64ff.v with vl = 8, elements 0 to 3 in the last 32 bytes of the TCM and 4 to 7
+       on AXI, port in quarantine. Element 4 is refused. A fault-only-first load that
+       faults above element 0 trims vl and is never cut, while the rule says the refusal
+       ends it through the fault cut. No flush follows, yet the reads of elements 5 to 7
+       must still stay off the bus.
+     - Medium
+     - A refusal ends the instruction as an error response at that element does, through
+       the fault cut or, for a fault-only-first load above element 0, by trimming vl. The
+       refusal mark is cleared at completion.
+     - ``axi_quarantine_refused.S`` checks the trim of a fault-only-first load refused at
+       element 2. Planned: the same with the quarantine ending during the load, expecting
+       no read at or beyond the trimmed vl on the bus.
+   * - 74
+     - A report "within the bound counted from the refusal" cannot be met. A vle64.v
+       refused while an older vfredosum.vs at SEW 64, LMUL 8, vl = 64 still runs (326
+       cycles) can only report after the sum retires.
+     - Low
+     - The refusal counts as the element's response for the report bound (interface
+       specification, Result).
+     - The fault report check of every top-level program.
+   * - 75
+     - A refusal counts in no error counter and sets no interrupt bit, while "a fault like
+       an error response" suggests ERRCNT[6] and AXI_ERROR, and would also send later
+       bursts whole.
+     - Low
+     - A refusal is a fault of its element with source 10. It counts in no ERRCNT entry
+       and sets no IRQ_STATUS bit, because the timeout or abort that started the
+       quarantine was counted, and no later transaction of its instruction reaches the
+       bus.
+     - Planned: counter and interrupt checks in the program of row 72.
+   * - 76
+     - vsse64.v in precise mode. Element 3's address and data are taken by the target
+       and no response has come when the watchdog aborts. "A failing single transfer
+       counts only on a timeout" gives FLOG_WRITTEN = 0, yet element 3 may have been
+       written.
+     - Medium
+     - A failing single transfer counts when it was abandoned, by a timeout or a watchdog
+       abort.
+     - ``axi_watchdog_store.S`` (strided store aborted with element 3 open) expects
+       FLOG_WRITTEN = 1.
+   * - 77
+     - Posted vsse64.v with vl = 8, all on AXI, while a quarantine left by an earlier trap
+       stands. Every write is refused, or dropped after the quarantine ends.
+       FLOG_WRITTEN must be 0. The present count gives 8, because a refused answer is
+       counted as a timeout and marks every later answer of the store, and "later writes
+       that were offered" would count the dropped ones as well.
+     - Medium
+     - FLOG_WRITTEN counts the active elements of transactions that reached the bus. That
+       is a failing unit-stride transaction, a failing single transfer that was abandoned,
+       and every later transaction of the store that reached the bus. A refused or dropped
+       transaction never counts, and no refused answer marks later ones.
+     - Planned: a top-level program with that store, FLOG_WRITTEN checked against 0.
+   * - 78
+     - A vse16.v with vl = 4 at 0x8000_0000 is one 8-byte transfer carrying four elements.
+       On SLVERR a model written from the rule counts none as possibly written, while the
+       store unit counts every unit-stride transaction as a burst. For segment accesses
+       FLOG_ELEM is a segment index, but the transfers are fields.
+     - Low
+     - Every unit-stride transaction counts as a burst. For segment accesses FLOG_WRITTEN
+       counts fields, from the faulting field of segment FLOG_ELEM on.
+     - Planned: SLVERR on a one-word run and on a segment field, in ``make test-axi``.
+   * - 79
+     - CTRL.POSTED_WRITES is 1 and vsuxei64.v with vl = 2 sends element 0 to AXI and
+       element 1 to a full TCM word. Element 0's transfer closes in posted mode, so it is
+       not marked as a precise write in flight. A register write clears the bit in the
+       next cycle, in which the address is offered and the store latches precise mode.
+       Element 1 then passes both the precise hold and the posted wait, is written before
+       element 0's response, and stays in memory when element 0 gets SLVERR.
+     - High
+     - The mode is latched when the store's first AXI element leaves the store data
+       queue, before any decision that reads it. Room, the precise hold at close, the TCM
+       wait and the precise-write assertion read the latched bit.
+     - Planned: a top-level program that writes CTRL.POSTED_WRITES at every offset from
+       3 cycles before to 3 cycles after the first AXI release, both ways, with SLVERR on
+       element 0. Element 1 is never in memory.
+   * - 80
+     - A TCM element waits, with posted writes, for every open AXI write, whichever store
+       it belongs to. A store without AXI elements latches no mode. After a posted store
+       traps on SLVERR with beats still owed to a slow target, the handler's TCM-only store
+       waits for those dead writes and is aborted by the watchdog.
+     - Medium
+     - A TCM element waits only for the live AXI writes of its own store, under that
+       store's latched mode. A store without AXI elements never waits for AXI writes.
+     - Planned: the program of row 68 followed by a vse64.v to the TCM, which completes
+       without a fault.
