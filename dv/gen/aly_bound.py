@@ -198,6 +198,15 @@ def class_label(store, sew, eew, nf, pattern):
     return f"{'scatter' if store else 'gather'} sew {sew} eew {eew} nf {nf} {pattern}"
 
 
+def key_label(key):
+    return class_label(key[0] == "scatter", *key[1:])
+
+
+def label_key(label):
+    kind, sew, eew, nf, pattern = CLASS_LABEL.match(label).groups()
+    return kind, int(sew), int(eew), int(nf), pattern
+
+
 def read_worst(path):
     """Variant of each class's worst case: label, then lmul L vl V mask M ordered|unordered."""
     worst = {}
@@ -214,6 +223,52 @@ def read_worst(path):
             worst[" ".join(words[:8])] = (float(words[9]) if "." in words[9] else int(words[9]), int(words[11]),
                                           words[13], words[14] == "ordered")
     return worst
+
+
+CLASS_LABEL = re.compile(r"(gather|scatter) sew (8|16|32|64) eew (8|16|32|64) nf ([1-8]) (one|word|bank|stride|random)$")
+
+
+def read_known(path):
+    """Listed classes with their figures (LABEL narrow, or LABEL worst W n N), and WCL register checks
+    (WCL_GATHER or WCL_SCATTER, then the program)."""
+    figures, registers = {}, set()
+    if not path:
+        return figures, registers
+    with open(path) as handle:
+        for line in handle:
+            words = line.split("#")[0].split()
+            if not words:
+                continue
+            if words[0] in ("WCL_GATHER", "WCL_SCATTER") and len(words) == 2:
+                registers.add(" ".join(words))
+                continue
+            label = " ".join(words[:8])
+            match = CLASS_LABEL.match(label)
+            if match is None or label in figures:
+                raise RuntimeError(f"{path}: unparsed line: {line.strip()}")
+            store, sew, nf, pattern = match.group(1) == "scatter", int(match.group(2)), int(match.group(4)), match.group(5)
+            if words[8:] == ["narrow"] and narrow_class(store, sew, nf, pattern):
+                figures[label] = ("narrow",)
+            elif len(words) == 12 and words[8] == "worst" and words[10] == "n" and words[9].isdigit() and \
+                    words[11].isdigit() and int(words[9]) > strict_bound(int(words[11])):
+                figures[label] = ("worst", int(words[9]), int(words[11]))
+            else:
+                raise RuntimeError(f"{path}: unparsed line: {line.strip()}")
+    return figures, registers
+
+
+def figure_limit(figure, n):
+    """Cycles a class may take at n: the target, ceil(16n/7) + 20 for a listed narrow class, or the target
+    plus the cycles by which a listed class's recorded worst case ran over the target at its own n."""
+    if figure is None:
+        return strict_bound(n)
+    if figure[0] == "narrow":
+        return narrow_bound(n)
+    return strict_bound(n) + figure[1] - strict_bound(figure[2])
+
+
+def figure_text(figure):
+    return "narrow" if figure[0] == "narrow" else f"worst {figure[1]} n {figure[2]}"
 
 
 def parse_latencies(path):
@@ -286,9 +341,12 @@ def main():
     parser.add_argument("--write-worst", help="write each class's worst-case variant to this file")
     parser.add_argument("--only", help="gather or scatter, optionally with :SEW and :EEW")
     parser.add_argument("--reuse", action="store_true", help="report on the programs and logs already in the build folder")
-    parser.add_argument("--known", help="file of listed misses: class labels and WCL register checks, one a line")
-    parser.add_argument("--write-known", help="write the classes that miss the target, with their worst case, to this file")
+    parser.add_argument("--known", help="file of listed classes with their figures, and WCL register checks, one a line")
+    parser.add_argument("--write-known", help="write the listed classes to this file from the full sweep, each figure lowered "
+                                              "where the sweep measured less; no figure is raised and no class added")
     args = parser.parse_args()
+    if args.write_known and (args.mode != "full" or args.only):
+        parser.error("--write-known takes the full sweep of every program")
     os.makedirs(args.build, exist_ok=True)
 
     # the narrow scatters run longest, so they start first
@@ -300,11 +358,8 @@ def main():
                     (not eew or p[2] == int(eew))]
     worst_variants = read_worst(args.worst)
 
-    # a listed miss is reported as KNOWN and does not fail the run; every other check still does
-    known = set()
-    if args.known:
-        with open(args.known) as handle:
-            known = {line.split("#")[0].strip() for line in handle} - {""}
+    # a listed class within its figure at every n is reported as KNOWN; over it at any n, it fails
+    figures, known = read_known(args.known)
     known_seen = 0
 
     passed = failed = 0
@@ -342,6 +397,9 @@ def main():
                     entry.update(excess=latency - strict_bound(want["n"]),
                                  variant=(want["lmul"], want["vl"], want["mask"], want["ordered"]))
                 entry["worst"] = max(entry["worst"], latency)
+                over = latency - figure_limit(figures.get(key_label(key)), want["n"])
+                if over > entry.get("over", -10 ** 9):
+                    entry.update(over=over, over_n=want["n"], over_latency=latency)
             if registers is None:
                 print(f"FAIL {name}: WCL registers not read")
                 failed += 1
@@ -361,36 +419,36 @@ def main():
 
     print("n counts every active element moved, s x nf for a segment access of s active segments")
     print("verdict  class                              latency     n  bound  margin  variant")
-    misses = []
     families = {}
+    written = {}
     for key in sorted(classes):
         entry = classes[key]
         kind, sew, eew, nf, pattern = key
         narrow = narrow_class(kind == "scatter", sew, nf, pattern)
         variant = f"lmul {entry['lmul']} vl {entry['vl']} mask {entry['mask']} {'ordered' if entry['ordered'] else 'unordered'}"
-        label = f"{kind} sew {sew} eew {eew} nf {nf} {pattern}"
+        label = key_label(key)
+        figure = figures.get(label)
         note = ""
-        if narrow:
-            note = f"  design figure ceil(16n/7)+20 = {narrow_bound(entry['n'])}"
+        if figure is not None:
+            limit = figure_limit(figure, entry["over_n"])
+            note = f"  listed {figure_text(figure)}, closest {entry['over_latency']} against {limit} at n {entry['over_n']}"
         if entry["margin"] >= 0:
             verdict = "PASS"
             passed += 1
-        elif narrow and narrow_bound(entry["n"]) >= entry["latency"] and label in known:
-            verdict = "MISS"
-            known_seen += 1
-        elif label in known and not narrow:
+        elif figure is not None and entry["over"] <= 0:
             verdict = "KNOWN"
-            known_seen += 1
-        elif label in known:
-            verdict = "KNOWN"
-            note += ", missed"
             known_seen += 1
         else:
             verdict = "FAIL"
             failed += 1
-        if entry["margin"] < 0:
-            figure = f", design figure {narrow_bound(entry['n'])}" if narrow else ""
-            misses.append(f"{label}  # worst {entry['latency']} cycles at n {entry['n']}, target {strict_bound(entry['n'])}{figure}")
+            if figure is not None:
+                note += ", over its figure"
+
+        # a figure is only ever lowered here, to this run's worst case, or dropped once the class meets the target
+        if figure is not None and entry["margin"] < 0:
+            lower = figure[0] == "worst" and -entry["margin"] < figure[1] - strict_bound(figure[2])
+            written[key] = ("worst", entry["latency"], entry["n"]) if lower else figure
+
         stats = families.setdefault(family(kind, sew, nf, pattern), {"classes": 0, "met": 0, "worst": None})
         stats["classes"] += 1
         stats["met"] += entry["margin"] >= 0
@@ -405,16 +463,27 @@ def main():
         figure = f", ceil(16n/7)+20 = {narrow_bound(worst['n'])}" if worst["narrow"] else ""
         print(f"  {name:34} {stats['met']:4} of {stats['classes']:4} classes met, worst {worst['latency']} cycles at n {worst['n']} "
               f"against {strict_bound(worst['n'])}{figure} ({worst['label'].split(' eew ')[1]})")
+
+    # a listed class must be measured by every run that runs its program
+    for label in sorted(figures):
+        key = label_key(label)
+        if key not in classes:
+            written[key] = figures[label]
+            if (int(key[0] == "scatter"), key[1], key[2]) in programs:
+                print(f"FAIL {label}: listed, not measured")
+                failed += 1
+
     if args.write_known:
         with open(args.write_known, "w") as handle:
-            handle.write("# indexed-access bound classes that miss ceil(8n/7) + 20 (n counts every active element moved), with\n"
-                         "# the worst case measured by the run that wrote this file; a listed class is reported as KNOWN and\n"
-                         "# does not fail the run; written by dv/gen/aly_bound.py --write-known\n")
+            handle.write("# indexed-access bound classes that miss ceil(8n/7) + 20 (n counts every active element moved), each with\n"
+                         "# the figure make test-bound holds it to at every n. A narrow class may take ceil(16n/7) + 20 cycles. A\n"
+                         "# class listed as worst W n N took W cycles at n N, and no n may run further over ceil(8n/7) + 20 than that.\n"
+                         "# The file is kept by dv/gen/aly_bound.py --write-known, which lowers or drops a figure but never raises or\n"
+                         "# adds one. A figure rises only by hand, with the miss and its reason in the known issues of the README.\n")
             for line in sorted(known):
-                if line.startswith("WCL_"):
-                    handle.write(line + "\n")
-            for line in misses:
                 handle.write(line + "\n")
+            for key in sorted(written):
+                handle.write(f"{key_label(key)}  {figure_text(written[key])}\n")
     if args.write_worst:
         with open(args.write_worst, "w") as handle:
             handle.write("# variant of each indexed-access bound class's worst case (largest latency over ceil(8n/7) + 20),\n"
@@ -425,7 +494,7 @@ def main():
                 handle.write(f"{class_label(key[0] == 'scatter', *key[1:])}  lmul {lmul} vl {vl} mask {mask} "
                              f"{'ordered' if ordered else 'unordered'}  # {entry['excess']:+d}\n")
     if known_seen:
-        print(f"{known_seen} listed misses seen (known, not counted as failures)")
+        print(f"{known_seen} listed checks within their figures (known misses of the target)")
     print(f"{passed} passed, {failed} failed")
     sys.exit(1 if failed or not programs else 0)
 

@@ -288,7 +288,9 @@ Targets missed:
   their figure; the others print it.
 - Gather and scatter bound, ceil(8n/7) + 20 cycles at every n. Every segment class
   meets it at every n of the CI set and the full sweep, and so does every one-field
-  class but eight, listed in `dv/tests/bound_known.txt` with their worst case. Five
+  class but eight, listed in `dv/tests/bound_known.txt` with their recorded worst case
+  (W cycles at n N). `make test-bound` fails such a class if at any n it runs further
+  over ceil(8n/7) + 20 than W runs over it at N. Five
   are one-field scatters with random indices (sew 8 eew 32 and 64, sew 16 eew 16 and
   32, sew 32 eew 64), which on this build miss by 2 cycles in the CI set (27 against 25
   at n 4) and by 1 in the full sweep (31 against 30 at n 8). Their elements meet in
@@ -301,7 +303,7 @@ Targets missed:
   so a sparse gather of one-element chunks takes a beat every second cycle. This is
   the second attempt at these classes. The 24 narrow scatters to distinct words of one
   bank are listed as well and meet the design figure ceil(16n/7) + 20 (design review
-  row 7).
+  row 7), which `make test-bound` holds them to at every n.
 - Clock by ideal clocks: the synthesis estimate meets 2.60 ns by 54 ps, but by ideal
   clocks and fan-out wires before buffering the design has negative paths, the worst
   -1041 ps from a bank queue's issue pointer, whose fan-out reaches the SRAM write
@@ -373,9 +375,10 @@ Known failing tests (they stay in the suite and do not fail CI):
   fourth word fails its PMP check goes out element by element (above).
 - `seg_fault_cut_late`: a segment load whose double-bit error lies past the first
   segment of its group is reported 43 cycles after the failing read (above).
-- 32 classes of the bound, listed with their worst cases in
-  `dv/tests/bound_known.txt` and reached by `make test-bound` (above): 24 narrow
-  scatters to one bank at their design figure and 8 one-field classes.
+- 32 classes of the bound, listed with their figures in `dv/tests/bound_known.txt`
+  (above): 24 narrow scatters to one bank at their design figure and 8 one-field
+  classes at their recorded worst case. `make test-bound` reports a listed class
+  within its figure as known and fails one over it.
   `KNOWN_UNIT_FAILS` is empty.
 
 Weaknesses found while building:
