@@ -305,6 +305,7 @@ void Core::on_result(Entry& entry, const aly::Result& dut) {
     return;
   }
 
+  ended_source_ = 0;
   check_program_result(entry, dut);
   if (dut.exc && dut.cause == 2) illegal_reported++;
 
@@ -315,6 +316,8 @@ void Core::on_result(Entry& entry, const aly::Result& dut) {
     l2_.hung_issued.clear();
     l2_.abandon_open();
   }
+  // a timeout or an abort may leave owed beats without strobes, an error response or a completion never
+  if (!dut.exc || ended_source_ == 6 || ended_source_ == 7) l2_.require_whole();
   l2_.instruction_ended();
   if (dut.exc) {
     drop_from(0);
@@ -407,7 +410,9 @@ void Core::check_program_result(Entry& entry, const aly::Result& dut) {
          dut.rd_kind, dut.rd, (unsigned long long)dut.data, dut.fflags, expected.exc, expected.cause, expected.vstart,
          (unsigned long long)expected.tval, expected.rd_kind, expected.rd, (unsigned long long)expected.data, expected.fflags);
   if (dut.exc) {
+    ended_source_ = expected.source;
     last_trap_cycle = cycle;
+    last_trap_insn = entry.insn;
     if (on_trap) on_trap(expected, opcode == 0x27);
   }
 
@@ -636,6 +641,11 @@ void Core::run_harness() {
 }
 
 void Core::step(bool in_reset) {
+  if (release_pending_ && !in_reset && cycle >= release_at_) {
+    release_pending_ = false;
+    l2_.release_hang(release_addr_);
+    ref_.release_hang(release_addr_);
+  }
   if (in_reset || state_ == State::kDone) return;
   if (sub_wait_) return;
   if (state_ == State::kHarness) {

@@ -71,6 +71,7 @@ class Core {
   // every program trap as the model gives it, source included, and whether the instruction is a store
   std::function<void(const aly::Result& trap, bool store)> on_trap;
   uint64_t last_trap_cycle = 0;
+  uint32_t last_trap_insn = 0;                    // the instruction of the last program trap
 
  private:
   enum class Kind { kProgram, kJunk, kHarness };
@@ -152,6 +153,9 @@ class Core {
   uint64_t mirror_changed_at_ = 0;   // first cycle the PMP pins show the latest change
   uint64_t mirror_last_[10] = {};
   uint64_t count_addr_ = 0;
+  uint64_t release_addr_ = 0, release_at_ = 0;   // a hung target released by the harness at a set cycle
+  bool release_pending_ = false;
+  uint8_t ended_source_ = 0;                      // fault source of the program instruction that ended last
   uint64_t dma_data_ = 0, dma_read_data_ = 0, dma_cycles_ = 0, dma_done_ = 0;
   bool is_vector_memory(uint32_t insn) const;
 

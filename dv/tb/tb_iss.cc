@@ -228,6 +228,12 @@ void Core::control_write(uint64_t offset, uint64_t value) {
     case 0x40:
       count_addr_ = value;
       return;
+    case 0x88:
+      // the hung target at bits 39:0 is released bits 63:48 cycles later, while the program goes on
+      release_addr_ = value & ((1ull << 40) - 1);
+      release_at_ = cycle + (value >> 48);
+      release_pending_ = true;
+      return;
     case 0x30:
     case 0x38: {
       // DMA on the subordinate port, started when the vector side is granted the word: address in bits 39:0,

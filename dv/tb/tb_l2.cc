@@ -78,7 +78,19 @@ bool L2Model::quarantine() const {
   return false;
 }
 
+void L2Model::require_whole() {
+  if (!check_whole) return;
+  for (auto& handshake : since_result) {
+    if (handshake.channel != 'W') continue;
+    whole_serials_.insert(handshake.serial);
+    if (zero_beat_serials_.count(handshake.serial))
+      fail("axi write burst at %#llx sent a beat without strobes, though its store ended without a timeout or an abort",
+           (unsigned long long)handshake.addr);
+  }
+}
+
 void L2Model::reset() {
+  since_result.clear();
   posted_open_ = true;
   aw_offered_ = false;
   hung_issued.clear();
@@ -96,7 +108,7 @@ void L2Model::check_expected(const char* channel, uint64_t addr, unsigned len, u
   Window* window = nullptr;
   for (auto& candidate : expect_windows)
     if (addr >= candidate.base && addr < candidate.base + candidate.size) window = &candidate;
-  if (!window) return;
+  if (!window || (channel[1] == 'R' && !window->reads)) return;
   auto& expected = channel[1] == 'R' ? window->ar : window->aw;
   if (expected.empty()) {
     fail("axi %s %#llx len %u size %u: no further request expected in the window", channel, (unsigned long long)addr, len, size);
@@ -246,6 +258,7 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
       burst.hung = true;
     }
     reads_.push_back(burst);
+    since_result.push_back({'R', burst.addr, 0});
     counts[burst.addr].reads++;
     if (on_address) on_address('R', burst.addr);
     for (unsigned beat = 0; beat <= burst.len && !read_once.empty(); beat++) {
@@ -278,6 +291,7 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
       burst.hung = true;
     }
     writes_.push_back(burst);
+    since_result.push_back({'W', burst.addr, burst.serial});
     counts[burst.addr].writes++;
     if (on_address) on_address('W', burst.addr);
     if (writes_.size() > max_writes) max_writes = writes_.size();
@@ -309,6 +323,12 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
           target->held_beat = false;
         else if (strb)
           fail("axi W beat %u of an abandoned burst at %#llx has strobes %04x", target->beat, (unsigned long long)target->addr, strb);
+      }
+      if (check_whole && !strb && !target->released) {
+        if (whole_serials_.count(target->serial))
+          fail("axi W beat %u of the burst at %#llx has no strobes, though its store ended without a timeout or an abort",
+               target->beat, (unsigned long long)target->addr);
+        zero_beat_serials_.insert(target->serial);
       }
       bool last = target->beat == target->len;
       if (bool(top->o_maxi_wlast) != last) fail("axi WLAST %d on beat %u of len %u", top->o_maxi_wlast, target->beat, target->len);

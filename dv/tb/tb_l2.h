@@ -3,6 +3,7 @@
 #include <deque>
 #include <functional>
 #include <map>
+#include <set>
 #include <vector>
 
 #include "Valy_vpu.h"
@@ -60,7 +61,10 @@ class L2Model {
   // when its first write is offered, so the setting is latched at the first AW after an instruction has ended
   bool posted_setting = false;
   bool posted = false;
-  void instruction_ended() { posted_open_ = true; }
+  void instruction_ended() {
+    posted_open_ = true;
+    since_result.clear();
+  }
   std::deque<WriteByte> posted_bytes;
   uint64_t posted_bursts = 0;      // bursts performed behind a failed one
   void close_error() {
@@ -89,6 +93,7 @@ class L2Model {
     uint64_t base;
     uint64_t size;
     bool prefix = false;
+    bool reads = true;   // reads in the window are checked as well as writes
     std::deque<Request> ar, aw;
   };
   std::vector<Window> expect_windows;
@@ -111,6 +116,19 @@ class L2Model {
     uint64_t reads = 0, writes = 0, beats = 0, strobed_beats = 0;
   };
   std::map<uint64_t, AddressCount> counts;
+
+  // address handshakes since the last program result, for checks made when an instruction ends
+  struct Handshake {
+    char channel;
+    uint64_t addr;
+    uint64_t serial;
+  };
+  std::vector<Handshake> since_result;
+
+  // with check_whole, a write burst of an instruction that ended without a timeout or an abort carries strobes on
+  // every beat; require_whole is called as such an instruction ends, for its own bursts
+  bool check_whole = false;
+  void require_whole();
 
   uint64_t beats_read = 0;
   uint64_t beats_written = 0;
@@ -154,6 +172,7 @@ class L2Model {
   std::map<uint64_t, unsigned> read_counts_;
   bool error_open_ = false;
   bool close_pending_ = false;
+  std::set<uint64_t> zero_beat_serials_, whole_serials_;
   bool posted_open_ = true;
   bool aw_offered_ = false;
 };

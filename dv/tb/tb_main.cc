@@ -67,6 +67,7 @@ struct ProgramConfig {
   };
   std::vector<ApbTrigger> apb_triggers;   // register writes made by the harness at a bus event
   int max_writes = -1;                    // AXI writes the program may have in flight at most
+  bool whole_bursts = false;              // write bursts of stores that end without a timeout or an abort have strobes on every beat
   std::vector<L2Model::LatencyRange> latency_ranges;
 };
 
@@ -137,12 +138,19 @@ ProgramConfig parse_config(const ElfImage& image) {
       config.witness.push_back({name, count});
     } else if (key == "axi_window") {
       std::string base, size, mode;
-      words >> base >> size >> mode;
+      words >> base >> size;
       L2Model::Window window;
       window.base = std::stoull(base, nullptr, 0);
       window.size = std::stoull(size, nullptr, 0);
-      window.prefix = mode == "prefix";
-      if (!mode.empty() && !window.prefix) fail("axi_window: unknown mode %s", mode.c_str());
+      // prefix: the requests may stop early; writes: only the write requests are listed
+      while (words >> mode) {
+        if (mode == "prefix")
+          window.prefix = true;
+        else if (mode == "writes")
+          window.reads = false;
+        else
+          fail("axi_window: unknown mode %s", mode.c_str());
+      }
       config.expect_windows.push_back(window);
     } else if (key == "ar" || key == "aw") {
       std::string addr;
@@ -189,6 +197,8 @@ ProgramConfig parse_config(const ElfImage& image) {
       range.base = std::stoull(base, nullptr, 0);
       range.size = std::stoull(size, nullptr, 0);
       config.latency_ranges.push_back(range);
+    } else if (key == "whole_bursts") {
+      config.whole_bursts = true;
     } else if (key == "max_writes") {
       words >> config.max_writes;
     } else if (key == "wdog_budget") {
@@ -351,6 +361,8 @@ constexpr uint32_t APB_FLOG_ADDR_HI = 0x02C;
 constexpr uint32_t APB_FLOG_WRITTEN = 0x030;
 constexpr uint32_t VLMAX_MAX = 512;
 constexpr uint8_t SOURCE_RANGE = 4;
+constexpr uint8_t SOURCE_SLVERR = 6;
+constexpr uint8_t SOURCE_DECERR = 7;
 constexpr uint8_t SOURCE_QUARANTINE = 10;
 
 // The fault log as the first program trap since the last clear or reset leaves it, from the model's
@@ -360,6 +372,7 @@ constexpr uint8_t SOURCE_QUARANTINE = 10;
 struct FaultLogModel {
   bool valid = false;
   uint32_t info = 0, elem = 0, written_max = 0;
+  int64_t written_exact = -1;   // known from the bus for a single-transfer store that ended on an error response
   uint64_t addr = 0;
   uint64_t checked = 0, skipped = 0;
 
@@ -371,6 +384,7 @@ struct FaultLogModel {
     addr = trap.tval;
     // an element refused by its address check or by the quarantine ends the walk there, so nothing from it on
     // is written
+    written_exact = -1;
     bool walk_stopped = trap.source <= SOURCE_RANGE || trap.source == SOURCE_QUARANTINE;
     written_max = store && trap.cause == 7 && !walk_stopped ? VLMAX_MAX - trap.vstart : 0;
   }
@@ -392,6 +406,9 @@ struct FaultLogModel {
       default:
         if (data > (valid ? written_max : 0))
           fail("FLOG_WRITTEN %u, expected at most %u", data, valid ? written_max : 0);
+        else if (valid && written_exact >= 0 && data != uint64_t(written_exact))
+          fail("FLOG_WRITTEN %u, expected %lld: the transfers of the store that reached the bus after its failing one", data,
+               (long long)written_exact);
         return;
     }
     if (data != want) fail("fault log register %03x: %08x, expected %08x", word, data, want);
@@ -503,6 +520,7 @@ int main(int argc, char** argv) {
   }
   l2.read_once = config.read_once;
   l2.latency_ranges = config.latency_ranges;
+  l2.check_whole = config.whole_bursts;
   l2.expect_windows = config.expect_windows;
   if (config.latency_min >= 0) {
     l2.settings.latency_min = config.latency_min;
@@ -608,7 +626,35 @@ int main(int argc, char** argv) {
   uint64_t result_first_at = 0, refusal_reports = 0, refusal_worst = 0;
   bool result_shown = false;
   core.on_trap = [&](const aly::Result& trap, bool store) {
+    bool first_trap = !flog.valid;
     flog.trap(trap, store);
+
+    // a refusal ends its instruction, so none of its reads or writes reaches the bus, also when the quarantine
+    // ends before the instruction does
+    if (trap.source == SOURCE_QUARANTINE)
+      for (auto& handshake : l2.since_result) {
+        fail("axi A%c %#llx taken for instruction %08x, which was refused in quarantine", handshake.channel,
+             (unsigned long long)handshake.addr, core.last_trap_insn);
+        break;
+      }
+
+    // strided, indexed and segment stores move one element or field per transfer, so the fault log counts the
+    // transfers of the store taken after the one that failed
+    uint32_t insn = core.last_trap_insn;
+    bool single = ((insn >> 26) & 3) != 0 || (insn >> 29) != 0;
+    if (first_trap && store && single && (trap.source == SOURCE_SLVERR || trap.source == SOURCE_DECERR)) {
+      uint64_t failed = 0;
+      for (auto& handshake : l2.since_result)
+        if (handshake.channel == 'W' && !failed &&
+            std::find(l2.failed_bursts.begin(), l2.failed_bursts.end(), handshake.serial) != l2.failed_bursts.end())
+          failed = handshake.serial;
+      if (failed) {
+        int64_t later = 0;
+        for (auto& handshake : l2.since_result)
+          if (handshake.channel == 'W' && handshake.serial > failed) later++;
+        flog.written_exact = later;
+      }
+    }
 
     // a refusal happens while the port is in quarantine, so a port that left it at Q reports it by Q + 16
     if (trap.source == SOURCE_QUARANTINE && !l2.quarantine() && l2.quarantine_ended_at) {
