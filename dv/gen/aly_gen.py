@@ -23,6 +23,15 @@ BURST_WINDOW = 0x4000
 BURST_WINDOWS = 256
 WDOG_BUDGET = 65536
 WDOG_BUDGET_RESET = 4096
+MIX_AREA = TCM_BASE + 0x10000       # TCM elements of indexed accesses that also reach AXI, 4 KiB each
+QUARANTINE_AREA = 0x23000000       # a hung target of 4 KiB per quarantine sequence
+STATUS_CODES = 4000
+APB_CTRL, APB_STATUS, APB_IRQ_STATUS, APB_WDOG_BUDGET, APB_AXI_TIMEOUT = 0x004, 0x008, 0x00C, 0x014, 0x018
+APB_FLOG_INFO, APB_FLOG_ELEM, APB_FLOG_ADDR_LO, APB_FLOG_ADDR_HI, APB_FLOG_WRITTEN = 0x020, 0x024, 0x028, 0x02C, 0x030
+APB_ERRCNT = 0x040
+CTRL_PRECISE, CTRL_POSTED = 0x2, 0x3
+IRQ_WATCHDOG, IRQ_AXI_TIMEOUT, IRQ_AXI_ERROR = 0x01, 0x02, 0x10
+IRQ_BUS = 0x13                     # WATCHDOG, AXI_TIMEOUT and AXI_ERROR
 TRAFFIC_RATES = (0.02, 0.05, 0.1)
 MASK_PATTERNS = 32
 INDEX_AREA = PATTERN_AREA + 64 * MASK_PATTERNS
@@ -33,14 +42,16 @@ SPARSE_MASKS = [1, 2, 3, 4, 5, 6, 8, 9, 10, 11] + list(range(12, MASK_PATTERNS))
 ALL_CLASSES = [
     "int", "fixed", "mask", "mem", "vtype", "vstart", "illegal", "misalign", "pmp", "ecc",
     "mul", "fp", "perm", "stride", "idx", "seg", "fof", "axi", "axihang", "stchain", "segsp", "stecc", "wdog",
-    "burst", "burstodd", "bursterr",
+    "burst", "burstodd", "bursterr", "axiscatter", "quarantine", "wdogecc",
 ]
 BUILT_CLASSES = ["int", "fixed", "mask", "mem", "vtype", "vstart", "illegal", "misalign", "pmp", "ecc"]
-NOT_ON_SPIKE = {"ecc", "axihang", "stecc", "wdog", "bursterr"}
+NOT_ON_SPIKE = {"ecc", "axihang", "stecc", "wdog", "bursterr", "axiscatter", "quarantine", "wdogecc"}
 # classes that run the store and segment sequences below. A program without them draws exactly the
 # random numbers it drew before they were added, so the fixed seeds keep their programs
 SEQUENCE_CLASSES = {"stchain", "segsp", "stecc", "wdog"}
 BURST_CLASSES = {"burst", "burstodd", "bursterr"}
+# classes whose programs check the fault log, error counters and interrupt bits themselves
+STATUS_CLASSES = {"axiscatter", "quarantine", "wdogecc"}
 
 # OP-V function codes (funct3, funct6) that run on a unit other than the ALU; funct3 0, 3, 4 are
 # OPIVV, OPIVI, OPIVX, 2 and 6 are OPMVV and OPMVX, 1 and 5 are OPFVV and OPFVF
@@ -92,6 +103,10 @@ class Program:
         self.uses_ecc = False
         self.windows = []
         self.masks = []
+        self.codes = 0
+        self.triggers = []
+        self.quarantines = 0
+        self.hung_regions = []
 
     # helpers
 
@@ -1177,6 +1192,410 @@ class Program:
             self.burst_check(0x030, fault["written"], code + 4, "bltu")
             self.burst_check(0x030, fault["after"], code + 5, "bgtu")
 
+    # strided, indexed and segment AXI accesses, quarantine refusals and watchdog budgets near a fault
+
+    def new_label(self):
+        self.labels += 1
+        return f"f{self.labels}"
+
+    def apb_write(self, offset, value):
+        self.emit(f"li t5, {value:#x}")
+        self.emit(f"li t4, {TB_APB + offset:#x}")
+        self.emit("sw t5, 0(t4)")
+
+    def status_check(self, offset, expected, relation="bne", mask=None):
+        self.codes += 1
+        self.emit(f"li t6, {TB_APB + offset:#x}")
+        self.emit("lwu t5, 0(t6)")
+        if mask is not None:
+            self.emit(f"andi t5, t5, {mask}")
+        self.emit(f"li t4, {expected:#x}")
+        self.emit(f"li a7, {STATUS_CODES + self.codes}")
+        self.emit(f"{relation} t5, t4, burst_fail")
+
+    def clear_status(self):
+        """The fault log, the error counters of ECC, bus and watchdog faults and every interrupt bit."""
+        self.apb_write(APB_FLOG_INFO, 1)
+        for cause in (5, 6, 7, 8, 9):
+            self.apb_write(APB_ERRCNT + 4 * cause, 0)
+        self.apb_write(APB_IRQ_STATUS, 0x3F)
+
+    def wait_quarantine(self):
+        self.emit(f"li t6, {TB_APB + APB_STATUS:#x}")
+        poll = self.label()
+        self.emit("lwu t5, 0(t6)")
+        self.emit("andi t5, t5, 1")
+        self.emit(f"bnez t5, {poll}")
+
+    def new_window(self, reads=False, latency=None):
+        if len(self.windows) >= BURST_WINDOWS:
+            return None
+        window = BURST_AREA + len(self.windows) * BURST_WINDOW
+        self.windows.append({"base": window, "ar": [], "aw": [], "prefix": False, "region": None, "reads": reads,
+                             "latency": latency})
+        return window
+
+    def scatter_plan(self, store, masks=True, errors=False):
+        """Shape, addresses and active elements of one strided, indexed or segment access."""
+        rng = self.rng
+        form = rng.choice(["stride", "stride", "index", "index", "segunit", "segstride", "segindex"])
+        fields = rng.randrange(2, 9) if form.startswith("seg") else 1
+        indexed = form in ("index", "segindex")
+        if indexed:
+            shapes = [(sew, lmul) for sew in SEWS for lmul in (1, 2, 4, 8) if 64 // sew * lmul <= 8 and lmul * fields <= 8]
+        else:
+            shapes = [(sew, lmul) for sew in SEWS for lmul in (1, 2, 4, 8) if lmul * fields <= 8]
+        sew, lmul = rng.choice(shapes)
+        size = sew // 8
+        segment = fields * size
+        vlmax = 512 * lmul // sew
+        vl = rng.choice([1, 2, 3, rng.randrange(1, vlmax + 1), rng.randrange(1, vlmax + 1), vlmax])
+        stride, descending = segment, False
+        if form in ("stride", "segstride"):
+            stride = rng.choice([segment, segment, segment + size, 2 * segment, max(16, segment), -segment, -2 * segment] +
+                                ([0] if form == "stride" and not errors else []))
+        elif indexed:
+            stride = 1 << (segment - 1).bit_length()
+            stride *= rng.choice([1, 1, 2])
+            descending = rng.random() < 0.4
+        vl = max(1, min(vl, 0x1000 // max(abs(stride), segment)))
+        vstart = rng.randrange(0, vl) if rng.random() < 0.15 else 0
+        mask = self.burst_mask(vl) if masks and rng.random() < 0.5 else [True] * vl
+        return {"form": form, "fields": fields, "sew": sew, "lmul": lmul, "size": size, "vl": vl, "stride": stride,
+                "descending": descending, "vstart": vstart, "mask": mask, "store": store, "indexed": indexed,
+                "active": [on and i >= vstart for i, on in enumerate(mask)], "mixed": None}
+
+    def scatter_addresses(self, plan, axi_base, tcm_base=None):
+        """Element and field addresses; a mixed indexed access sends the elements that a pattern picks to AXI."""
+        rng = self.rng
+        vl, size, stride = plan["vl"], plan["size"], plan["stride"]
+        if tcm_base is not None and plan["indexed"]:
+            pattern = rng.choice(["tcm_first", "axi_first", "alternate"])
+            plan["mixed"] = (pattern, rng.randrange(0, vl), tcm_base)
+        if stride < 0:
+            axi_base += (vl - 1) * -stride
+        plan["base"] = axi_base
+
+        def on_axi(i):
+            if not plan["mixed"]:
+                return True
+            pattern, split, _ = plan["mixed"]
+            return {"tcm_first": i > split, "axi_first": i < split, "alternate": i % 2 == 1}[pattern]
+
+        addresses = []
+        for i in range(vl):
+            if plan["form"] == "segunit":
+                first = axi_base + i * plan["fields"] * size
+            elif plan["indexed"]:
+                step = (vl - 1 - i if plan["descending"] else i) * stride
+                first = (axi_base if on_axi(i) else plan["mixed"][2]) + step
+            else:
+                first = axi_base + i * stride
+            addresses.append([first + f * size for f in range(plan["fields"])])
+        plan["addresses"] = addresses
+        plan["transfers"] = [(i, f, addresses[i][f]) for i in range(vl) if plan["active"][i] for f in range(plan["fields"])
+                             if not (TCM_BASE <= addresses[i][f] < TCM_BASE + 0x20000)]
+
+    def scatter_emit(self, plan, data=True):
+        """Index and data registers, mask and vstart, then the access itself at a new label."""
+        rng = self.rng
+        vl, sew, lmul, fields = plan["vl"], plan["sew"], plan["lmul"], plan["fields"]
+        if plan["indexed"]:
+            emul = 64 // sew * lmul
+            self.emit(f"li t0, {vl}")
+            self.emit(f"vsetvli x0, t0, e64, m{emul}, ta, mu")
+            self.emit("vid.v v16")
+            self.emit(f"vsll.vi v24, v16, {plan['stride'].bit_length() - 1}")
+            if plan["descending"]:
+                self.emit(f"li t0, {(vl - 1) * plan['stride']}")
+                self.emit("vrsub.vx v24, v24, t0")
+            first = plan["mixed"][2] if plan["mixed"] else plan["base"]
+            self.emit(f"li t0, {first:#x}")
+            self.emit("vadd.vx v24, v24, t0")
+            if plan["mixed"]:
+                pattern, split, tcm_base = plan["mixed"]
+                if pattern == "alternate":
+                    self.emit("vand.vi v16, v16, 1")
+                    self.emit("vmsne.vi v0, v16, 0")
+                else:
+                    self.emit(f"li t0, {split}")
+                    self.emit(f"{'vmsgtu' if pattern == 'tcm_first' else 'vmsltu'}.vx v0, v16, t0")
+                self.emit(f"li t0, {plan['base'] - tcm_base:#x}")
+                self.emit("vadd.vx v24, v24, t0, v0.t")
+        self.emit(f"li t0, {vl}")
+        self.emit(f"vsetvli x0, t0, e{sew}, m{lmul}, ta, mu")
+        self.sew, self.lmul, self.vill = sew, f"m{lmul}", False
+        if data and plan["store"]:
+            for field in range(fields):
+                reg = 8 + field * lmul
+                self.emit("vid.v v%d" % reg)
+                self.emit(f"li t0, {rng.getrandbits(64):#x}")
+                self.emit(f"vxor.vx v{reg}, v{reg}, t0")
+        masked = not all(plan["mask"])
+        if masked:
+            self.masks.append(plan["mask"])
+            self.emit(f"la t5, burst_mask{len(self.masks) - 1}")
+            self.emit("vlm.v v0, (t5)")
+        self.emit(f"li a5, {0 if plan['indexed'] else plan['base']:#x}")
+        self.emit(f"li a4, {plan['stride']}")
+        if plan["vstart"]:
+            self.emit(f"li t5, {plan['vstart']}")
+            self.emit("csrw vstart, t5")
+        mask = ", v0.t" if masked else ""
+        segment = f"seg{fields}" if fields > 1 else ""
+        kind = "s" if plan["store"] else "l"
+        self.label()
+        if plan["form"] in ("stride", "segstride"):
+            self.emit(f"v{kind}s{segment}e{sew}.v v8, (a5), a4{mask}")
+        elif plan["form"] == "segunit":
+            self.emit(f"v{kind}{segment}e{sew}.v v8, (a5){mask}")
+        else:
+            order = rng.choice(["ox", "ux"])
+            self.emit(f"v{kind}{order}{segment}ei64.v v8, (a5), v24{mask}")
+
+    def scatter_fault(self, plan, kind):
+        """An error region on the word of one AXI transfer, and the transfer that fails first."""
+        rng = self.rng
+        target = rng.choice(plan["transfers"][:4] + plan["transfers"])
+        word = target[2] & ~7
+        for index, (element, field, addr) in enumerate(plan["transfers"]):
+            if word <= addr < word + 8:
+                return (word, 8, kind), {"index": index, "element": element, "tval": addr,
+                                          "source": 6 if kind == "slverr" else 7}
+        return None, None
+
+    def fault_log_check(self, fault, store, posted):
+        if not fault:
+            self.status_check(APB_FLOG_INFO, 0)
+            return
+        cause = 7 if store else 5
+        self.status_check(APB_FLOG_INFO, 1 | cause << 4 | fault["source"] << 8)
+        self.status_check(APB_FLOG_ELEM, fault["element"])
+        self.status_check(APB_FLOG_ADDR_LO, fault["tval"] & 0xFFFFFFFF)
+        self.status_check(APB_FLOG_ADDR_HI, fault["tval"] >> 32)
+        if posted:
+            self.status_check(APB_FLOG_WRITTEN, 7, "bgtu")
+        else:
+            self.status_check(APB_FLOG_WRITTEN, 0)
+
+    def gen_axiscatter(self):
+        rng = self.rng
+        if rng.random() < 0.25:
+            # unit-stride bursts with an error response on one of them, posted or precise, at a latency of their own
+            self.burst_access(errors=rng.random() < 0.7, odd=rng.random() < 0.3)
+            if self.windows:
+                self.windows[-1]["latency"] = rng.choice([(1, 3), (2, 12), (10, 40), (30, 80)])
+            self.wait_quarantine()
+            return
+        store = rng.random() < 0.7
+        errors = rng.random() < 0.5
+        latency = rng.choice([(1, 3), (2, 12), (10, 40), (30, 80)])
+        window = self.new_window(latency=latency)
+        if window is None:
+            return
+        plan = self.scatter_plan(store, errors=errors)
+        mixed = plan["indexed"] and rng.random() < 0.6
+        tcm = MIX_AREA + (len(self.windows) % 7) * 0x1000 if mixed else None
+        axi = window + 0x800 + self.offset(0x100, plan["size"])
+        if not store and not errors and not mixed:
+            axi = L2_OKAY + self.offset(0x200, plan["size"])
+            self.windows[-1]["base"] = None
+        self.scatter_addresses(plan, axi, tcm)
+        if not plan["transfers"]:
+            errors = False
+        fault = None
+        if errors:
+            region, fault = self.scatter_fault(plan, rng.choice(["slverr", "decerr"]))
+            self.windows[-1]["region"] = region
+        posted = store and rng.random() < 0.5
+
+        self.clear_status()
+        self.apb_write(APB_CTRL, CTRL_POSTED if posted else CTRL_PRECISE)
+        if store:
+            requests = [(addr, 0, plan["size"].bit_length() - 1, 0, 0) for _, _, addr in plan["transfers"]]
+            if fault and not posted:
+                requests = requests[:fault["index"] + 1]
+            self.windows[-1]["prefix"] = bool(fault and posted)
+            self.windows[-1]["aw"] += requests
+            # the harness turns POSTED_WRITES over at one of the store's write addresses, which must not
+            # change the mode the store took at its first AXI element
+            if requests and rng.random() < 0.7:
+                sent = requests[:fault["index"] + 1] if fault else requests
+                trigger = rng.choice(sent[:2] + sent)[0]
+                self.triggers.append(f"apb_on aw {trigger:#x} {APB_CTRL:#x} {CTRL_PRECISE if posted else CTRL_POSTED:#x}")
+        self.scatter_emit(plan)
+        if fault:
+            self.wait_quarantine()
+        self.fault_log_check(fault, store, posted)
+        self.status_check(APB_ERRCNT + 4 * 8, 0)
+        self.status_check(APB_ERRCNT + 4 * 9, 0)
+        if fault:
+            self.status_check(APB_ERRCNT + 4 * fault["source"], 0, "beq")
+            self.status_check(APB_ERRCNT + 4 * (13 - fault["source"]), 0)
+            self.status_check(APB_IRQ_STATUS, IRQ_AXI_ERROR, mask=IRQ_BUS)
+        else:
+            self.status_check(APB_ERRCNT + 4 * 6, 0)
+            self.status_check(APB_ERRCNT + 4 * 7, 0)
+            self.status_check(APB_IRQ_STATUS, 0, mask=IRQ_BUS)
+        self.apb_write(APB_CTRL, CTRL_PRECISE)
+
+    def gen_quarantine(self):
+        """A read or write that times out on a hung target, accesses refused in the quarantine that follows
+        while the target is released at a random moment, and the same accesses again once it has ended."""
+        rng = self.rng
+        if self.quarantines >= 64 or len(self.windows) + 8 > BURST_WINDOWS:
+            return
+        hung = QUARANTINE_AREA + self.quarantines * 0x1000
+        self.quarantines += 1
+        self.hung_regions.append(hung)
+        self.apb_write(APB_AXI_TIMEOUT, rng.choice([40, 64, 100, 200]))
+        self.clear_status()
+        vl = rng.choice([1, 2, 4, 8])
+        store = rng.random() < 0.4
+        self.emit(f"li t0, {vl}")
+        self.emit("vsetvli x0, t0, e64, m1, ta, mu")
+        self.sew, self.lmul, self.vill = 64, "m1", False
+        self.emit(f"li a5, {hung:#x}")
+        self.label()
+        self.emit(f"{'vse64' if store else 'vle64'}.v v8, (a5)")
+        self.status_check(APB_FLOG_INFO, 1 | (7 if store else 5) << 4 | 8 << 8)
+        self.status_check(APB_FLOG_ELEM, 0)
+        self.status_check(APB_FLOG_ADDR_LO, hung & 0xFFFFFFFF)
+        self.status_check(APB_ERRCNT + 4 * 8, 0, "beq")
+        self.status_check(APB_IRQ_STATUS, IRQ_AXI_TIMEOUT, mask=IRQ_AXI_TIMEOUT)
+        self.status_check(APB_STATUS, 1, mask=1)
+
+        # the target answers a random time after this write, possibly while a refused access is in flight
+        self.clear_status()
+        delay = rng.choice([0, 20, 60, 100, 150, 250, 400, rng.randrange(0, 600)])
+        self.emit(f"li t5, {hung | delay << 48:#x}")
+        self.emit(f"li t4, {TB_CTRL + 0x88:#x}")
+        self.emit("sd t5, 0(t4)")
+        plans = []
+        for _ in range(rng.randrange(1, 4)):
+            store = rng.random() < 0.6
+            plan = self.scatter_plan(store, masks=False)
+            window = self.new_window()
+            mixed = plan["indexed"] and rng.random() < 0.5
+            tcm = MIX_AREA + (len(self.windows) % 7) * 0x1000 if mixed else None
+            self.scatter_addresses(plan, window + 0x800, tcm)
+            self.windows[-1]["aw"] += [(addr, 0, plan["size"].bit_length() - 1, 0, 0) for _, _, addr in plan["transfers"]] if store else []
+            self.windows[-1]["prefix"] = True
+            plans.append((plan, mixed))
+            self.scatter_emit(plan)
+
+            # refused or not, depending on when the target answered; a refusal writes nothing
+            done = self.new_label()
+            self.emit(f"li t6, {TB_APB + APB_FLOG_INFO:#x}")
+            self.emit("lwu t5, 0(t6)")
+            self.emit(f"beqz t5, {done}")
+            self.status_check(APB_FLOG_INFO, 1 | (7 if store else 5) << 4 | 10 << 8)
+            self.status_check(APB_FLOG_WRITTEN, 0)
+            self.emit(f"{done}:")
+            self.apb_write(APB_FLOG_INFO, 1)
+        for cause in (6, 7, 8, 9):
+            self.status_check(APB_ERRCNT + 4 * cause, 0)
+        self.status_check(APB_IRQ_STATUS, 0, mask=IRQ_WATCHDOG | IRQ_AXI_TIMEOUT)
+        self.wait_quarantine()
+
+        # the same accesses on fresh windows complete
+        for plan, mixed in plans:
+            window = self.new_window()
+            tcm = MIX_AREA + (len(self.windows) % 7) * 0x1000 if mixed else None
+            self.scatter_addresses(plan, window + 0x800, tcm)
+            if plan["store"]:
+                self.windows[-1]["aw"] += [(addr, 0, plan["size"].bit_length() - 1, 0, 0) for _, _, addr in plan["transfers"]]
+            self.scatter_emit(plan)
+        self.status_check(APB_FLOG_INFO, 0)
+        self.apb_write(APB_AXI_TIMEOUT, 1024)
+
+    def gen_wdogecc(self):
+        """One access run under a sweep of watchdog budgets around the moment its double-bit error or AXI error
+        response ends it, each run checking that the abort and the fault count only as what was reported."""
+        rng = self.rng
+        variant = rng.choice(["tcm_load", "tcm_store", "axi_load"])
+        iterations, step = rng.randrange(6, 13), rng.choice([1, 1, 2, 3])
+        if variant == "axi_load":
+            latency = rng.randrange(48, 150)
+            window = self.new_window(latency=(latency, latency))
+            if window is None:
+                return
+            sew, vl = 64, rng.randrange(4, 65)
+            base = window + 0x800
+            element = rng.randrange(1, vl)
+            self.windows[-1]["region"] = ((base + element * 8) & ~15, 16, "slverr")
+            start = max(40, latency - iterations * step // 2 + rng.randrange(-4, 8))
+        else:
+            sew, vl = rng.choice([8, 16]), rng.randrange(96, 449)
+            base = (ECC_AREA if variant == "tcm_load" else self.store_window(0x800, 0x800 + 0x40)) + self.offset(0x100, 8)
+            element = rng.randrange(40, vl)
+            start = max(40, element + rng.randrange(-10, 14) - iterations * step // 2)
+        loop = self.new_label()
+        self.emit(f"li s8, {start}")
+        self.emit(f"li s9, {iterations}")
+        self.emit(f"{loop}:")
+        self.clear_status()
+        if variant != "axi_load":
+            self.emit(f"li t0, {base + element * 8:#x}")
+            self.emit(f"li t1, {TB_CTRL:#x}")
+            self.emit("sd t0, 0(t1)")
+        self.emit(f"li t0, {vl}")
+        self.emit(f"vsetvli x0, t0, e{sew}, m8, ta, mu")
+        self.sew, self.lmul, self.vill = sew, "m8", False
+        self.emit(f"li a5, {base:#x}")
+        self.emit("li a4, 8")
+        self.emit(f"li t4, {TB_APB + APB_WDOG_BUDGET:#x}")
+        self.emit("sw s8, 0(t4)")
+        self.label()
+        if variant == "tcm_store":
+            self.emit(f"vsse{sew}.v v8, (a5), a4")
+        elif variant == "tcm_load":
+            self.emit(f"vlse{sew}.v v8, (a5), a4")
+        else:
+            self.emit(f"{rng.choice(['vle64.v v8, (a5)', 'vlse64.v v8, (a5), a4'])}")
+        self.apb_write(APB_WDOG_BUDGET, WDOG_BUDGET_RESET)
+        self.wait_quarantine()
+
+        # an abort reports tval 0 with source 9 and counts once; a fault's own report counts no abort
+        fault, other, done = self.new_label(), self.new_label(), self.new_label()
+        self.emit(f"li t6, {TB_APB:#x}")
+        self.emit(f"lwu t0, {APB_FLOG_INFO}(t6)")
+        self.emit(f"lwu t1, {APB_ERRCNT + 4 * 9}(t6)")
+        self.emit(f"lwu t2, {APB_IRQ_STATUS}(t6)")
+        self.emit("andi t2, t2, 1")
+        self.emit("andi t3, t0, 1")
+        self.codes += 1
+        self.emit(f"li a7, {STATUS_CODES + self.codes}")
+        self.emit(f"bnez t3, {fault}")
+        self.emit("bne t1, t2, burst_fail")
+        self.emit(f"j {done}")
+        self.emit(f"{fault}:")
+        self.emit("srli t0, t0, 8")
+        self.emit("andi t0, t0, 15")
+        self.emit("li t3, 9")
+        self.emit(f"bne t0, t3, {other}")
+        self.codes += 1
+        self.emit(f"li a7, {STATUS_CODES + self.codes}")
+        self.emit("li t3, 1")
+        self.emit("bne t1, t3, burst_fail")
+        self.emit("bne t2, t3, burst_fail")
+        self.emit(f"lwu t0, {APB_FLOG_ADDR_LO}(t6)")
+        self.emit("bnez t0, burst_fail")
+        self.emit(f"lwu t0, {APB_FLOG_ADDR_HI}(t6)")
+        self.emit("bnez t0, burst_fail")
+        self.emit(f"j {done}")
+        self.emit(f"{other}:")
+        self.codes += 1
+        self.emit(f"li a7, {STATUS_CODES + self.codes}")
+        self.emit("bnez t1, burst_fail")
+        self.emit("bnez t2, burst_fail")
+        self.emit(f"{done}:")
+        self.emit(f"addi s8, s8, {step}")
+        self.emit("addi s9, s9, -1")
+        self.emit(f"bnez s9, {loop}")
+        self.emit(f"li t1, {TB_CTRL + 0x10:#x}")
+        self.emit("sd x0, 0(t1)")
+
     # program
 
     def body(self):
@@ -1184,7 +1603,8 @@ class Program:
         weights = {name: 1.0 for name in self.classes}
         weights.update({c: w for c, w in {"int": 4, "mem": 3, "vtype": 1.5, "fixed": 2, "mask": 1.5, "illegal": 0.5,
                                             "misalign": 0.4, "pmp": 0.6, "ecc": 0.4, "axihang": 0.05,
-                                            "stchain": 4, "segsp": 4, "stecc": 0.6, "wdog": 0.6}.items()
+                                            "stchain": 4, "segsp": 4, "stecc": 0.6, "wdog": 0.6,
+                                            "axiscatter": 4, "quarantine": 0.5, "wdogecc": 0.5}.items()
                         if c in self.classes})
         names = list(weights)
         self.set_vtype(reserved=0)
@@ -1251,7 +1671,7 @@ class Program:
         emit("  sd t0, 0(t1)")
         emit("1:")
         emit("  j 1b")
-        if BURST_CLASSES & set(self.classes):
+        if (BURST_CLASSES | STATUS_CLASSES) & set(self.classes):
             emit("burst_fail:")
             emit("  slli a7, a7, 1")
             emit("  ori a7, a7, 1")
@@ -1342,6 +1762,22 @@ class Program:
         if "axi" in self.classes:
             # a strided AXI store of 512 elements, one write at a time, can outlast the reset budget
             emit(f"  .ascii \"wdog_budget {WDOG_BUDGET}\\n\"")
+        if "wdogecc" in self.classes:
+            # the fault dump would run its stores under the short budget, and an abort of one would count
+            # against the access under test
+            emit("  .ascii \"watchdog_tcm\\n\"")
+            emit("  .ascii \"core fault_dump 0\\n\"")
+        if {"axiscatter", "quarantine"} & set(self.classes) and "axi" not in self.classes:
+            # a precise strided store of 512 elements to a slow target can outlast the reset budget
+            emit(f"  .ascii \"wdog_budget {WDOG_BUDGET}\\n\"")
+        if STATUS_CLASSES & set(self.classes):
+            # every beat of a burst carries strobes unless a timeout or an abort ended its store
+            emit("  .ascii \"whole_bursts\\n\"")
+            emit(f"  .ascii \"stalls {self.rng.choice([0.3, 0.5, 0.7, 0.9])} {self.rng.choice([0.3, 0.6, 0.8, 1.0])}\\n\"")
+        for hung in self.hung_regions:
+            emit(f"  .ascii \"region {hung:#x} 0x1000 hang\\n\"")
+        for line in self.triggers:
+            emit(f"  .ascii \"{line}\\n\"")
         if "wdog" in self.classes:
             # a short budget aborts TCM accesses at an element that only the design knows
             emit("  .ascii \"watchdog_tcm\\n\"")
@@ -1349,7 +1785,12 @@ class Program:
             if window["region"]:
                 low, length, kind = window["region"]
                 emit(f"  .ascii \"region {low:#x} {length:#x} {kind}\\n\"")
-            emit(f"  .ascii \"axi_window {window['base']:#x} {BURST_WINDOW:#x}{' prefix' if window['prefix'] else ''}\\n\"")
+            if window.get("latency") and window["base"]:
+                emit(f"  .ascii \"latency_range {window['base']:#x} {BURST_WINDOW:#x} {window['latency'][0]} {window['latency'][1]}\\n\"")
+            if window["base"] is None:
+                continue
+            modes = (" prefix" if window["prefix"] else "") + ("" if window.get("reads", True) else " writes")
+            emit(f"  .ascii \"axi_window {window['base']:#x} {BURST_WINDOW:#x}{modes}\\n\"")
             for channel in ("ar", "aw"):
                 for addr, length, size, _, _ in window[channel]:
                     emit(f"  .ascii \"{channel} {addr:#x} {length} {size}\\n\"")
