@@ -359,8 +359,12 @@ Verification gaps:
   makes with whole-register stores at every fault.
 - The store checker binds to the bank queues, which the synthesized netlist does not
   keep, so on `make gate-top` stores are still matched by address and value.
-- FLOG_WRITTEN is checked only against its bounds (zero but for a store access
-  fault), because the specification gives no exact value.
+- The harness checks FLOG_WRITTEN only against its bounds (zero but for a store fault
+  of a bus error, a double-bit error or a watchdog abort). The directed AXI programs
+  check the exact count where the specification gives it, the active elements of the
+  failing write and of the later writes sent; for a segment store the count is taken
+  to lie between the segments and the fields sent, because the specification does
+  not say which it counts.
 - The window's proof ties the load unit's second write input to zero, so the rules of
   two segment fields a cycle are checked by simulation assertions alone.
 - Review of the fault cut: its plan was worked through while its RTL was being
@@ -373,6 +377,25 @@ Known failing tests (they stay in the suite and do not fail CI):
   fourth word fails its PMP check goes out element by element (above).
 - `seg_fault_cut_late`: a segment load whose double-bit error lies past the first
   segment of its group is reported 43 cycles after the failing read (above).
+- `axi_quarantine_load_walk`: a strided load refused in quarantine goes on walking
+  and reads its later elements once the quarantine has ended, and a unit-stride load
+  refused there is reported 23 cycles after the port left quarantine.
+- `axi_quarantine_store_written`: a store refused in quarantine reports FLOG_WRITTEN 4
+  or 1 instead of 0.
+- `axi_posted_ctrl_clear`, `axi_posted_ctrl_keep`, `axi_posted_ctrl_strided`: a store
+  does not keep the CTRL.POSTED_WRITES it started with. Cleared during a posted store,
+  its TCM elements are written before its failing burst is answered, or the store
+  unit's `precise_write_a` assertion fires; set during a precise store, the store
+  sends the bursts behind its failing one.
+- `axi_posted_burst_tear`: a posted store's error withdraws a later burst whose address
+  was already offered, which sends its last beats with WSTRB 0.
+- `axi_posted_element_error`: a posted strided or indexed store failing at element 5
+  with elements 6 and 7 sent reports FLOG_WRITTEN 2 instead of 3.
+- `wdog_dbe_report_sweep`: a double-bit error that ends a strided load or store with
+  its own report, at budgets where the watchdog runs out at about the same cycle, also
+  counts a watchdog abort in ERRCNT[9] and sets IRQ_STATUS.WATCHDOG.
+- `seg_axi_store_single`: segment stores to AXI are merged into 8-byte writes instead
+  of one write of the element size per active field.
 - 32 classes of the bound, listed with their worst cases in
   `dv/tests/bound_known.txt` and reached by `make test-bound` (above): 24 narrow
   scatters to one bank at their design figure and 8 one-field classes.
