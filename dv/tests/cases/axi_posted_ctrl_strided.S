@@ -2,7 +2,7 @@
 # CTRL.POSTED_WRITES is taken by a store when its first AXI write is offered and kept to its end. A posted
 # strided store of 8 elements keeps its writes in flight when the harness clears the bit with three of them
 # in flight, without and with an error at element 5; with the error, elements 6 and 7 count in FLOG_WRITTEN
-# when their writes were sent
+# when their writes were sent, and the failing single transfer does not
 #include "tb.inc"
   tb_start
   li s0, TCM + 0x4000
@@ -24,7 +24,7 @@
   ld a1, 0x1c0(s0)
   tb_expect_reg a0, a1, 31
 
-  # the same with element 5 failing: elements 6 and 7 count as written when their writes were offered
+  # the same with element 5 failing: elements 6 and 7 count as written when their writes were sent
   apb_write 0x004, 3
   li s6, 0x800e1000
   vsse64.v v8, (s6), s5
@@ -35,9 +35,7 @@
   tb_expect a0, 5, 42
   apb_read a0, 0x028
   tb_expect a0, 0x800e1140, 43
-  tb_axi_count a1, 0x800e1140, 0x70
-  tb_axi_count a2, 0x800e1180, 0x70
-  add a1, a1, a2
+  tb_axi_count a1, 0x800e1180, 0x70
   tb_axi_count a2, 0x800e11c0, 0x70
   add a1, a1, a2
   apb_read a0, 0x030

@@ -288,7 +288,9 @@ Targets missed:
   their figure; the others print it.
 - Gather and scatter bound, ceil(8n/7) + 20 cycles at every n. Every segment class
   meets it at every n of the CI set and the full sweep, and so does every one-field
-  class but eight, listed in `dv/tests/bound_known.txt` with their worst case. Five
+  class but eight, listed in `dv/tests/bound_known.txt` with their recorded worst case
+  (W cycles at n N). `make test-bound` fails such a class if at any n it runs further
+  over ceil(8n/7) + 20 than W runs over it at N. Five
   are one-field scatters with random indices (sew 8 eew 32 and 64, sew 16 eew 16 and
   32, sew 32 eew 64), which on this build miss by 2 cycles in the CI set (27 against 25
   at n 4) and by 1 in the full sweep (31 against 30 at n 8). Their elements meet in
@@ -301,7 +303,7 @@ Targets missed:
   so a sparse gather of one-element chunks takes a beat every second cycle. This is
   the second attempt at these classes. The 24 narrow scatters to distinct words of one
   bank are listed as well and meet the design figure ceil(16n/7) + 20 (design review
-  row 7).
+  row 7), which `make test-bound` holds them to at every n.
 - Clock by ideal clocks: the synthesis estimate meets 2.60 ns by 54 ps, but by ideal
   clocks and fan-out wires before buffering the design has negative paths, the worst
   -1041 ps from a bank queue's issue pointer, whose fan-out reaches the SRAM write
@@ -361,10 +363,9 @@ Verification gaps:
   keep, so on `make gate-top` stores are still matched by address and value.
 - The harness checks FLOG_WRITTEN only against its bounds (zero but for a store fault
   of a bus error, a double-bit error or a watchdog abort). The directed AXI programs
-  check the exact count where the specification gives it, the active elements of the
-  failing write and of the later writes sent; for a segment store the count is taken
-  to lie between the segments and the fields sent, because the specification does
-  not say which it counts.
+  check the exact count: the active elements of a failing burst and of the later
+  writes sent, a failing single transfer only on a timeout, and fields for a segment
+  store (design review row 78).
 - The window's proof ties the load unit's second write input to zero, so the rules of
   two segment fields a cycle are checked by simulation assertions alone.
 - Review of the fault cut: its plan was worked through while its RTL was being
@@ -389,16 +390,18 @@ Known failing tests (they stay in the suite and do not fail CI):
   sends the bursts behind its failing one.
 - `axi_posted_burst_tear`: a posted store's error withdraws a later burst whose address
   was already offered, which sends its last beats with WSTRB 0.
-- `axi_posted_element_error`: a posted strided or indexed store failing at element 5
-  with elements 6 and 7 sent reports FLOG_WRITTEN 2 instead of 3.
+- `axi_posted_element_error`: a posted segment store whose field 0 of segment 5 fails
+  with every later field sent reports FLOG_WRITTEN 6, counting the failing single
+  transfer, instead of the 5 later fields.
 - `wdog_dbe_report_sweep`: a double-bit error that ends a strided load or store with
   its own report, at budgets where the watchdog runs out at about the same cycle, also
   counts a watchdog abort in ERRCNT[9] and sets IRQ_STATUS.WATCHDOG.
 - `seg_axi_store_single`: segment stores to AXI are merged into 8-byte writes instead
   of one write of the element size per active field.
-- 32 classes of the bound, listed with their worst cases in
-  `dv/tests/bound_known.txt` and reached by `make test-bound` (above): 24 narrow
-  scatters to one bank at their design figure and 8 one-field classes.
+- 32 classes of the bound, listed with their figures in `dv/tests/bound_known.txt`
+  (above): 24 narrow scatters to one bank at their design figure and 8 one-field
+  classes at their recorded worst case. `make test-bound` reports a listed class
+  within its figure as known and fails one over it.
   `KNOWN_UNIT_FAILS` is empty.
 
 Weaknesses found while building:
