@@ -2,7 +2,8 @@
 # A load to a target that never answers times out and the port stays in quarantine. Every store refused
 # there sends no transaction and reports source 10 with FLOG_WRITTEN 0, because nothing from the refused
 # element on is written: unit-stride, strided, indexed and segment forms, one whose first element is masked
-# off, and one whose first elements go to the TCM
+# off, one whose first elements go to the TCM, and a posted strided store of 8 elements. Refusals count in no
+# ERRCNT entry and set no IRQ_STATUS bit
 #include "tb.inc"
 
   .macro expect_refused count, cause, elem, addr, code
@@ -18,6 +19,16 @@
   apb_write 0x020, 1
   .endm
 
+  .macro tb_check_reg ra, rb, code
+  beq \ra, \rb, .Lcheckreg\@
+  la t5, first_failure
+  ld t6, 0(t5)
+  bnez t6, .Lcheckreg\@
+  li t6, \code
+  sd t6, 0(t5)
+.Lcheckreg\@:
+  .endm
+
   tb_start
   apb_write 0x018, 200
   li s10, 4
@@ -31,6 +42,10 @@
   vle64.v v2, (s0)
   tb_expect_fault 1, 5, 0, 10
   apb_write 0x020, 1
+  apb_write 0x00C, 0x3f
+  apb_read s5, 0x058
+  apb_read s6, 0x05C
+  apb_read s7, 0x060
 
   # unit-stride and strided stores
   li s1, 0x80080200
@@ -66,6 +81,25 @@
   expect_refused 8, 5, 0, 0x80080200, 80
   vlse64.v v3, (s1), s2
   expect_refused 9, 5, 0, 0x80080200, 90
+
+  # posted strided store of 8 elements
+  apb_write 0x004, 3
+  li s10, 8
+  vsetvli x0, s10, e64, m1, ta, ma
+  li s2, 64
+  vsse64.v v1, (s1), s2
+  expect_refused 10, 7, 0, 0x80080200, 110
+  apb_write 0x004, 2
+
+  # no counter or interrupt for a refusal
+  apb_read a0, 0x058
+  tb_check_reg a0, s5, 120
+  apb_read a0, 0x05C
+  tb_check_reg a0, s6, 121
+  apb_read a0, 0x060
+  tb_check_reg a0, s7, 122
+  apb_read a0, 0x00C
+  tb_check a0, 0, 123
 
   # nothing reached the bus
   tb_axi_count a0, 0x80080200, 0x70
