@@ -59,14 +59,17 @@ struct ProgramConfig {
   std::vector<std::pair<std::string, double>> core;        // core model settings of the program
   std::vector<std::pair<std::string, uint64_t>> witness;   // port events the program must show at least so often
   struct ApbTrigger {
-    char channel;          // 'R' or 'W': at the address handshake of addr; 'N': once count writes are in flight
+    char channel;          // 'R' or 'W': at the address handshake of addr; 'N': once count writes are in flight;
+                           // 'S': at the issue handshake of a vector store
     uint64_t addr = 0;
     unsigned count = 0;
+    unsigned delay = 0;    // cycles from the event to the start of the register write
     uint32_t offset = 0, value = 0;
     bool fired = false;
   };
   std::vector<ApbTrigger> apb_triggers;   // register writes made by the harness at a bus event
   int max_writes = -1;                    // AXI writes the program may have in flight at most
+  int refusal_from_oldest = -1;           // cycles from becoming oldest within which a refusal must be reported
   std::vector<L2Model::LatencyRange> latency_ranges;
 };
 
@@ -167,14 +170,19 @@ ProgramConfig parse_config(const ElfImage& image) {
           !in_tcm(config.scratch_base + config.scratch_size - 1))
         fail("scratch %s %s: not a TCM range of 128-byte blocks", base.c_str(), size.c_str());
     } else if (key == "apb_on") {
-      // apb_on ar|aw ADDR OFFSET VALUE, or apb_on writes COUNT OFFSET VALUE
+      unsigned trigger_delay = 0;
+      // apb_on ar|aw ADDR OFFSET VALUE [DELAY], apb_on writes COUNT OFFSET VALUE [DELAY], or
+      // apb_on store DELAY OFFSET VALUE
       std::string event, what, offset, value;
-      words >> event >> what >> offset >> value;
+      words >> event >> what >> offset >> value >> trigger_delay;
       ProgramConfig::ApbTrigger trigger;
-      trigger.channel = event == "ar" ? 'R' : event == "aw" ? 'W' : event == "writes" ? 'N' : 0;
+      trigger.channel = event == "ar" ? 'R' : event == "aw" ? 'W' : event == "writes" ? 'N' : event == "store" ? 'S' : 0;
       if (!trigger.channel || value.empty()) fail("apb_on: cannot parse '%s'", line.c_str());
+      trigger.delay = trigger_delay;
       if (trigger.channel == 'N')
         trigger.count = unsigned(std::stoul(what, nullptr, 0));
+      else if (trigger.channel == 'S')
+        trigger.delay = unsigned(std::stoul(what, nullptr, 0));
       else if (trigger.channel)
         trigger.addr = std::stoull(what, nullptr, 0);
       if (trigger.channel) {
@@ -189,6 +197,8 @@ ProgramConfig parse_config(const ElfImage& image) {
       range.base = std::stoull(base, nullptr, 0);
       range.size = std::stoull(size, nullptr, 0);
       config.latency_ranges.push_back(range);
+    } else if (key == "refusal_from_oldest") {
+      words >> config.refusal_from_oldest;
     } else if (key == "max_writes") {
       words >> config.max_writes;
     } else if (key == "wdog_budget") {
@@ -610,6 +620,15 @@ int main(int argc, char** argv) {
   core.on_trap = [&](const aly::Result& trap, bool store) {
     flog.trap(trap, store);
 
+    if (trap.source == SOURCE_QUARANTINE && config.refusal_from_oldest >= 0) {
+      uint64_t shown = result_shown ? result_first_at : cycle;
+      uint64_t oldest = std::max(committed_at[top->o_cp_result_id & 31], last_result);
+      note("access refused in quarantine reported %llu cycles after becoming oldest", (unsigned long long)(shown - oldest));
+      if (shown - oldest > uint64_t(config.refusal_from_oldest))
+        fail("access refused in quarantine reported %llu cycles after becoming oldest, above %d", (unsigned long long)(shown - oldest),
+             config.refusal_from_oldest);
+    }
+
     // a refusal happens while the port is in quarantine, so a port that left it at Q reports it by Q + 16
     if (trap.source == SOURCE_QUARANTINE && !l2.quarantine() && l2.quarantine_ended_at) {
       uint64_t shown = result_shown ? result_first_at : cycle;
@@ -619,14 +638,28 @@ int main(int argc, char** argv) {
       refusal_reports++;
     }
   };
-  l2.on_address = [&](char channel, uint64_t addr) {
-    // triggers are armed one at a time, in the order listed
+  // triggers are armed one at a time, in the order listed
+  std::vector<std::pair<uint64_t, const ProgramConfig::ApbTrigger*>> trigger_writes;
+  auto trigger_event = [&](char channel, uint64_t addr) {
     for (auto& trigger : config.apb_triggers) {
       if (trigger.fired) continue;
       bool hit = trigger.channel == 'N' ? channel == 'W' && l2.writes_in_flight() >= trigger.count
-                                        : trigger.channel == channel && trigger.addr == addr;
+                 : trigger.channel == 'S' ? channel == 'S'
+                                          : trigger.channel == channel && trigger.addr == addr;
       if (!hit) break;
       trigger.fired = true;
+      trigger_writes.push_back({cycle + trigger.delay, &trigger});
+      break;
+    }
+  };
+  auto trigger_start = [&]() {
+    for (size_t i = 0; i < trigger_writes.size();) {
+      if (trigger_writes[i].first > cycle) {
+        i++;
+        continue;
+      }
+      const auto& trigger = *trigger_writes[i].second;
+      trigger_writes.erase(trigger_writes.begin() + i);
       note("harness writes %08x to register %03x", trigger.value, trigger.offset);
       RegisterAccess access;
       access.addr = trigger.offset;
@@ -637,9 +670,9 @@ int main(int argc, char** argv) {
         note("harness register write %03x done", offset);
       };
       apb.access(std::move(access));
-      break;
     }
   };
+  l2.on_address = trigger_event;
   sub.registers = [&](RegisterAccess access) {
     uint32_t word = access.addr & ~3u;
     if (!access.write && word >= APB_FLOG_INFO && word <= APB_FLOG_WRITTEN) {
@@ -729,6 +762,8 @@ int main(int argc, char** argv) {
     apb.sample(top.get(), in_reset);
     if (top->o_irq_error && !irq_last) irq_edges++;
     if (!in_reset) {
+      if (top->i_cp_issue_valid && top->o_cp_issue_ready && (top->i_cp_issue_insn & 0x7f) == 0x27) trigger_event('S', 0);
+      trigger_start();
       bool commit = top->i_cp_commit_valid, kill = commit && top->i_cp_commit_kill;
       if (kill && !top->o_cp_issue_ready) events["kill_full"]++;
       if (commit && !kill && !top->o_cp_issue_ready) events["commit_full"]++;
