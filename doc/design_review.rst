@@ -658,9 +658,8 @@ ordering specification. A test marked planned does not exist yet.
        not after its beats. The store unit's W buffer sends the offered bursts on its
        own, across completion and flush, and the count of possibly written elements
        is taken from the transactions the manager had taken at the cut.
-     - Planned: a top-level program with posted writes, SLVERR on burst 0 and WREADY
-       held low, once for 200 cycles and once for good, checking the report time, the
-       fault log and that the abort bound holds.
+     - ``axi_posted_error_wready_hold.S`` (WREADY held low for good, a known failure).
+       Planned: WREADY held low for 200 cycles.
    * - 69
      - The same store is resumed at vstart 0 while the beats of the dead bursts are still
        owed. They fill the 16-beat W buffer and the write tracker, so the resumed store's
@@ -671,8 +670,7 @@ ordering specification. A test marked planned does not exist yet.
      - In quarantine the store unit refuses an AXI element at its release, without a W
        buffer slot or a tracker slot. Alternatively room ignores dead transactions, and
        a refused entry is answered without waiting for the entries ahead of it.
-     - Planned: the program of row 68 followed by the resumed store, expecting source 10
-       at vstart 0 within 16 cycles of the store becoming oldest.
+     - ``axi_posted_error_wready_hold.S`` (a known failure).
    * - 70
      - "Offered" is not defined for the bursts that an error response leaves whole. A
        burst whose address waits in the store unit's address register when burst 0's
@@ -741,7 +739,8 @@ ordering specification. A test marked planned does not exist yet.
        and sets no IRQ_STATUS bit, because the timeout or abort that started the
        quarantine was counted, and no later transaction of its instruction reaches the
        bus.
-     - Planned: counter and interrupt checks in the program of row 72.
+     - ``axi_quarantine_store_written.S`` checks that ERRCNT[6] to ERRCNT[8] and
+       IRQ_STATUS stay unchanged over nine refusals.
    * - 76
      - vsse64.v in precise mode. Element 3's address and data are taken by the target
        and no response has come when the watchdog aborts. "A failing single transfer
@@ -763,7 +762,9 @@ ordering specification. A test marked planned does not exist yet.
        is a failing unit-stride transaction, a failing single transfer that was abandoned,
        and every later transaction of the store that reached the bus. A refused or dropped
        transaction never counts, and no refused answer marks later ones.
-     - Planned: a top-level program with that store, FLOG_WRITTEN checked against 0.
+     - ``axi_quarantine_store_written.S`` (posted vsse64.v with vl = 8 refused in a
+       quarantine that does not end, a known failure). Planned: the quarantine ending
+       during the store.
    * - 78
      - A vse16.v with vl = 4 at 0x8000_0000 is one 8-byte transfer carrying four elements.
        On SLVERR a model written from the rule counts none as possibly written, while the
@@ -772,7 +773,8 @@ ordering specification. A test marked planned does not exist yet.
      - Low
      - Every unit-stride transaction counts as a burst. For segment accesses FLOG_WRITTEN
        counts fields, from the faulting field of segment FLOG_ELEM on.
-     - Planned: SLVERR on a one-word run and on a segment field, in ``make test-axi``.
+     - ``axi_posted_element_error.S`` (SLVERR on a segment field, posted, a known
+       failure). Planned: SLVERR on a one-word run.
    * - 79
      - CTRL.POSTED_WRITES is 1 and vsuxei64.v with vl = 2 sends element 0 to AXI and
        element 1 to a full TCM word. Element 0's transfer closes in posted mode, so it is
@@ -784,9 +786,8 @@ ordering specification. A test marked planned does not exist yet.
      - The mode is latched when the store's first AXI element leaves the store data
        queue, before any decision that reads it. Room, the precise hold at close, the TCM
        wait and the precise-write assertion read the latched bit.
-     - Planned: a top-level program that writes CTRL.POSTED_WRITES at every offset from
-       3 cycles before to 3 cycles after the first AXI release, both ways, with SLVERR on
-       element 0. Element 1 is never in memory.
+     - ``axi_posted_ctrl_sweep.S`` (CTRL written 0 to 23 cycles after the issue, both
+       ways, a known failure).
    * - 80
      - A TCM element waits, with posted writes, for every open AXI write, whichever store
        it belongs to. A store without AXI elements latches no mode. After a posted store
@@ -795,5 +796,4 @@ ordering specification. A test marked planned does not exist yet.
      - Medium
      - A TCM element waits only for the live AXI writes of its own store, under that
        store's latched mode. A store without AXI elements never waits for AXI writes.
-     - Planned: the program of row 68 followed by a vse64.v to the TCM, which completes
-       without a fault.
+     - ``axi_posted_error_wready_hold.S``.

@@ -398,6 +398,13 @@ Known failing tests (they stay in the suite and do not fail CI):
   counts a watchdog abort in ERRCNT[9] and sets IRQ_STATUS.WATCHDOG.
 - `seg_axi_store_single`: segment stores to AXI are merged into 8-byte writes instead
   of one write of the element size per active field.
+- `axi_posted_ctrl_sweep`: CTRL.POSTED_WRITES cleared one or two cycles before a posted
+  store offers its first AXI write lets the store's TCM element be written before that
+  write's SLVERR (design review row 79).
+- `axi_posted_error_wready_hold`: a posted store whose burst 0 fails while later bursts
+  owe beats to a target that holds WREADY low reports 23 cycles after the response,
+  and the store resumed in the quarantine is refused 32 cycles after becoming oldest
+  with FLOG_WRITTEN 32 (design review rows 68, 69 and 77).
 - 32 classes of the bound, listed with their figures in `dv/tests/bound_known.txt`
   (above): 24 narrow scatters to one bank at their design figure and 8 one-field
   classes at their recorded worst case. `make test-bound` reports a listed class
