@@ -315,7 +315,8 @@ void Core::on_result(Entry& entry, const aly::Result& dut) {
     l2_.hung_issued.clear();
     l2_.abandon_open();
   }
-  l2_.instruction_ended();
+  // a store's AXI writes all come before its own result, and a trap flushes every younger one
+  if (entry.store || dut.exc) l2_.store_ended();
   if (dut.exc) {
     drop_from(0);
     restore(entry.checkpoint);

@@ -57,10 +57,10 @@ class L2Model {
 
   // with posted writes, bursts behind a failed one may still be performed; their bytes are kept apart until the
   // fault has been reported, and the harness copies them into the reference model. A store takes CTRL.POSTED_WRITES
-  // when its first write is offered, so the setting is latched at the first AW after an instruction has ended
+  // when its first write is offered, so the setting is latched at the first AW after a store or a trap has ended
   bool posted_setting = false;
   bool posted = false;
-  void instruction_ended() { posted_open_ = true; }
+  void store_ended() { posted_open_ = true; }
   std::deque<WriteByte> posted_bytes;
   uint64_t posted_bursts = 0;      // bursts performed behind a failed one
   void close_error() {
