@@ -682,8 +682,10 @@ ordering specification. A test marked planned does not exist yet.
        in FLOG_WRITTEN. A burst not taken by then is withdrawn with its beats and never
        sent. The store unit's address register checks the fault record of its own cycle,
        as the head AXI element does, so nothing is taken after the error is recorded.
-     - Planned: a top-level program with posted writes that delays AWREADY so that the
-       error arrives with a burst in each of the two address registers.
+     - ``axi_posted_burst_tear.S`` (a burst offered in the cycle of the error),
+       ``axi_posted_burst_tear_stalls.S`` (AWREADY stalled at random), both known
+       failures. Planned: AWREADY delayed so that the error arrives with a burst in each
+       of the two address registers.
    * - 71
      - After a write timeout in burst 0, bursts 1 to 3 whose addresses the interconnect
        has accepted still owe 8 beats each, but the rule allows WSTRB = 0 only for the open
@@ -707,8 +709,9 @@ ordering specification. A test marked planned does not exist yet.
        flushed, and by reset, so every request carries its instruction index.
        Alternatively the load and store units refuse at release from the quarantine flag
        and stop the instruction's AXI release in the same cycle.
-     - Planned: a top-level program with a refusal at element 0, the quarantine ending
-       within 3 cycles, and the resumed load and store completing without a fault.
+     - ``axi_quarantine_resume.S`` (the quarantine ending 6 to 10 cycles before the
+       report of the refusal, resumed loads and stores; a known failure for the strided
+       load's walk).
    * - 73
      - vle64ff.v with vl = 8, elements 0 to 3 in the last 32 bytes of the TCM and 4 to 7
        on AXI, port in quarantine. Element 4 is refused. A fault-only-first load that

@@ -182,7 +182,7 @@ traffic rates.
 | Back-to-back TCM stores and a TCM copy loop, 16 EGs each | | eight vse64 of 16 EGs 144 cycles (1.12 cycles per EG, 1.59 before stores chained), eight vle64 and vse64 pairs 307 cycles (2.40 cycles per EG), where each store waits for the load before it to be checked | `make test-stream` |
 | Unit-stride AXI, 512 bytes, L2 latency 20, no stalls | | vle64 67 cycles, vse64 158 cycles | `make test-axi-cycles` |
 | FP sums, issue to retire, SEW 64 LMUL 8 vl 64 and SEW 32 LMUL 8 vl 128, with the harness core taking every transfer at once | | vfredusum 329 and 649, vfredosum 329 and 649, vfredmin 23 and 23, vfredmax 23 and 23, vfwredusum 649 and vfwredosum 649 (SEW 32) cycles | `make test-fred` |
-| Top-level programs | | 246 programs: 233 passed, 13 known failures (`axi_burst_pmp_word`, `seg_fault_cut_late` and the eleven quarantine, posted-write, watchdog and segment store programs listed in the known issues), on the simulator's build (worst fault report 3 cycles by WCL_FAULT, worst watchdog abort 29 cycles over budget) | `make test-top` |
+| Top-level programs | | 248 programs: 233 passed, 15 known failures (`axi_burst_pmp_word`, `seg_fault_cut_late` and the thirteen quarantine, posted-write, watchdog and segment store programs listed in the known issues), on the simulator's build (worst fault report 3 cycles by WCL_FAULT, worst watchdog abort 29 cycles over budget) | `make test-top` |
 | Generated programs against the reference model and Spike | | the 1,340 fixed-seed programs (the earlier records and those of the burst classes) ran and passed on this build, 1,210 of them compared with Spike as well and the error-injection and watchdog records with the reference model alone; the run was interrupted after 838 programs and resumed on the same harness binary. 204 programs from fresh seeds (seed base 93000000) passed, 804 s on 2 jobs. About 1 to 10 s a program | `make regress`, `make regress-fresh` |
 | Directed programs against Spike | | 235 programs run on this build: 233 passed and the 2 known failures failed on their own checks; 119 were compared with Spike commit by commit and agree, the other 116 are not run on Spike (error-injection, watchdog and AXI-error programs and classes, programs that run after a reset or read harness counters) | `make spike-check` |
 | Line and branch coverage, per unit | 90% | every unit at 90% or more of lines and branches and at its recorded floor; all units 99.1% of lines and 99.0% of branches (5,608 of 5,658 and 3,181 of 3,214) | `make coverage` |
@@ -378,9 +378,10 @@ Known failing tests (they stay in the suite and do not fail CI):
   fourth word fails its PMP check goes out element by element (above).
 - `seg_fault_cut_late`: a segment load whose double-bit error lies past the first
   segment of its group is reported 43 cycles after the failing read (above).
-- `axi_quarantine_load_walk`: a strided load refused in quarantine goes on walking
-  and reads its later elements once the quarantine has ended, and a unit-stride load
-  refused there is reported 23 cycles after the port left quarantine.
+- `axi_quarantine_load_walk`, `axi_quarantine_resume`: a strided, indexed or segment
+  load refused in quarantine goes on walking and reads its later elements once the
+  quarantine has ended, and a unit-stride load refused there is reported 23 cycles
+  after the port left quarantine.
 - `axi_quarantine_store_written`: a store refused in quarantine reports FLOG_WRITTEN 4
   or 1 instead of 0.
 - `axi_posted_ctrl_clear`, `axi_posted_ctrl_keep`, `axi_posted_ctrl_strided`: a store
@@ -388,8 +389,9 @@ Known failing tests (they stay in the suite and do not fail CI):
   its TCM elements are written before its failing burst is answered, or the store
   unit's `precise_write_a` assertion fires; set during a precise store, the store
   sends the bursts behind its failing one.
-- `axi_posted_burst_tear`: a posted store's error withdraws a later burst whose address
-  was already offered, which sends its last beats with WSTRB 0.
+- `axi_posted_burst_tear`, `axi_posted_burst_tear_stalls`: a posted store's error
+  withdraws a later burst whose address was already offered, which sends its last beats
+  with WSTRB 0; with stalls the error is also reported 21 cycles after its response.
 - `axi_posted_element_error`: a posted segment store whose field 0 of segment 5 fails
   with every later field sent reports FLOG_WRITTEN 6, counting the failing single
   transfer, instead of the 5 later fields.
