@@ -21,7 +21,7 @@
   apb_read a0, 0x004
   tb_expect a0, 2, 30
   ld a0, 0x1c0(s4)
-  ld a1, 0x1c0(s0)
+  ld a1, 0x38(s0)
   tb_expect_reg a0, a1, 31
 
   # the same with element 5 failing: elements 6 and 7 count as written when their writes were sent
