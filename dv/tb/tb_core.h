@@ -115,6 +115,7 @@ class Core {
   bool store(uint64_t addr, unsigned size, uint64_t value, bool& blocked);
   void execute_fp(uint32_t insn, bool& illegal);
   void control_write(uint64_t offset, uint64_t value);
+  void issue_armed_writes();
   uint64_t control_read(uint64_t offset) const;
 
   // port handling
@@ -150,6 +151,17 @@ class Core {
   uint64_t mirror_changed_at_ = 0;   // first cycle the PMP pins show the latest change
   uint64_t mirror_last_[10] = {};
   uint64_t dma_data_ = 0, dma_read_data_ = 0, dma_cycles_ = 0, dma_done_ = 0;
+
+  // register writes the program armed, made by the harness once the bus has taken that many write addresses
+  // and a delay has passed
+  struct ArmedWrite {
+    uint64_t at_aw;
+    uint64_t delay;
+    uint64_t due;
+    uint32_t addr;
+    uint32_t data;
+  };
+  std::vector<ArmedWrite> armed_writes_;
   bool is_vector_memory(uint32_t insn) const;
 
   std::deque<Entry> inflight_;

@@ -251,8 +251,38 @@ void Core::control_write(uint64_t offset, uint64_t value) {
       sub_.arm(std::move(transfer), unsigned(value >> 48));
       return;
     }
+    case 0x68:
+      // a register write made once that many more AXI write addresses have been taken and then that many cycles
+      // have passed: the count in bits 63:56, the delay in bits 55:44, the register offset in bits 43:32, the data
+      // in bits 31:0
+      armed_writes_.push_back({l2_.aw_taken + (value >> 56), (value >> 44) & 0xfff, 0, uint32_t(value >> 32) & 0xfff,
+                               uint32_t(value)});
+      return;
     default:
       return;
+  }
+}
+
+// the write is queued behind any register access of the program and does not hold the core
+void Core::issue_armed_writes() {
+  for (size_t i = 0; i < armed_writes_.size();) {
+    ArmedWrite& pending = armed_writes_[i];
+    if (l2_.aw_taken >= pending.at_aw && !pending.due) pending.due = cycle + pending.delay;
+    if (!pending.due || cycle < pending.due || !sub_.registers) {
+      i++;
+      continue;
+    }
+    ArmedWrite armed = pending;
+    armed_writes_.erase(armed_writes_.begin() + i);
+    note("armed register write %03x data %08x", armed.addr, armed.data);
+    RegisterAccess access;
+    access.addr = armed.addr;
+    access.write = true;
+    access.data = armed.data;
+    access.done = [armed](uint32_t, bool error) {
+      if (error) fail("armed register write %03x refused", armed.addr);
+    };
+    sub_.registers(std::move(access));
   }
 }
 

@@ -239,6 +239,7 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     burst.burst = top->o_maxi_awburst;
     burst.id = top->o_maxi_awid;
     burst.serial = ++serial_;
+    aw_taken++;
     burst.after_error = error_open_;
     if (burst.after_error) posted_bursts++;
     if (close_pending_) error_open_ = close_pending_ = false;

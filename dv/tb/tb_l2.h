@@ -86,6 +86,7 @@ class L2Model {
   std::vector<uint64_t> failed_bursts;
   uint64_t beats_read = 0;
   uint64_t beats_written = 0;
+  uint64_t aw_taken = 0;         // write addresses taken since the harness started
   uint64_t first_error_at = 0;   // first SLVERR or DECERR handshake since the harness last cleared it
   bool idle() const { return reads_.empty() && writes_.empty(); }
 

@@ -527,6 +527,7 @@ int main(int argc, char** argv) {
   uint64_t reset_edges = 0;
   bool reset_taken = false;
   bool irq_last = false;
+  bool posted_mode = false;
   uint64_t irq_edges = 0;
 
   // coprocessor port events where requests meet, counted as the program's witnesses
@@ -645,7 +646,10 @@ int main(int argc, char** argv) {
     core.sample(top.get(), in_reset);
     store_watch.sample(top.get(), in_reset);
     bound_log.sample(top.get(), in_reset);
-    l2.posted = apb.ctrl & CTRL_POSTED_WRITES;
+    // A store keeps the write mode it took at its first AXI write, so bursts behind a failed one are allowed
+    // while posted writes have been enabled at any time since stores last drained.
+    posted_mode = (apb.ctrl & CTRL_POSTED_WRITES) || (posted_mode && !top->o_cp_store_drained);
+    l2.posted = posted_mode;
     l2.sample(top.get(), in_reset);
     for (auto& byte : l2.posted_bytes) reference.write8(byte.addr, byte.data);
     l2.posted_bytes.clear();
