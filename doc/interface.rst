@@ -372,6 +372,14 @@ store performed. The fault log then counts the active elements of those transact
 in FLOG_WRITTEN. A later burst of the store that has not been offered when the error
 is seen is never sent, so each later burst is sent whole or not at all.
 
+A store takes its write mode from CTRL.POSTED_WRITES when its first AXI element is
+released from the store data queue, which is before that element's address is
+offered, and keeps the mode until it ends. Writing the bit therefore affects only
+stores whose first AXI element is released afterwards. In either mode a TCM element
+of a store is written only after every earlier AXI write of the same store has been
+answered OKAY, so a store that faults on an AXI write has written none of its later
+TCM elements. A store without AXI elements never waits for AXI writes.
+
 Every transaction has a response timeout (AXI_TIMEOUT cycles). On a timeout the
 transaction ends as an access fault and the port enters quarantine. In quarantine
 the manager completes the handshakes it has started (every asserted valid and its
@@ -514,7 +522,7 @@ to read-only registers are ignored without error. Byte strobes apply to RW field
      - CTRL
      - RW
      - 0x00000002
-     - bit 0 POSTED_WRITES, bit 1 PERF_EN (performance counters run).
+     - bit 0 POSTED_WRITES (taken by each store at its first AXI element, see AXI4 manager), bit 1 PERF_EN (performance counters run).
    * - 0x008
      - STATUS
      - RO

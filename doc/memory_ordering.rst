@@ -211,9 +211,9 @@ before, so its release starts from registers. A word of the failing store can
 therefore still enter its bank queue in the cycle after the fault is recorded.
 That word lies after the cut and is dropped there like any other. A store whose
 AXI write failed is held for one more cycle after its response, so no later TCM
-element of it passes before its record is seen. With posted writes a TCM element
-waits two cycles after the last open AXI write closes, and an AXI element checks
-the record of its own cycle. A newly queued entry starts
+element of it passes before its record is seen. In either mode a TCM element
+waits two cycles after the last open AXI write of its own store closes, and an AXI
+element checks the record of its own cycle. A newly queued entry starts
 without a fault, so it never sees the record left by the instruction that held its
 issue-queue slot before.
 

@@ -109,7 +109,7 @@ module aly_stu
   // A pushed entry starts clear, because the record it would see may be its slot's last owner's.
   logic [SDQ_DEPTH-1:0] fault_r;
   logic [ IQ_DEPTH-1:0] risky_held_r;
-  logic [          1:0] open_held_r;
+  logic [1:0][IQ_DEPTH-1:0] owed_held_r;
 
   logic [  SPTR_W-1:0] head_r;
 
@@ -180,7 +180,11 @@ module aly_stu
   logic      [ AGU_SLOTS-1:0] axi_same;
   logic      [           7:0] axi_elems;
   logic                       axi_room;
-  logic                       axi_open;
+  logic      [  IQ_DEPTH-1:0] owed;
+  logic      [  IQ_DEPTH-1:0] owed_any;
+  logic                       axi_posted;
+  logic                       axi_last_ends;
+  logic                       store_end;
   logic                       burst_open;
   logic                       burst_ended;
   logic                       burst_full;
@@ -310,6 +314,7 @@ module aly_stu
       end
     end
     if (axi_single) axi_elems = 8'd1;
+    axi_last_ends = last_ends;
     axi_end_word = axi_single || head_entry[0].req.meta.seg || last_ends ||
         (!last_open && (last_page || (burst_cont && 5'(axi_words) == burst_left)));
   end
@@ -427,12 +432,12 @@ module aly_stu
           taken = taken + (BQ_IDX_W + 1)'(1'b1);
         end
       end
-      // with posted writes a TCM element waits for every AXI write still open
+      // a TCM element waits for every AXI write of its store still open, in either mode
       slot_go[k] = SCNT_W'(k) < count_r &&
           (slot_follows[k] || slot_drop[k] ||
            (tcm_clear[entry.tag] && !risky_any[entry.req.meta.iq] && !entry.axi &&
             !(burst_open && burst_iq == entry.req.meta.iq) &&
-            taken < i_bank_free[entry.bank] && !(i_posted && (axi_open || open_held_r != '0))));
+            taken < i_bank_free[entry.bank] && !owed_any[entry.req.meta.iq]));
     end
   end
 
@@ -547,9 +552,9 @@ module aly_stu
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_flush         (i_flush),
-      .i_posted        (i_posted),
+      .i_posted        (axi_posted),
       .o_room          (axi_room),
-      .o_open          (axi_open),
+      .o_owed          (owed),
       .o_burst_open    (burst_open),
       .o_burst_ended   (burst_ended),
       .o_burst_full    (burst_full),
@@ -705,15 +710,44 @@ module aly_stu
   end
 
   // an AXI store error reaches the fault record a cycle after risky clears, and fault_r a cycle
-  // after that, so its store is held for one more cycle. With posted writes the last response
-  // closes the write in the cycle it is answered, so TCM elements wait two more cycles
+  // after that, so its store is held for one more cycle. An owed write ends in the cycle it is
+  // answered, so the TCM elements of its store wait two more cycles
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       risky_held_r <= '0;
-      open_held_r  <= '0;
+      owed_held_r  <= '0;
     end else begin
       risky_held_r <= risky;
-      open_held_r  <= {open_held_r[0], axi_open};
+      owed_held_r  <= {owed_held_r[0], owed};
+    end
+  end
+
+  assign owed_any = owed | owed_held_r[0] | owed_held_r[1];
+
+  // Posted-write mode per store: a store takes CTRL.POSTED_WRITES when its first AXI element is
+  // released and keeps it until its last entry leaves, so a later write of the register never
+  // decides for writes already out.
+  logic                mode_valid_r;
+  logic [IQ_IDX_W-1:0] mode_iq_r;
+  logic                mode_posted_r;
+
+  assign axi_posted = mode_valid_r && mode_iq_r == head_entry[0].req.meta.iq ? mode_posted_r : i_posted;
+  assign store_end = |(slot_released & head_ends) || late_end || (axi_release && axi_last_ends);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      mode_valid_r <= 1'b0;
+    end else if (store_end) begin
+      mode_valid_r <= 1'b0;
+    end else if (axi_release && axi_start) begin
+      mode_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (axi_release && axi_start) begin
+      mode_iq_r     <= head_entry[0].req.meta.iq;
+      mode_posted_r <= axi_posted;
     end
   end
 

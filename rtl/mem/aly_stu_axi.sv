@@ -8,11 +8,12 @@ module aly_stu_axi
     input logic i_clk,
     input logic i_rst_n,
     input logic i_flush,
+    // the posted-write mode of the store at the head, for the burst it opens
     input logic i_posted,
 
     // words released from the store data queue into the open burst
     output logic                       o_room,
-    output logic                       o_open,
+    output logic [ IQ_DEPTH-1:0]       o_owed,
     output logic                       o_burst_open,
     output logic                       o_burst_ended,
     output logic                       o_burst_full,
@@ -81,6 +82,7 @@ module aly_stu_axi
   // one write transaction from its close to its response
   typedef struct packed {
     logic                dead;
+    logic                posted;
     logic                burst;
     logic [IQ_IDX_W-1:0] iq;
     logic [VL_W-1:0]     elem;
@@ -152,7 +154,6 @@ module aly_stu_axi
   assign o_room = !open_r && !aw_pend_r &&
       (i_posted ? txn_count_r != TCNT_W'(TXN_DEPTH) : txn_count_r == '0) &&
       WCNT_W'(WBUF_DEPTH) - wbuf_count_r >= WCNT_W'(BEATS_MAX);
-  assign o_open = txn_count_r != '0 || open_r;
   assign o_risky = risky_r;
   assign o_burst_open = open_r;
   assign o_burst_ended = ended_r;
@@ -194,6 +195,17 @@ module aly_stu_axi
       if (TCNT_W'(t) < txn_count_r && txn_r[txn_head_r+TPTR_W'(t)].iq == txn_head.iq &&
           !txn_r[txn_head_r+TPTR_W'(t)].dead) begin
         txn_more = 1'b1;
+      end
+    end
+  end
+
+  // writes of each store not yet answered, the open burst included; dead ones are owed to no store
+  always_comb begin
+    o_owed = '0;
+    if (open_r) o_owed[open_txn_r.iq] = 1'b1;
+    for (int unsigned t = 0; t < TXN_DEPTH; t++) begin
+      if (TCNT_W'(t) < txn_count_r && !txn_r[txn_head_r+TPTR_W'(t)].dead) begin
+        o_owed[txn_r[txn_head_r+TPTR_W'(t)].iq] = 1'b1;
       end
     end
   end
@@ -296,6 +308,7 @@ module aly_stu_axi
       size_r             <= i_release_size;
       first_r            <= i_release_addr[3];
       open_txn_r         <= '0;
+      open_txn_r.posted  <= i_posted;
       open_txn_r.iq      <= i_release_iq;
       open_txn_r.elem    <= i_release_elem;
       open_txn_r.field   <= i_release_field;
@@ -365,6 +378,7 @@ module aly_stu_axi
       aw_r <= close_aw;
       txn_r[txn_head_r+TPTR_W'(txn_count_r)] <= '{
           dead: 1'b0,
+          posted: open_txn_r.posted,
           burst: !single_r,
           iq: open_txn_r.iq,
           elem: open_txn_r.elem,
@@ -425,7 +439,7 @@ module aly_stu_axi
     end else begin
       logic [IQ_DEPTH-1:0] next;
       next = risky_r;
-      if (close && !i_posted) next[open_txn_r.iq] = 1'b1;
+      if (close && !open_txn_r.posted) next[open_txn_r.iq] = 1'b1;
       if (bresp_r.valid) next[bresp_r.txn.iq] = 1'b0;
       if (cancel_r.valid) next[cancel_r.txn.iq] = 1'b0;
       risky_r <= next;
@@ -433,6 +447,18 @@ module aly_stu_axi
   end
 
   assign o_idle = txn_count_r == '0 && !open_r && !bresp_r.valid && !cancel_r.valid;
+
+  logic precise_live;
+
+  always_comb begin
+    precise_live = 1'b0;
+    for (int unsigned t = 0; t < TXN_DEPTH; t++) begin
+      if (TCNT_W'(t) < txn_count_r && !txn_r[txn_head_r+TPTR_W'(t)].dead &&
+          !txn_r[txn_head_r+TPTR_W'(t)].posted) begin
+        precise_live = 1'b1;
+      end
+    end
+  end
 
   release_room_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
@@ -453,8 +479,9 @@ module aly_stu_axi
     i_withdraw && open_r |-> !i_release);
   close_alone_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) close |-> !i_release);
+  // a live write of a precise store is the only write open
   precise_write_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_posted |-> txn_count_r <= TCNT_W'(1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) precise_live |-> txn_count_r == TCNT_W'(1));
   b_expected_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> txn_count_r != '0);
   wbuf_bounded_a :
