@@ -23,7 +23,8 @@ AXI load. Rows 68 to 80 come from the review of the rules proposed for the AXI m
 and the store unit before their RTL: a refusal in quarantine ends its instruction,
 posted-write mode is held per store, an error response leaves offered bursts whole, and
 a refused write never counts as possibly written. Those cases were worked by hand
-against the rules and the present RTL, and none has been run yet. Sections named here are those
+against the rules and the present RTL, and of their tests only those of rows 79 and 80
+have been run. Sections named here are those
 of the Alytus-VPU architecture, the Alytus-VPU interface specification and the Memory
 ordering specification. A test marked planned does not exist yet.
 
@@ -784,9 +785,12 @@ ordering specification. A test marked planned does not exist yet.
      - The mode is latched when the store's first AXI element leaves the store data
        queue, before any decision that reads it. Room, the precise hold at close, the TCM
        wait and the precise-write assertion read the latched bit.
-     - Planned: a top-level program that writes CTRL.POSTED_WRITES at every offset from
-       3 cycles before to 3 cycles after the first AXI release, both ways, with SLVERR on
-       element 0. Element 1 is never in memory.
+     - ``axi_posted_switch_offsets.S`` writes CTRL.POSTED_WRITES at every delay from
+       before to well after the first AXI release, both ways, with SLVERR on element 0,
+       and element 1 is never in memory. ``axi_posted_switch_tcm.S``,
+       ``axi_posted_switch_stride.S``, ``axi_posted_switch_precise.S`` and
+       ``axi_posted_switch_between.S`` switch the bit during a store and between two
+       stores.
    * - 80
      - A TCM element waits, with posted writes, for every open AXI write, whichever store
        it belongs to. A store without AXI elements latches no mode. After a posted store
@@ -795,5 +799,5 @@ ordering specification. A test marked planned does not exist yet.
      - Medium
      - A TCM element waits only for the live AXI writes of its own store, under that
        store's latched mode. A store without AXI elements never waits for AXI writes.
-     - Planned: the program of row 68 followed by a vse64.v to the TCM, which completes
-       without a fault.
+     - ``axi_posted_dead_tcm.S``: SLVERR on burst 0 with WREADY held low for the later
+       bursts, followed by a vse64.v to the TCM, which completes without a fault.
