@@ -33,6 +33,7 @@ void Core::vpu_reset() {
   illegal_reported = 0;
   sub_wait_ = false;
   harness_.clear();
+  delayed_writes_.clear();
   pins_forced_ = false;
   l2_.written.clear();
   last_progress_ = cycle;
@@ -636,7 +637,9 @@ void Core::run_harness() {
 }
 
 void Core::step(bool in_reset) {
-  if (in_reset || state_ == State::kDone) return;
+  if (in_reset) return;
+  issue_delayed_writes();
+  if (state_ == State::kDone) return;
   if (sub_wait_) return;
   if (state_ == State::kHarness) {
     run_harness();

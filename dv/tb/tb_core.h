@@ -117,6 +117,7 @@ class Core {
   bool store(uint64_t addr, unsigned size, uint64_t value, bool& blocked);
   void execute_fp(uint32_t insn, bool& illegal);
   void control_write(uint64_t offset, uint64_t value);
+  void issue_delayed_writes();
   uint64_t control_read(uint64_t offset) const;
 
   // port handling
@@ -153,6 +154,14 @@ class Core {
   uint64_t mirror_last_[10] = {};
   uint64_t count_addr_ = 0;
   uint64_t dma_data_ = 0, dma_read_data_ = 0, dma_cycles_ = 0, dma_done_ = 0;
+
+  // register writes the program asked the harness to make at a later cycle
+  struct DelayedWrite {
+    uint64_t due;
+    uint32_t addr;
+    uint32_t data;
+  };
+  std::vector<DelayedWrite> delayed_writes_;
   bool is_vector_memory(uint32_t insn) const;
 
   std::deque<Entry> inflight_;

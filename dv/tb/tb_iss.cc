@@ -228,6 +228,11 @@ void Core::control_write(uint64_t offset, uint64_t value) {
     case 0x40:
       count_addr_ = value;
       return;
+    case 0x48:
+      // a register write made by the harness after a delay: cycles in bits 63:44, register offset in bits 43:32,
+      // data in bits 31:0
+      delayed_writes_.push_back({cycle + (value >> 44), uint32_t(value >> 32) & 0xfff, uint32_t(value)});
+      return;
     case 0x30:
     case 0x38: {
       // DMA on the subordinate port, started when the vector side is granted the word: address in bits 39:0,
@@ -256,6 +261,27 @@ void Core::control_write(uint64_t offset, uint64_t value) {
     }
     default:
       return;
+  }
+}
+
+// the write is queued behind any register access of the program and does not hold the core
+void Core::issue_delayed_writes() {
+  for (size_t i = 0; i < delayed_writes_.size();) {
+    DelayedWrite write = delayed_writes_[i];
+    if (cycle < write.due || !sub_.registers) {
+      i++;
+      continue;
+    }
+    delayed_writes_.erase(delayed_writes_.begin() + i);
+    note("harness writes %08x to register %03x after a delay", write.data, write.addr);
+    RegisterAccess access;
+    access.addr = write.addr;
+    access.write = true;
+    access.data = write.data;
+    access.done = [addr = write.addr](uint32_t, bool error) {
+      if (error) fail("delayed register write %03x refused", addr);
+    };
+    sub_.registers(std::move(access));
   }
 }
 
