@@ -16,7 +16,6 @@
   li s5, 0x800E0000
   li t6, 32
   li s6, TCM - 128
-  apb_write_after_aw 4, 0, 0x004, 0x2
   vse64.v v8, (s5)
   vsetvli x0, t6, e64, m4, ta, ma
   vse64.v v8, (s6)
@@ -59,3 +58,4 @@ resume_table: .dword 0
   .ascii "region 0x0FFFFF80 0x80 slverr\n"
   .ascii "latency 60 60\n"
   .ascii "outstanding 0 3\n"
+  .ascii "apb_on aw 0x800E0180 0x004 0x2\n"

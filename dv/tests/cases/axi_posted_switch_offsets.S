@@ -31,12 +31,7 @@ sweep:
 1:
   li t6, TB_APB + 0x004
   sw s2, 0(t6)
-  slli t5, s4, 44
-  li t4, 0x004 << 32
-  or t5, t5, t4
-  or t5, t5, s3
-  li t6, TB_CTRL + 0x68
-  sd t5, 0(t6)
+  apb_write_later s4, 0x004, s3
   vsuxei64.v v1, (x0), v4
   addi s8, s8, 1
 

@@ -11,7 +11,6 @@
   vmv.v.i v1, 7
   li s5, 0x800D0000
   li t0, 64
-  apb_write_after_aw 1, 0, 0x004, 0x3
   vsse64.v v1, (s5), t0
   tb_expect_fault 1, 7, 2, 10
   apb_read s1, 0x004
@@ -39,3 +38,4 @@ resume_table: .dword 0
   .section .tbcfg
   .ascii "region 0x800D0080 0x8 slverr\n"
   .ascii "latency 40 40\n"
+  .ascii "apb_on aw 0x800D0000 0x004 0x3\n"

@@ -1,7 +1,7 @@
 # classes: int,mem,stride,axi
 # spike: no
 # a posted strided store of eight elements to a target that answers 40 cycles after each write;
-# posted writes are switched off once three addresses are taken, and the store goes on posted and
+# posted writes are switched off once three writes are in flight, and the store goes on posted and
 # completes with every element written
 #include "tb.inc"
   tb_start
@@ -11,7 +11,6 @@
   vadd.vi v1, v1, 1
   li s5, 0x800C0000
   li t0, 64
-  apb_write_after_aw 3, 0, 0x004, 0x2
   vsse64.v v1, (s5), t0
   fence
   la t6, fault_count
@@ -34,3 +33,4 @@ resume_table: .dword 0
   .section .tbcfg
   .ascii "latency 40 40\n"
   .ascii "outstanding 0 4\n"
+  .ascii "apb_on writes 3 0x004 0x2\n"

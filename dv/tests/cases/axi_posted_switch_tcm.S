@@ -16,7 +16,6 @@
   # posted, switched off while the burst is open
   apb_write 0x020, 1
   apb_write 0x004, 0x3
-  apb_write_after_aw 1, 0, 0x004, 0x2
   vse64.v v8, (s5)
   tb_expect_fault 1, 7, 0, 10
   apb_read s1, 0x004
@@ -80,3 +79,4 @@ tcm_words:
   .section .tbcfg
   .ascii "region 0x0FFFFF80 0x80 slverr\n"
   .ascii "latency 60 60\n"
+  .ascii "apb_on aw 0x0FFFFF80 0x004 0x2\n"
