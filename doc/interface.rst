@@ -372,13 +372,19 @@ store performed. The fault log then counts the active elements of those transact
 in FLOG_WRITTEN. A later burst of the store that has not been offered when the error
 is seen is never sent, so each later burst is sent whole or not at all.
 
-A store takes its write mode from CTRL.POSTED_WRITES when its first AXI element is
-released from the store data queue, which is before that element's address is
-offered, and keeps the mode until it ends. Writing the bit therefore affects only
-stores whose first AXI element is released afterwards. In either mode a TCM element
-of a store is written only after every earlier AXI write of the same store has been
-answered OKAY, so a store that faults on an AXI write has written none of its later
-TCM elements. A store without AXI elements never waits for AXI writes.
+A store takes its write mode from CTRL.POSTED_WRITES as the bit is in the cycle its
+first AXI element is released from the store data queue, and keeps the mode until it
+ends. Writing the bit therefore affects only stores whose first AXI element is
+released afterwards. The release comes 3 cycles before the store's first AWVALID
+when the first transaction is released in one cycle (a single transfer, or a burst
+of up to four words) and the manager has room for its address, and earlier
+otherwise, for example for a longer burst, which is released four words a cycle as
+its words are queued. A value of the bit that first holds in one of the two cycles
+before the store's first AWVALID, or later, never sets the mode of that store. In
+either mode a TCM element of a store is written only after every earlier AXI write
+of the same store has been answered OKAY, so a store that faults on an AXI write has
+written none of its later TCM elements. A store without AXI elements never waits for
+AXI writes.
 
 Every transaction has a response timeout (AXI_TIMEOUT cycles). On a timeout the
 transaction ends as an access fault and the port enters quarantine. In quarantine

@@ -731,7 +731,8 @@ module aly_stu
   logic [IQ_IDX_W-1:0] mode_iq_r;
   logic                mode_posted_r;
 
-  assign axi_posted = mode_valid_r && mode_iq_r == head_entry[0].req.meta.iq ? mode_posted_r : i_posted;
+  assign axi_posted = mode_valid_r && mode_iq_r == head_entry[0].req.meta.iq ?
+      mode_posted_r : i_posted;
   assign store_end = |(slot_released & head_ends) || late_end || (axi_release && axi_last_ends);
 
   always_ff @(posedge i_clk) begin

@@ -481,7 +481,8 @@ module aly_stu_axi
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) close |-> !i_release);
   // a live write of a precise store is the only write open
   precise_write_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) precise_live |-> txn_count_r == TCNT_W'(1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    precise_live |-> txn_count_r == TCNT_W'(1));
   b_expected_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> txn_count_r != '0);
   wbuf_bounded_a :
