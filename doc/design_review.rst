@@ -23,9 +23,7 @@ AXI load. Rows 68 to 80 come from the review of the rules proposed for the AXI m
 and the store unit before their RTL: a refusal in quarantine ends its instruction,
 posted-write mode is held per store, an error response leaves offered bursts whole, and
 a refused write never counts as possibly written. Those cases were worked by hand
-against the rules and the present RTL, and of their tests only those of rows 79 and 80
-have been run. Sections named here are those
-of the Alytus-VPU architecture, the Alytus-VPU interface specification and the Memory
+against the rules and the RTL of that time. Sections named here are those of the Alytus-VPU architecture, the Alytus-VPU interface specification and the Memory
 ordering specification. A test marked planned does not exist yet.
 
 .. list-table::
@@ -659,9 +657,8 @@ ordering specification. A test marked planned does not exist yet.
        not after its beats. The store unit's W buffer sends the offered bursts on its
        own, across completion and flush, and the count of possibly written elements
        is taken from the transactions the manager had taken at the cut.
-     - Planned: a top-level program with posted writes, SLVERR on burst 0 and WREADY
-       held low, once for 200 cycles and once for good, checking the report time, the
-       fault log and that the abort bound holds.
+     - ``axi_posted_error_wready_hold.S`` (WREADY held low for good, a known failure).
+       Planned: WREADY held low for 200 cycles.
    * - 69
      - The same store is resumed at vstart 0 while the beats of the dead bursts are still
        owed. They fill the 16-beat W buffer and the write tracker, so the resumed store's
@@ -672,8 +669,7 @@ ordering specification. A test marked planned does not exist yet.
      - In quarantine the store unit refuses an AXI element at its release, without a W
        buffer slot or a tracker slot. Alternatively room ignores dead transactions, and
        a refused entry is answered without waiting for the entries ahead of it.
-     - Planned: the program of row 68 followed by the resumed store, expecting source 10
-       at vstart 0 within 16 cycles of the store becoming oldest.
+     - ``axi_posted_error_wready_hold.S`` (a known failure).
    * - 70
      - "Offered" is not defined for the bursts that an error response leaves whole. A
        burst whose address waits in the store unit's address register when burst 0's
@@ -685,8 +681,10 @@ ordering specification. A test marked planned does not exist yet.
        in FLOG_WRITTEN. A burst not taken by then is withdrawn with its beats and never
        sent. The store unit's address register checks the fault record of its own cycle,
        as the head AXI element does, so nothing is taken after the error is recorded.
-     - Planned: a top-level program with posted writes that delays AWREADY so that the
-       error arrives with a burst in each of the two address registers.
+     - ``axi_posted_burst_tear.S`` (a burst offered in the cycle of the error),
+       ``axi_posted_burst_tear_stalls.S`` (AWREADY stalled at random), both known
+       failures. Planned: AWREADY delayed so that the error arrives with a burst in each
+       of the two address registers.
    * - 71
      - After a write timeout in burst 0, bursts 1 to 3 whose addresses the interconnect
        has accepted still owe 8 beats each, but the rule allows WSTRB = 0 only for the open
@@ -710,8 +708,9 @@ ordering specification. A test marked planned does not exist yet.
        flushed, and by reset, so every request carries its instruction index.
        Alternatively the load and store units refuse at release from the quarantine flag
        and stop the instruction's AXI release in the same cycle.
-     - Planned: a top-level program with a refusal at element 0, the quarantine ending
-       within 3 cycles, and the resumed load and store completing without a fault.
+     - ``axi_quarantine_resume.S`` (the quarantine ending 6 to 10 cycles before the
+       report of the refusal, resumed loads and stores; a known failure for the strided
+       load's walk).
    * - 73
      - vle64ff.v with vl = 8, elements 0 to 3 in the last 32 bytes of the TCM and 4 to 7
        on AXI, port in quarantine. Element 4 is refused. A fault-only-first load that
@@ -742,7 +741,8 @@ ordering specification. A test marked planned does not exist yet.
        and sets no IRQ_STATUS bit, because the timeout or abort that started the
        quarantine was counted, and no later transaction of its instruction reaches the
        bus.
-     - Planned: counter and interrupt checks in the program of row 72.
+     - ``axi_quarantine_store_written.S`` checks that ERRCNT[6] to ERRCNT[8] and
+       IRQ_STATUS stay unchanged over nine refusals.
    * - 76
      - vsse64.v in precise mode. Element 3's address and data are taken by the target
        and no response has come when the watchdog aborts. "A failing single transfer
@@ -764,7 +764,9 @@ ordering specification. A test marked planned does not exist yet.
        is a failing unit-stride transaction, a failing single transfer that was abandoned,
        and every later transaction of the store that reached the bus. A refused or dropped
        transaction never counts, and no refused answer marks later ones.
-     - Planned: a top-level program with that store, FLOG_WRITTEN checked against 0.
+     - ``axi_quarantine_store_written.S`` (posted vsse64.v with vl = 8 refused in a
+       quarantine that does not end, a known failure). Planned: the quarantine ending
+       during the store.
    * - 78
      - A vse16.v with vl = 4 at 0x8000_0000 is one 8-byte transfer carrying four elements.
        On SLVERR a model written from the rule counts none as possibly written, while the
@@ -773,7 +775,8 @@ ordering specification. A test marked planned does not exist yet.
      - Low
      - Every unit-stride transaction counts as a burst. For segment accesses FLOG_WRITTEN
        counts fields, from the faulting field of segment FLOG_ELEM on.
-     - Planned: SLVERR on a one-word run and on a segment field, in ``make test-axi``.
+     - ``axi_posted_element_error.S`` (SLVERR on a segment field, posted, a known
+       failure). Planned: SLVERR on a one-word run.
    * - 79
      - CTRL.POSTED_WRITES is 1 and vsuxei64.v with vl = 2 sends element 0 to AXI and
        element 1 to a full TCM word. Element 0's transfer closes in posted mode, so it is
@@ -785,9 +788,10 @@ ordering specification. A test marked planned does not exist yet.
      - The mode is latched when the store's first AXI element leaves the store data
        queue, before any decision that reads it. Room, the precise hold at close, the TCM
        wait and the precise-write assertion read the latched bit.
-     - ``axi_posted_switch_offsets.S`` writes CTRL.POSTED_WRITES at every delay from
-       before to well after the first AXI release, both ways, with SLVERR on element 0,
-       and element 1 is never in memory. ``axi_posted_switch_tcm.S``,
+     - ``axi_posted_ctrl_sweep.S`` (CTRL written 0 to 23 cycles after the issue, both
+       ways, a known failure). ``axi_posted_switch_offsets.S`` writes CTRL.POSTED_WRITES
+       at every delay from before to well after the first AXI release, both ways, with
+       SLVERR on element 0, and element 1 is never in memory. ``axi_posted_switch_tcm.S``,
        ``axi_posted_switch_stride.S``, ``axi_posted_switch_precise.S`` and
        ``axi_posted_switch_between.S`` switch the bit during a store and between two
        stores.
@@ -799,5 +803,6 @@ ordering specification. A test marked planned does not exist yet.
      - Medium
      - A TCM element waits only for the live AXI writes of its own store, under that
        store's latched mode. A store without AXI elements never waits for AXI writes.
-     - ``axi_posted_dead_tcm.S``: SLVERR on burst 0 with WREADY held low for the later
-       bursts, followed by a vse64.v to the TCM, which completes without a fault.
+     - ``axi_posted_error_wready_hold.S``. ``axi_posted_dead_tcm.S``: SLVERR on burst 0
+       with WREADY held low for the later bursts, followed by a vse64.v to the TCM, which
+       completes without a fault.

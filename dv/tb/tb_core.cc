@@ -320,6 +320,8 @@ void Core::on_result(Entry& entry, const aly::Result& dut) {
   // a timeout or an abort may leave owed beats without strobes, an error response or a completion never
   if (!dut.exc || ended_source_ == 6 || ended_source_ == 7) l2_.require_whole();
   l2_.instruction_ended();
+  // a store's AXI writes all come before its own result, and a trap flushes every younger one
+  if (entry.store || dut.exc) l2_.store_ended();
   if (dut.exc) {
     drop_from(0);
     restore(entry.checkpoint);
