@@ -23,7 +23,8 @@ AXI load. Rows 68 to 80 come from the review of the rules proposed for the AXI m
 and the store unit before their RTL: a refusal in quarantine ends its instruction,
 posted-write mode is held per store, an error response leaves offered bursts whole, and
 a refused write never counts as possibly written. Those cases were worked by hand
-against the rules and the RTL of that time. Sections named here are those of the Alytus-VPU architecture, the Alytus-VPU interface specification and the Memory
+against the rules and the RTL of that time. Sections named here are those of the
+Alytus-VPU architecture, the Alytus-VPU interface specification and the Memory
 ordering specification. A test marked planned does not exist yet.
 
 .. list-table::
