@@ -790,9 +790,9 @@ ordering specification. A test marked planned does not exist yet.
        queue, before any decision that reads it. Room, the precise hold at close, the TCM
        wait and the precise-write assertion read the latched bit.
      - ``axi_posted_ctrl_sweep.S`` (CTRL written 0 to 23 cycles after the issue, both
-       ways, a known failure). ``axi_posted_switch_offsets.S`` writes CTRL.POSTED_WRITES
-       at every delay from before to well after the first AXI release, both ways, with
-       SLVERR on element 0, and element 1 is never in memory. ``axi_posted_switch_tcm.S``,
+       ways). ``axi_posted_switch_offsets.S`` writes CTRL.POSTED_WRITES at every delay
+       from before to well after the first AXI release, both ways, with SLVERR on element
+       0, and element 1 is never in memory. ``axi_posted_switch_tcm.S``,
        ``axi_posted_switch_stride.S``, ``axi_posted_switch_precise.S`` and
        ``axi_posted_switch_between.S`` switch the bit during a store and between two
        stores.

@@ -384,11 +384,9 @@ Known failing tests (they stay in the suite and do not fail CI):
   after the port left quarantine.
 - `axi_quarantine_store_written`: a store refused in quarantine reports FLOG_WRITTEN 4
   or 1 instead of 0.
-- `axi_posted_ctrl_clear`, `axi_posted_ctrl_keep`, `axi_posted_ctrl_strided`: a store
-  does not keep the CTRL.POSTED_WRITES it started with. Cleared during a posted store,
-  its TCM elements are written before its failing burst is answered, or the store
-  unit's `precise_write_a` assertion fires; set during a precise store, the store
-  sends the bursts behind its failing one.
+- `axi_posted_ctrl_strided`: the program compares the stored element 7 with the word
+  at offset 0x1C0 of its TCM source instead of 0x38, a fault of the program. The store
+  keeps its posted mode and completes.
 - `axi_posted_burst_tear`, `axi_posted_burst_tear_stalls`: a posted store's error
   withdraws a later burst whose address was already offered, which sends its last beats
   with WSTRB 0; with stalls the error is also reported 21 cycles after its response.
@@ -400,9 +398,6 @@ Known failing tests (they stay in the suite and do not fail CI):
   counts a watchdog abort in ERRCNT[9] and sets IRQ_STATUS.WATCHDOG.
 - `seg_axi_store_single`: segment stores to AXI are merged into 8-byte writes instead
   of one write of the element size per active field.
-- `axi_posted_ctrl_sweep`: CTRL.POSTED_WRITES cleared one or two cycles before a posted
-  store offers its first AXI write lets the store's TCM element be written before that
-  write's SLVERR (design review row 79).
 - `axi_posted_error_wready_hold`: a posted store whose burst 0 fails while later bursts
   owe beats to a target that holds WREADY low reports 23 cycles after the response,
   and the store resumed in the quarantine is refused 32 cycles after becoming oldest
