@@ -23,8 +23,8 @@ AXI load. Rows 68 to 80 come from the review of the rules proposed for the AXI m
 and the store unit before their RTL: a refusal in quarantine ends its instruction,
 posted-write mode is held per store, an error response leaves offered bursts whole, and
 a refused write never counts as possibly written. Those cases were worked by hand
-against the rules and the present RTL, and none has been run yet. Sections named here are those
-of the Alytus-VPU architecture, the Alytus-VPU interface specification and the Memory
+against the rules and the RTL of that time. Sections named here are those of the
+Alytus-VPU architecture, the Alytus-VPU interface specification and the Memory
 ordering specification. A test marked planned does not exist yet.
 
 .. list-table::
@@ -790,7 +790,12 @@ ordering specification. A test marked planned does not exist yet.
        queue, before any decision that reads it. Room, the precise hold at close, the TCM
        wait and the precise-write assertion read the latched bit.
      - ``axi_posted_ctrl_sweep.S`` (CTRL written 0 to 23 cycles after the issue, both
-       ways, a known failure).
+       ways). ``axi_posted_switch_offsets.S`` writes CTRL.POSTED_WRITES at every delay
+       from before to well after the first AXI release, both ways, with SLVERR on element
+       0, and element 1 is never in memory. ``axi_posted_switch_tcm.S``,
+       ``axi_posted_switch_stride.S``, ``axi_posted_switch_precise.S`` and
+       ``axi_posted_switch_between.S`` switch the bit during a store and between two
+       stores.
    * - 80
      - A TCM element waits, with posted writes, for every open AXI write, whichever store
        it belongs to. A store without AXI elements latches no mode. After a posted store
@@ -799,4 +804,6 @@ ordering specification. A test marked planned does not exist yet.
      - Medium
      - A TCM element waits only for the live AXI writes of its own store, under that
        store's latched mode. A store without AXI elements never waits for AXI writes.
-     - ``axi_posted_error_wready_hold.S``.
+     - ``axi_posted_error_wready_hold.S``. ``axi_posted_dead_tcm.S``: SLVERR on burst 0
+       with WREADY held low for the later bursts, followed by a vse64.v to the TCM, which
+       completes without a fault.
