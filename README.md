@@ -384,9 +384,6 @@ Known failing tests (they stay in the suite and do not fail CI):
   after the port left quarantine.
 - `axi_quarantine_store_written`: a store refused in quarantine reports FLOG_WRITTEN 4
   or 1 instead of 0.
-- `axi_posted_ctrl_strided`: the program compares the stored element 7 with the word
-  at offset 0x1C0 of its TCM source instead of 0x38, a fault of the program. The store
-  keeps its posted mode and completes.
 - `axi_posted_burst_tear`, `axi_posted_burst_tear_stalls`: a posted store's error
   withdraws a later burst whose address was already offered, which sends its last beats
   with WSTRB 0; with stalls the error is also reported 21 cycles after its response.
