@@ -121,6 +121,10 @@ Instruction flow
    Ties go to the oldest instruction.
 #. Units read their operands from the register file in the cycle after issue,
    write results, and report progress, flags, scalar results and faults.
+   The permutation unit sends its write, done and ready without a flush gate,
+   and the window drops them in its own flush cycle. The window's issue and
+   retire carry no reset gate, because every unit they feed takes the same reset
+   in that cycle. The ports of the VPU itself keep their reset gates.
 #. The oldest entry retires when it is complete. A memory completion without a fault, a
    trimmed vl or a scalar result retires the oldest entry in the cycle it arrives. Retire
    updates the architectural vtype, vl, vstart and vxsat and sends one result message in
@@ -233,6 +237,14 @@ narrow sources is applied after that register. Write port 0
 serves the fixed-latency pipes (ALU, multiplier, divider, FPU), which reserve their
 write cycle at issue. Write port 1 serves the load unit and the permutation unit,
 oldest first, and both buffer their output.
+
+The window takes the write latency of a multiplier or FPU op from the op's function
+and SEW, by the same package functions that the two units use for their own pipes, so
+no latency comes back from a unit in the issue cycle. The two units report only
+whether their divider is busy, from registers, and the window then holds back a
+divide while other ops of the unit still issue. The window also sees the writes of
+port 1 and the load half of port 0 from its own arbiter rather than from the
+register file's inputs.
 
 The load unit can also write a second EG on write port 0, in a cycle that no fixed
 pipe has reserved. It does so only beside its own port-1 write of the hold buffer's

@@ -1,7 +1,6 @@
 module aly_fpu_cluster
   import aly_pkg::*;
   import aly_fpu_pkg::*;
-  import aly_window_pkg::LAT_W;
   import aly_perm_pkg::fp_red_req_t;
   import aly_perm_pkg::fp_red_rsp_t;
 (
@@ -12,11 +11,9 @@ module aly_fpu_cluster
     // the op record also carries fields for the other units
     /* verilator lint_off UNUSEDSIGNAL */
     input  eg_op_t              i_op,
-    input  eg_op_t              i_peek_op,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic    [ EG_W-1:0] i_rd_data [VRF_RD_PORTS],
-    output logic                o_ready,
-    output logic    [LAT_W-1:0] o_lat,
+    output logic                o_div_busy,
     output logic                o_fma_busy,
     output vrf_wr_t             o_wr,
 
@@ -29,25 +26,14 @@ module aly_fpu_cluster
 
   localparam int unsigned PIPE = LAT_FMA - 2;
 
-  function automatic logic is_div(logic [7:0] func);
-    return (func == 8'(FPU_DIV)) || (func == 8'(FPU_RDIV)) || (func == 8'(FPU_SQRT));
-  endfunction
-
   function automatic logic is_fma(logic [7:0] func);
-    return (func <= 8'(FPU_WNMSAC)) && !is_div(func);
+    return (func <= 8'(FPU_WNMSAC)) && !fpu_is_div(func);
   endfunction
 
   // elements are as wide as the widest operand
   function automatic logic is_wide(logic [7:0] func);
     return ((func >= 8'(FPU_WADD)) && (func <= 8'(FPU_WNMSAC))) ||
         ((func >= 8'(FPU_WCVT_XU_F)) && (func <= 8'(FPU_NCVT_ROD_F_F)));
-  endfunction
-
-  function automatic int unsigned op_latency(logic [7:0] func, sew_e sew);
-    if (is_div(func)) begin
-      return (sew == SEW64) ? LAT_FDIV64 : LAT_FDIV32;
-    end
-    return LAT_FMA;
   endfunction
 
   sew_e                        width;
@@ -107,7 +93,6 @@ module aly_fpu_cluster
   logic                        div_last_r;
   logic                        div_issue;
   logic                        pipe_issue;
-  logic     [       LAT_W-1:0] issue_lat;
 
   vrf_wr_t                     wr_nxt;
   vrf_wr_t                     wr_r;
@@ -133,8 +118,8 @@ module aly_fpu_cluster
       div_start_r <= 1'b0;
       op_wr_r <= 1'b0;
     end else begin
-      op_valid_r <= i_valid && !is_div(i_op.func);
-      div_start_r <= i_valid && is_div(i_op.func);
+      op_valid_r <= i_valid && !fpu_is_div(i_op.func);
+      div_start_r <= i_valid && fpu_is_div(i_op.func);
       op_wr_r <= i_valid && i_op.wr;
     end
   end
@@ -316,14 +301,12 @@ module aly_fpu_cluster
       .o_rsp  (o_red_rsp)
   );
 
-  // other ops are accepted while the divider runs; only a divide waits for it
-  assign o_ready = !(div_pending_r && is_div(i_peek_op.func));
-  assign o_lat = LAT_W'(op_latency(i_peek_op.func, i_peek_op.sew));
+  // other ops are accepted while the divider runs; the window holds a divide back
+  assign o_div_busy = div_pending_r;
   assign o_fma_busy = op_valid_r && is_fma(func_r);
 
-  assign div_issue = i_valid && is_div(i_op.func);
-  assign pipe_issue = i_valid && i_op.wr && !is_div(i_op.func);
-  assign issue_lat = LAT_W'(op_latency(i_op.func, i_op.sew));
+  assign div_issue = i_valid && fpu_is_div(i_op.func);
+  assign pipe_issue = i_valid && i_op.wr && !fpu_is_div(i_op.func);
 
   a_issue_unit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_op.unit == U_FPU));
@@ -339,8 +322,6 @@ module aly_fpu_cluster
       i_valid |-> (i_op.sew != SEW8) && ((i_op.sew != SEW16) || is_wide(
       i_op.func
   )));
-  a_peek_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (o_lat == issue_lat));
   a_div_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) div_issue |-> !div_pending_r);
   a_div_lanes :

@@ -13,13 +13,6 @@ package aly_fpu_pkg;
   localparam int BIAS64 = 1023;
   localparam int BIAS32 = 127;
 
-  // quotient and root bits of the iterative unit, and its fixed latencies
-  localparam int unsigned DIV_STEPS64 = 55;
-  localparam int unsigned DIV_STEPS32 = 26;
-  localparam int unsigned DIV_EXTRA = 5;
-  localparam int unsigned LAT_FDIV64 = DIV_STEPS64 + DIV_EXTRA;
-  localparam int unsigned LAT_FDIV32 = DIV_STEPS32 + DIV_EXTRA;
-
   // one operand taken apart; sig holds the leading bit at 52, FP32 fractions sit at the top
   typedef struct packed {
     logic                      sign;

@@ -1,6 +1,5 @@
 module aly_mul_cluster
   import aly_pkg::*;
-  import aly_window_pkg::LAT_W;
 (
     input  logic                i_clk,
     input  logic                i_rst_n,
@@ -8,35 +7,21 @@ module aly_mul_cluster
     // the op record also carries fields for the other units
     /* verilator lint_off UNUSEDSIGNAL */
     input  eg_op_t              i_op,
-    input  eg_op_t              i_peek_op,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic    [ EG_W-1:0] i_rd_data[VRF_RD_PORTS],
-    output logic                o_ready,
-    output logic    [LAT_W-1:0] o_lat,
+    output logic                o_div_busy,
     output vrf_wr_t             o_wr
 );
 
-  localparam int unsigned DIV_EXTRA = 5;
   localparam int unsigned DIV_COUNT_W = $clog2(LANE_W + 1);
 
   function automatic logic is_div(logic [7:0] func);
-    return (func == 8'(MUL_DIVU)) || (func == 8'(MUL_DIV)) || (func == 8'(MUL_REMU)) ||
-        (func == 8'(MUL_REM));
+    return mul_is_div(func);
   endfunction
 
   function automatic logic is_wide(logic [7:0] func);
     return ((func >= 8'(MUL_WMUL)) && (func <= 8'(MUL_WMULSU))) ||
         ((func >= 8'(MUL_WMACCU)) && (func <= 8'(MUL_WMACCUS)));
-  endfunction
-
-  // issue to write: one cycle per quotient bit, and load, prepare, finish, write stage and
-  // write register
-  function automatic int unsigned div_latency(sew_e sew);
-    return (8 << sew) + DIV_EXTRA;
-  endfunction
-
-  function automatic int unsigned op_latency(logic [7:0] func, sew_e sew);
-    return is_div(func) ? div_latency(sew) : LAT_MUL;
   endfunction
 
   logic                          wide;
@@ -97,7 +82,6 @@ module aly_mul_cluster
   logic                          div_write_r;
   logic                          div_issue;
   logic                          div_wr_pending;
-  logic     [         LAT_W-1:0] issue_lat;
   logic                          mul_issue;
   logic                          div_wr_r;
   sew_e                          div_sew_r;
@@ -335,13 +319,11 @@ module aly_mul_cluster
 
   assign o_wr = wr_r;
 
-  // multiplies are accepted while the divider runs; only a divide waits for it
-  assign o_ready = !(div_busy && is_div(i_peek_op.func));
-  assign o_lat = LAT_W'(op_latency(i_peek_op.func, i_peek_op.sew));
+  // multiplies are accepted while the divider runs; the window holds a divide back
+  assign o_div_busy = div_busy;
 
   assign mul_issue = i_valid && i_op.wr && !is_div(i_op.func);
   assign div_issue = i_valid && is_div(i_op.func);
-  assign issue_lat = LAT_W'(op_latency(i_op.func, i_op.sew));
   assign div_wr_pending = div_write_r && div_wr_r;
 
   a_issue_unit :
@@ -353,8 +335,6 @@ module aly_mul_cluster
                   && (!i_op.opc.valid || (i_op.opc.port < 2'(VRF_RD_PORTS))));
   a_func_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_op.func <= 8'(MUL_REM)));
-  a_peek_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (o_lat == issue_lat));
   a_div_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) div_issue |-> !div_busy);
   a_div_no_overlap :
@@ -368,7 +348,7 @@ module aly_mul_cluster
   a_mul_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_issue |-> ##LAT_MUL o_wr.valid);
   for (genvar s = 0; s < 4; s++) begin : g_div_latency
-    localparam int unsigned LAT = (8 << s) + DIV_EXTRA;
+    localparam int unsigned LAT = mul_latency(8'(MUL_DIV), sew_e'(s));
     a_div_latency :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         div_issue && i_op.wr && (i_op.sew == sew_e'(s)) |-> ##LAT o_wr.valid);

@@ -133,7 +133,9 @@ module aly_perm
   end
 
   // one spare entry covers the second write of a vcompress
-  assign o_ready = i_rst_n && !i_flush && !op_blocks &&
+  // Ready, write and done leave straight from registers, with no flush or reset gate, because
+  // the window drops all three in its own flush cycle and takes the same reset.
+  assign o_ready = !op_blocks &&
                    (!fsum_engaged || (fsum_more && fsum_room)) &&
                    (pending < OUT_CNT_W'(OUT_DEPTH - 1));
 
@@ -246,7 +248,7 @@ module aly_perm
   // write port 1, entries without a write leave at once
   always_comb begin
     o_wr = '0;
-    if (i_rst_n && queue_valid && queue_head.wr && !i_flush) begin
+    if (queue_valid && queue_head.wr) begin
       o_wr.valid = 1'b1;
       o_wr.tag = queue_head.tag;
       o_wr.dst = queue_head.dst;
@@ -276,10 +278,7 @@ module aly_perm
     end
   end
 
-  always_comb begin
-    o_done = done_r;
-    o_done.valid = i_rst_n && done_r.valid && !i_flush;
-  end
+  assign o_done = done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin

@@ -223,6 +223,7 @@ module aly_vpu
   logic                                 perm_wr_gnt;
   vrf_wr_t                              wr1;
   vrf_wr_t                              wr0_ldu;
+  vrf_wr_t                              wr0_pipes;
   logic                                 store_pending;
   logic                                 head_fault;
   logic                                 idx_valid;
@@ -231,11 +232,9 @@ module aly_vpu
   rd_kind_e                             result_rd_kind;
   vrf_wr_t                              mul_wr;
   vrf_wr_t                              fpu_wr;
-  logic                                 fpu_ready;
-  logic     [aly_window_pkg::LAT_W-1:0] fpu_lat;
+  logic                                 fpu_div_busy;
   logic                                 fma_busy;
-  logic                                 mul_ready;
-  logic     [aly_window_pkg::LAT_W-1:0] mul_lat;
+  logic                                 mul_div_busy;
   cause_e                               result_cause;
   fault_src_e                           result_src;
   logic     [                   VL_W:0] result_written;
@@ -270,18 +269,16 @@ module aly_vpu
       .o_rd               (rd_req),
       .i_v0               (v0),
       .i_v0_next          (v0_next),
-      .i_wr               (wr),
+      .i_wr0_pipes        (wr0_pipes),
       .o_alu_valid        (alu_valid),
       .o_alu_op           (alu_op),
       .i_alu_ready        (1'b1),
       .o_mul_valid        (mul_valid),
       .o_mul_op           (mul_op),
-      .i_mul_ready        (mul_ready),
-      .i_mul_lat          (mul_lat),
+      .i_mul_div_busy     (mul_div_busy),
       .o_fpu_valid        (fpu_valid),
       .o_fpu_op           (fpu_op),
-      .i_fpu_ready        (fpu_ready),
-      .i_fpu_lat          (fpu_lat),
+      .i_fpu_div_busy     (fpu_div_busy),
       .o_perm_valid       (perm_valid),
       .o_perm_op          (perm_op),
       .i_perm_ready       (perm_ready),
@@ -362,9 +359,7 @@ module aly_vpu
       .i_valid  (mul_valid),
       .i_op     (mul_op),
       .i_rd_data(rd_data),
-      .i_peek_op(mul_op),
-      .o_ready  (mul_ready),
-      .o_lat    (mul_lat),
+      .o_div_busy(mul_div_busy),
       .o_wr     (mul_wr)
   );
 
@@ -380,10 +375,8 @@ module aly_vpu
       .i_flush    (flush),
       .i_valid    (fpu_valid),
       .i_op       (fpu_op),
-      .i_peek_op  (fpu_op),
       .i_rd_data  (rd_data),
-      .o_ready    (fpu_ready),
-      .o_lat      (fpu_lat),
+      .o_div_busy (fpu_div_busy),
       .o_fma_busy (fma_busy),
       .o_wr       (fpu_wr),
       .i_red_valid(fp_red_valid),
@@ -412,7 +405,8 @@ module aly_vpu
 
   // write port 0 takes the fixed pipes, whose slots the window reserved, and a load's second
   // field in a cycle left free; idle sources drive zero
-  assign wr[0] = alu_wr | mul_wr | fpu_wr | wr0_ldu;
+  assign wr0_pipes = alu_wr | mul_wr | fpu_wr;
+  assign wr[0] = wr0_pipes | wr0_ldu;
   assign wr[1] = wr1;
 
   // memory pipeline

@@ -39,7 +39,7 @@ module aly_window
     output vrf_rd_t [VRF_RD_PORTS-1:0] o_rd,
     input  logic    [        VLEN-1:0] i_v0,
     input  logic    [        VLEN-1:0] i_v0_next,
-    input  vrf_wr_t [VRF_WR_PORTS-1:0] i_wr,
+    input  vrf_wr_t                    i_wr0_pipes,
 
     // execution units
     output logic               o_alu_valid,
@@ -47,12 +47,10 @@ module aly_window
     input  logic               i_alu_ready,
     output logic               o_mul_valid,
     output eg_op_t             o_mul_op,
-    input  logic               i_mul_ready,
-    input  logic   [LAT_W-1:0] i_mul_lat,
+    input  logic               i_mul_div_busy,
     output logic               o_fpu_valid,
     output eg_op_t             o_fpu_op,
-    input  logic               i_fpu_ready,
-    input  logic   [LAT_W-1:0] i_fpu_lat,
+    input  logic               i_fpu_div_busy,
     output logic               o_perm_valid,
     output eg_op_t             o_perm_op,
     input  logic               i_perm_ready,
@@ -146,14 +144,24 @@ module aly_window
   logic   [ UNITS-1:0]            unit_valid;
   eg_op_t [ UNITS-1:0]            unit_op;
 
+  // permutation unit results, dropped in the flush cycle
+  /* verilator lint_off UNUSEDSIGNAL */
+  done_t                          perm_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+  vrf_wr_t                        perm_wr;
+
+  // register file writes, port 1 and the load half of port 0 from the arbiter here
+  vrf_wr_t [VRF_WR_PORTS-1:0]     wr;
+
   // result
   logic                           res_valid;
   logic                           res_exc;
   logic                           ret_valid;
 
   // allocation
-  // nothing issues, allocates or retires while reset is asserted
-  assign block = trap_r || flush_pend_r || flush_r || !i_rst_n;
+  // Issue and retire carry no reset gate, because every unit they feed takes the same reset in
+  // that cycle. Only allocation waits for reset to end.
+  assign block = trap_r || flush_pend_r || flush_r;
   assign o_insn_ready = i_rst_n && (count_r != CNT_W'(WINDOW)) && !block;
   assign alloc = i_insn_valid && o_insn_ready;
   assign alloc_done = i_insn.illegal || (i_insn.nops == '0) || (i_insn.unit == U_CSR) ||
@@ -162,6 +170,17 @@ module aly_window
   assign alloc_vset = (i_insn.unit == U_CSR) &&
                       ((i_insn.func == 8'(CSR_VSETVLI)) || (i_insn.func == 8'(CSR_VSETIVLI)) ||
                        (i_insn.func == 8'(CSR_VSETVL)));
+
+  // the permutation unit leaves its write and done ungated in the flush cycle
+  always_comb begin
+    perm_done = i_perm_done;
+    perm_done.valid = i_perm_done.valid && !flush_r;
+    perm_wr = i_perm_wr;
+    perm_wr.valid = i_perm_wr.valid && !flush_r;
+  end
+
+  assign wr[0] = i_wr0_pipes | o_wr0_ldu;
+  assign wr[1] = o_wr1;
 
   // retire, with the head entry's flags picked by the one-hot head
   assign head_valid = |(valid_r & head_oh_r);
@@ -177,11 +196,11 @@ module aly_window
   // completion and progress events
   always_comb begin
     complete_set = '0;
-    if (i_wr[0].valid && i_wr[0].last && valid_r[i_wr[0].tag]) begin
-      complete_set[i_wr[0].tag] = 1'b1;
+    if (wr[0].valid && wr[0].last && valid_r[wr[0].tag]) begin
+      complete_set[wr[0].tag] = 1'b1;
     end
-    if (i_perm_done.valid && valid_r[i_perm_done.tag]) begin
-      complete_set[i_perm_done.tag] = 1'b1;
+    if (perm_done.valid && valid_r[perm_done.tag]) begin
+      complete_set[perm_done.tag] = 1'b1;
     end
     if (i_mem_done.valid && valid_r[i_mem_done.tag]) begin
       complete_set[i_mem_done.tag] = 1'b1;
@@ -224,17 +243,17 @@ module aly_window
 
       // write snoop
       for (int unsigned p = 0; p < VRF_WR_PORTS; p++) begin
-        if (i_wr[p].valid) begin
-          fflags_r[i_wr[p].tag] <= fflags_r[i_wr[p].tag] | i_wr[p].fflags;
-          vxsat_r[i_wr[p].tag]  <= vxsat_r[i_wr[p].tag] | i_wr[p].vxsat;
+        if (wr[p].valid) begin
+          fflags_r[wr[p].tag] <= fflags_r[wr[p].tag] | wr[p].fflags;
+          vxsat_r[wr[p].tag]  <= vxsat_r[wr[p].tag] | wr[p].vxsat;
         end
       end
 
       // unit completion
-      if (i_perm_done.valid && valid_r[i_perm_done.tag]) begin
-        fault_r[i_perm_done.tag]  <= i_perm_done.fault;
-        fflags_r[i_perm_done.tag] <= fflags_r[i_perm_done.tag] | i_perm_done.fflags;
-        vxsat_r[i_perm_done.tag]  <= vxsat_r[i_perm_done.tag] | i_perm_done.vxsat;
+      if (perm_done.valid && valid_r[perm_done.tag]) begin
+        fault_r[perm_done.tag]  <= perm_done.fault;
+        fflags_r[perm_done.tag] <= fflags_r[perm_done.tag] | perm_done.fflags;
+        vxsat_r[perm_done.tag]  <= vxsat_r[perm_done.tag] | perm_done.vxsat;
       end
       if (i_mem_done.valid && valid_r[i_mem_done.tag]) begin
         fault_r[i_mem_done.tag]  <= i_mem_done.fault;
@@ -299,16 +318,16 @@ module aly_window
       written_r[tail_r] <= '0;
       data_r[tail_r]  <= alloc_vset ? 64'(i_insn.new_vl) : i_insn.rs1;
     end
-    if (i_perm_done.valid) begin
-      if (i_perm_done.fault) begin
-        cause_r[i_perm_done.tag] <= i_perm_done.cause;
-        elem_r[i_perm_done.tag]  <= i_perm_done.elem;
-        tval_r[i_perm_done.tag]  <= i_perm_done.tval;
-        src_r[i_perm_done.tag]   <= i_perm_done.src;
-        written_r[i_perm_done.tag] <= i_perm_done.written;
+    if (perm_done.valid) begin
+      if (perm_done.fault) begin
+        cause_r[perm_done.tag] <= perm_done.cause;
+        elem_r[perm_done.tag]  <= perm_done.elem;
+        tval_r[perm_done.tag]  <= perm_done.tval;
+        src_r[perm_done.tag]   <= perm_done.src;
+        written_r[perm_done.tag] <= perm_done.written;
       end
-      if (i_perm_done.scalar_valid) begin
-        data_r[i_perm_done.tag] <= i_perm_done.scalar;
+      if (perm_done.scalar_valid) begin
+        data_r[perm_done.tag] <= perm_done.scalar;
       end
     end
     if (i_mem_done.valid) begin
@@ -409,8 +428,8 @@ module aly_window
 
   // issue
   assign unit_ready[UQ_ALU]  = i_alu_ready;
-  assign unit_ready[UQ_MUL]  = i_mul_ready;
-  assign unit_ready[UQ_FPU]  = i_fpu_ready;
+  assign unit_ready[UQ_MUL]  = 1'b1;
+  assign unit_ready[UQ_FPU]  = 1'b1;
   assign unit_ready[UQ_PERM] = i_perm_ready;
   assign unit_ready[UQ_MEM]  = i_mem_ready;
 
@@ -438,14 +457,14 @@ module aly_window
       .o_rd            (o_rd),
       .i_v0            (i_v0),
       .i_v0_next       (i_v0_next),
-      .i_wr            (i_wr),
+      .i_wr            (wr),
       .i_wr0_load      (o_wr0_ldu.valid),
       .o_wr0_free      (wr0_free),
       .o_valid         (unit_valid),
       .o_op            (unit_op),
       .i_unit_ready    (unit_ready),
-      .i_mul_lat       (i_mul_lat),
-      .i_fpu_lat       (i_fpu_lat)
+      .i_mul_div_busy  (i_mul_div_busy),
+      .i_fpu_div_busy  (i_fpu_div_busy)
   );
 
   assign o_alu_valid = unit_valid[UQ_ALU];
@@ -466,7 +485,7 @@ module aly_window
       .i_head    (head_r),
       .i_ldu_wr  (i_ldu_wr),
       .i_ldu_pair(i_ldu_pair),
-      .i_perm_wr (i_perm_wr),
+      .i_perm_wr (perm_wr),
       .i_wr0_free(wr0_free),
       .o_ldu_gnt (o_ldu_wr_gnt),
       .o_pair_gnt(o_ldu_pair_gnt),
@@ -535,8 +554,8 @@ module aly_window
   for (genvar p = 0; p < VRF_WR_PORTS; p++) begin : g_precise_assert
     a_no_write_behind_fault :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr[p].valid && valid_r[i_wr[p].tag] |->
-        !behind_fault[i_wr[p].tag] && !trap_r && !flush_pend_r && !flush_r);
+      wr[p].valid && valid_r[wr[p].tag] |->
+        !behind_fault[wr[p].tag] && !trap_r && !flush_pend_r && !flush_r);
   end
   a_retire_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -581,8 +600,8 @@ module aly_window
   for (genvar p = 0; p < VRF_WR_PORTS; p++) begin : g_precise_assert
     a_no_write_behind_fault :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_wr[p].valid && valid_r[i_wr[p].tag]) ||
-      (!behind_fault[i_wr[p].tag] && !trap_r && !flush_pend_r && !flush_r));
+      !(wr[p].valid && valid_r[wr[p].tag]) ||
+      (!behind_fault[wr[p].tag] && !trap_r && !flush_pend_r && !flush_r));
   end
   a_retire_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

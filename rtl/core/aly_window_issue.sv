@@ -39,8 +39,8 @@ module aly_window_issue
     output logic   [UNITS-1:0] o_valid,
     output eg_op_t [UNITS-1:0] o_op,
     input  logic   [UNITS-1:0] i_unit_ready,
-    input  logic   [LAT_W-1:0] i_mul_lat,
-    input  logic   [LAT_W-1:0] i_fpu_lat
+    input  logic               i_mul_div_busy,
+    input  logic               i_fpu_div_busy
 );
 
   logic   [      UNITS-1:0]                   uq_push;
@@ -56,6 +56,7 @@ module aly_window_issue
   logic   [      UNITS-1:0]                   sb_ready_whole;
   logic   [      UNITS-1:0]                   req;
   logic   [      UNITS-1:0]                   go;
+  logic   [      UNITS-1:0]                   unit_ready;
   logic   [      UNITS-1:0]                   pre_req;
   logic   [      UNITS-1:0]                   port_fit;
   logic   [      UNITS-1:0][      PORT_W-1:0] port_base;
@@ -191,7 +192,7 @@ module aly_window_issue
 
       aly_window_skip u_skip (
           .i_wsew  (held[u].wsew),
-          .i_evl   (held[u].evl),
+          .i_below (elems_below(held[u].evl)),
           .i_vstart(held[u].vstart),
           .i_vm    (held[u].vm),
           .i_v0    (i_v0_next),
@@ -200,7 +201,7 @@ module aly_window_issue
 
       aly_window_skip u_load_skip (
           .i_wsew  (mem_span_sew(load_insn)),
-          .i_evl   (mem_span_evl(load_insn)),
+          .i_below (mem_span_below(load_insn)),
           .i_vstart(load_insn.vstart),
           .i_vm    (load_insn.vm),
           .i_v0    (i_v0_next),
@@ -247,7 +248,7 @@ module aly_window_issue
 
       aly_window_skip u_head_skip (
           .i_wsew  (mem_span_sew(i_alloc_insn)),
-          .i_evl   (mem_span_evl(i_alloc_insn)),
+          .i_below (mem_span_below(i_alloc_insn)),
           .i_vstart(i_alloc_insn.vstart),
           .i_vm    (i_alloc_insn.vm),
           .i_v0    (i_v0),
@@ -273,7 +274,7 @@ module aly_window_issue
 
       aly_window_skip u_check_skip (
           .i_wsew  (held[u].wsew),
-          .i_evl   (held[u].evl),
+          .i_below (elems_below(held[u].evl)),
           .i_vstart(held[u].vstart),
           .i_vm    (held[u].vm),
           .i_v0    (i_v0),
@@ -340,7 +341,7 @@ module aly_window_issue
       hollow[u] = cand[u].mem && !cand[u].lone && !active[u];
       sb_ready[u] = jump[u] ? sb_ready_whole[u] : sb_ready_eg[u];
       req[u] = pre_req[u] && sb_ready[u] && !hollow[u];
-      go[u] = req[u] && i_unit_ready[u];
+      go[u] = req[u] && unit_ready[u];
       drop[u] = cand[u].valid && i_complete[cand[u].tag];
       port_need[u] = PORT_W'(cand[u].src[SLOT_VS1].valid) + PORT_W'(cand[u].src[SLOT_VS2].valid) +
                      PORT_W'(cand[u].src[SLOT_VD].valid);
@@ -355,9 +356,18 @@ module aly_window_issue
     end
   end
 
+  // latencies and the divider's hold come from the held candidate, a register
   assign lat[UQ_ALU] = LAT_W'(LAT_ALU);
-  assign lat[UQ_MUL] = i_mul_lat;
-  assign lat[UQ_FPU] = i_fpu_lat;
+  assign lat[UQ_MUL] = LAT_W'(mul_latency(held[UQ_MUL].func, held[UQ_MUL].sew));
+  assign lat[UQ_FPU] = LAT_W'(fpu_latency(held[UQ_FPU].func, held[UQ_FPU].sew));
+
+  always_comb begin
+    unit_ready = i_unit_ready;
+    unit_ready[UQ_MUL] = i_unit_ready[UQ_MUL] &&
+        !(i_mul_div_busy && mul_is_div(held[UQ_MUL].func));
+    unit_ready[UQ_FPU] = i_unit_ready[UQ_FPU] &&
+        !(i_fpu_div_busy && fpu_is_div(held[UQ_FPU].func));
+  end
 
   aly_wresv u_wresv (
       .i_clk     (i_clk),

@@ -142,7 +142,31 @@ package aly_window_pkg;
     end
     return insn.vl;
   endfunction
+
+  // elements below the span's vl, each compared on its own without forming the span's vl, so
+  // the byte count of a mask access adds no carry chain in front of the compares
+  function automatic logic [VLEN-1:0] mem_span_below(insn_t insn);
+    logic [VLEN-1:0] below;
+    for (int unsigned e = 0; e < VLEN; e++) begin
+      if (insn.mem_mode == MM_MASK) begin
+        below[e] = 32'(insn.vl) > 8 * e;
+      end else if (insn.mem_mode == MM_WHOLE) begin
+        below[e] = e < ((32'(insn.nf) + 32'd1) << (3'd6 - 3'(insn.mem_eew)));
+      end else begin
+        below[e] = e < 32'(insn.vl);
+      end
+    end
+    return below;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [VLEN-1:0] elems_below(logic [VL_W-1:0] evl);
+    logic [VLEN-1:0] below;
+    for (int unsigned e = 0; e < VLEN; e++) begin
+      below[e] = VL_W'(e) < evl;
+    end
+    return below;
+  endfunction
 
   // lowest chunk of a set, 0 for an empty set
   function automatic logic [CHUNK_W-1:0] lowest_chunk(logic [CHUNKS-1:0] chunks);

@@ -3,7 +3,7 @@ module aly_window_skip
   import aly_window_pkg::*;
 (
     input  sew_e              i_wsew,
-    input  logic [  VL_W-1:0] i_evl,
+    input  logic [  VLEN-1:0] i_below,
     input  logic [  VL_W-1:0] i_vstart,
     input  logic              i_vm,
     input  logic [  VLEN-1:0] i_v0,
@@ -18,7 +18,7 @@ module aly_window_skip
   // active elements of the body
   always_comb begin
     for (int unsigned e = 0; e < VLEN; e++) begin
-      active[e] = (VL_W'(e) >= i_vstart) && (VL_W'(e) < i_evl) && (i_vm || i_v0[e]);
+      active[e] = (VL_W'(e) >= i_vstart) && i_below[e] && (i_vm || i_v0[e]);
     end
     for (int unsigned g = 0; g < GROUPS4; g++) begin
       any4[g] = |active[4*g+:4];

@@ -398,6 +398,17 @@ package aly_pkg;
   localparam int unsigned LAT_ALU = 3;
   localparam int unsigned LAT_MUL = 4;
   localparam int unsigned LAT_FMA = 6;
+
+  // quotient and root bits of the iterative FP unit, and its fixed latencies
+  localparam int unsigned DIV_STEPS64 = 55;
+  localparam int unsigned DIV_STEPS32 = 26;
+  localparam int unsigned DIV_EXTRA = 5;
+  localparam int unsigned LAT_FDIV64 = DIV_STEPS64 + DIV_EXTRA;
+  localparam int unsigned LAT_FDIV32 = DIV_STEPS32 + DIV_EXTRA;
+
+  // the integer divider takes one cycle per quotient bit, and load, prepare, finish, write stage
+  // and write register
+  localparam int unsigned LAT_IDIV_EXTRA = 5;
   localparam int unsigned RESV_DEPTH = 128;
 
   // AXI manager requests from the memory pipe; responses return in request order
@@ -474,6 +485,28 @@ package aly_pkg;
   // element count of one EG at a given SEW, as a shift
   function automatic logic [2:0] elems_log2(sew_e sew);
     return 3'd5 - {1'b0, sew};
+  endfunction
+
+  // write latency of a multiplier or FPU op, from the op alone
+  // The window reserves write port 0 with these, so no latency comes back from the units.
+  function automatic logic mul_is_div(logic [7:0] func);
+    return (func == 8'(MUL_DIVU)) || (func == 8'(MUL_DIV)) || (func == 8'(MUL_REMU)) ||
+        (func == 8'(MUL_REM));
+  endfunction
+
+  function automatic int unsigned mul_latency(logic [7:0] func, sew_e sew);
+    return mul_is_div(func) ? (8 << sew) + LAT_IDIV_EXTRA : LAT_MUL;
+  endfunction
+
+  function automatic logic fpu_is_div(logic [7:0] func);
+    return (func == 8'(FPU_DIV)) || (func == 8'(FPU_RDIV)) || (func == 8'(FPU_SQRT));
+  endfunction
+
+  function automatic int unsigned fpu_latency(logic [7:0] func, sew_e sew);
+    if (fpu_is_div(func)) begin
+      return (sew == SEW64) ? LAT_FDIV64 : LAT_FDIV32;
+    end
+    return LAT_FMA;
   endfunction
 
 endpackage

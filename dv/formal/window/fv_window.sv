@@ -10,10 +10,8 @@ module fv_window
     input logic    [          VLEN-1:0] i_v0_write,
     input vrf_wr_t                      i_wr0,
     input logic                         i_alu_ready,
-    input logic                         i_mul_ready,
-    input logic    [         LAT_W-1:0] i_mul_lat,
-    input logic                         i_fpu_ready,
-    input logic    [         LAT_W-1:0] i_fpu_lat,
+    input logic                         i_mul_div_busy,
+    input logic                         i_fpu_div_busy,
     input logic                         i_perm_ready,
     input logic                         i_mem_ready,
     input done_t                        i_perm_done,
@@ -98,18 +96,16 @@ module fv_window
       .o_rd               (rd),
       .i_v0               (v0_r),
       .i_v0_next          (v0_next),
-      .i_wr               (wr),
+      .i_wr0_pipes        (i_wr0),
       .o_alu_valid        (alu_valid),
       .o_alu_op           (alu_op),
       .i_alu_ready        (i_alu_ready),
       .o_mul_valid        (mul_valid),
       .o_mul_op           (mul_op),
-      .i_mul_ready        (i_mul_ready),
-      .i_mul_lat          (i_mul_lat),
+      .i_mul_div_busy     (i_mul_div_busy),
       .o_fpu_valid        (fpu_valid),
       .o_fpu_op           (fpu_op),
-      .i_fpu_ready        (i_fpu_ready),
-      .i_fpu_lat          (i_fpu_lat),
+      .i_fpu_div_busy     (i_fpu_div_busy),
       .o_perm_valid       (perm_valid),
       .o_perm_op          (perm_op),
       .i_perm_ready       (i_perm_ready),
@@ -177,11 +173,13 @@ module fv_window
     if (alu_valid && i_alu_ready) begin
       pipe_set[LAT_ALU] = '{valid: alu_op.wr, tag: alu_op.tag, last: alu_op.last, dst: alu_op.dst};
     end
-    if (mul_valid && i_mul_ready) begin
-      pipe_set[i_mul_lat[2:0]] = '{valid: mul_op.wr, tag: mul_op.tag, last: mul_op.last, dst: mul_op.dst};
+    if (mul_valid) begin
+      pipe_set[3'(mul_latency(mul_op.func, mul_op.sew))] =
+          '{valid: mul_op.wr, tag: mul_op.tag, last: mul_op.last, dst: mul_op.dst};
     end
-    if (fpu_valid && i_fpu_ready) begin
-      pipe_set[i_fpu_lat[2:0]] = '{valid: fpu_op.wr, tag: fpu_op.tag, last: fpu_op.last, dst: fpu_op.dst};
+    if (fpu_valid) begin
+      pipe_set[3'(fpu_latency(fpu_op.func, fpu_op.sew))] =
+          '{valid: fpu_op.wr, tag: fpu_op.tag, last: fpu_op.last, dst: fpu_op.dst};
     end
   end
 
@@ -217,19 +215,6 @@ module fv_window
   function automatic logic group_fits(grp_t group);
     return !group.valid || (7'(group.base) + 7'(group.count) <= 7'(64) && group.count != '0);
   endfunction
-
-  // latency of the last op sent to each variable-latency pipe
-  logic [LAT_W-1:0] mul_lat_r;
-  logic [LAT_W-1:0] fpu_lat_r;
-
-  always_ff @(posedge i_clk) begin
-    if (mul_valid) begin
-      mul_lat_r <= i_mul_lat;
-    end
-    if (fpu_valid) begin
-      fpu_lat_r <= i_fpu_lat;
-    end
-  end
 
   // entries that have sent an op with a register write to the load or permutation unit
   logic [WINDOW-1:0] sent_write_r;
@@ -304,12 +289,10 @@ module fv_window
         assume (i_insn.src2.valid && i_insn.nops > $bits(i_insn.nops)'(i_insn.src2.count));
       end
     end
-    // the fixed pipes write port 0 exactly their latency after issue, to the EG their op names
-    assume (i_mul_lat != '0 && i_mul_lat < LAT_W'(PIPE_SLOTS));
-    assume (i_fpu_lat != '0 && i_fpu_lat < LAT_W'(PIPE_SLOTS));
-    // every op of one instruction takes the latency of its first
-    if (mul_valid && !mul_op.first) assume (i_mul_lat == mul_lat_r);
-    if (fpu_valid && !fpu_op.first) assume (i_fpu_lat == fpu_lat_r);
+    // the fixed pipes write port 0 exactly their latency after issue, to the EG their op names;
+    // divides, whose writes come after the proof's depth, are left out
+    if (i_insn_valid && i_insn.unit == U_MUL) assume (!mul_is_div(i_insn.func));
+    if (i_insn_valid && i_insn.unit == U_FPU) assume (!fpu_is_div(i_insn.func));
     assume (i_wr0.valid == pipe_r[0].valid);
     if (pipe_r[0].valid) begin
       assume (i_wr0.tag == pipe_r[0].tag && i_wr0.last == pipe_r[0].last);

@@ -57,6 +57,7 @@ module tb_fpu_top
 );
 
   eg_op_t                 op;
+  logic                   div_busy;
   logic        [EG_W-1:0] rd_data [VRF_RD_PORTS];
   vrf_wr_t                wr;
   fp_red_req_t            red_req;
@@ -112,10 +113,8 @@ module tb_fpu_top
       .i_flush    (i_flush),
       .i_valid    (i_valid),
       .i_op       (op),
-      .i_peek_op  (op),
       .i_rd_data  (rd_data),
-      .o_ready    (o_ready),
-      .o_lat      (o_lat),
+      .o_div_busy (div_busy),
       .o_fma_busy (o_fma_busy),
       .o_wr       (wr),
       .i_red_valid(i_red_valid),
@@ -123,6 +122,11 @@ module tb_fpu_top
       .o_red_valid(o_red_valid),
       .o_red_rsp  (red_rsp)
   );
+
+  // the window's side: a divide waits for the divider, and the latency comes from the op
+  assign o_ready = !(div_busy && fpu_is_div(op.func));
+  assign o_lat = LAT_W'(fpu_latency(op.func, op.sew));
+
 
   assign o_valid = wr.valid;
   assign o_tag = wr.tag;

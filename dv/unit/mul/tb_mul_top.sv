@@ -53,6 +53,7 @@ module tb_mul_top
   eg_op_t             peek;
   logic    [EG_W-1:0] rd_data[VRF_RD_PORTS];
   vrf_wr_t            wr;
+  logic               div_busy;
 
   // fields the unit ignores carry noise
   always_comb begin
@@ -96,16 +97,18 @@ module tb_mul_top
   end
 
   aly_mul_cluster u_dut (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (i_valid),
-      .i_op     (op),
-      .i_peek_op(peek),
-      .i_rd_data(rd_data),
-      .o_ready  (o_ready),
-      .o_lat    (o_lat),
-      .o_wr     (wr)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (i_valid),
+      .i_op      (op),
+      .i_rd_data (rd_data),
+      .o_div_busy(div_busy),
+      .o_wr      (wr)
   );
+
+  // the window's side: a divide waits for the divider, and the latency comes from the op
+  assign o_ready = !(div_busy && mul_is_div(peek.func));
+  assign o_lat = LAT_W'(mul_latency(peek.func, peek.sew));
 
   assign o_valid = wr.valid;
   assign o_tag = wr.tag;

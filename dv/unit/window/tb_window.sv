@@ -59,8 +59,8 @@ module tb_window;
   logic     [       UNITS-1:0] op_valid;
   eg_op_t   [       UNITS-1:0] op;
   logic     [       UNITS-1:0] unit_ready;
-  logic     [       LAT_W-1:0] mul_lat;
-  logic     [       LAT_W-1:0] fpu_lat;
+  logic                        mul_div_busy;
+  logic                        fpu_div_busy;
   done_t                       perm_done;
   done_t                       mem_done;
   logic                        checked_valid;
@@ -78,20 +78,20 @@ module tb_window;
   assign wr[0] = wr0;
   assign wr[1] = wr1;
 
-  // divide and square-root latencies depend on the op's function and SEW only
-  function automatic int div_lat(eg_op_t o, int u);
-    if (u == UQ_MUL) begin
-      if (o.func >= 8'(MUL_DIVU) && o.func <= 8'(MUL_REM)) return 12 + 4 * int'(o.sew);
-      return LAT_MUL;
-    end
-    if (o.func == 8'(FPU_DIV) || o.func == 8'(FPU_RDIV) || o.func == 8'(FPU_SQRT)) begin
-      return 12 + 2 * int'(o.sew);
-    end
-    return LAT_FMA;
+  // divides and square roots take the divider, whose latency depends on the function and SEW
+  // only: one cycle per quotient bit plus 5 for the integer divider, 60 cycles for FP64 and 31
+  // for FP32
+  function automatic bit is_div_op(eg_op_t o, int u);
+    if (u == UQ_MUL) return o.func >= 8'(MUL_DIVU) && o.func <= 8'(MUL_REM);
+    if (u == UQ_FPU) return o.func == 8'(FPU_DIV) || o.func == 8'(FPU_RDIV) || o.func == 8'(FPU_SQRT);
+    return 0;
   endfunction
 
-  assign mul_lat = LAT_W'(div_lat(op[UQ_MUL], UQ_MUL));
-  assign fpu_lat = LAT_W'(div_lat(op[UQ_FPU], UQ_FPU));
+  function automatic int div_lat(eg_op_t o, int u);
+    if (u == UQ_MUL) return is_div_op(o, u) ? (8 << int'(o.sew)) + 5 : LAT_MUL;
+    if (is_div_op(o, u)) return (o.sew == SEW64) ? 60 : 31;
+    return LAT_FMA;
+  endfunction
 
   aly_window u_dut (
       .i_clk              (clk),
@@ -123,18 +123,16 @@ module tb_window;
       .o_rd               (rd),
       .i_v0               (v0),
       .i_v0_next          (v0_next),
-      .i_wr               (wr),
+      .i_wr0_pipes        (wr0),
       .o_alu_valid        (op_valid[UQ_ALU]),
       .o_alu_op           (op[UQ_ALU]),
       .i_alu_ready        (unit_ready[UQ_ALU]),
       .o_mul_valid        (op_valid[UQ_MUL]),
       .o_mul_op           (op[UQ_MUL]),
-      .i_mul_ready        (unit_ready[UQ_MUL]),
-      .i_mul_lat          (mul_lat),
+      .i_mul_div_busy     (mul_div_busy),
       .o_fpu_valid        (op_valid[UQ_FPU]),
       .o_fpu_op           (op[UQ_FPU]),
-      .i_fpu_ready        (unit_ready[UQ_FPU]),
-      .i_fpu_lat          (fpu_lat),
+      .i_fpu_div_busy     (fpu_div_busy),
       .o_perm_valid       (op_valid[UQ_PERM]),
       .o_perm_op          (op[UQ_PERM]),
       .i_perm_ready       (unit_ready[UQ_PERM]),
@@ -1568,8 +1566,11 @@ module tb_window;
 
     // units
     unit_ready[UQ_ALU] = perf_mode || chance(90);
-    unit_ready[UQ_MUL] = perf_mode || chance(85);
-    unit_ready[UQ_FPU] = perf_mode || chance(85);
+    // the multiplier and FPU hold back only a divide, while their divider is busy
+    unit_ready[UQ_MUL] = 1'b1;
+    unit_ready[UQ_FPU] = 1'b1;
+    mul_div_busy = !perf_mode && chance(15);
+    fpu_div_busy = !perf_mode && chance(15);
     unit_ready[UQ_PERM] = perf_mode || chance(80);
     unit_ready[UQ_MEM] = perf_mode || chance(80);
     result_ready = perf_mode || chance(70);
@@ -1704,6 +1705,9 @@ module tb_window;
             fpu_last = cycle;
           end
           if (!unit_ready[u]) fail($sformatf("unit %0d issued while not ready", u));
+          if (is_div_op(op[u], u) && (u == UQ_MUL ? mul_div_busy : fpu_div_busy)) begin
+            fail($sformatf("unit %0d took a divide while its divider was busy", u));
+          end
           claimed += int'(op[u].opa.valid) + int'(op[u].opb.valid) + int'(op[u].opc.valid);
           see_issue(u);
           issued++;
@@ -1764,9 +1768,14 @@ module tb_window;
 
   // reset in mid-traffic: outputs stay quiet, in-flight work is dropped, and the instruction
   // held by dispatch enters in the first cycle after reset
+  // In the first cycle of reset the ports to the units may still carry a transfer, which the
+  // units, in reset themselves, never take; the allocation handshake is quiet throughout.
   task automatic reset_in_traffic();
+    bit first;
     rst_n = 1'b0;
     unit_ready = '0;
+    mul_div_busy = 1'b0;
+    fpu_div_busy = 1'b0;
     result_ready = 1'b1;
     wr0 = '0;
     ldu_wr = '0;
@@ -1774,12 +1783,15 @@ module tb_window;
     perm_done = '0;
     mem_done = '0;
     checked_valid = 1'b0;
+    first = 1;
     repeat (3) begin
       #1;
-      if (insn_ready || |op_valid || result_valid || retire_valid || flush || ldu_wr_gnt ||
-          perm_wr_gnt || rd[0].valid || rd[1].valid || rd[2].valid || |mem_clear) begin
+      if (insn_ready || flush || (!first && (|op_valid || result_valid || retire_valid ||
+          ldu_wr_gnt || perm_wr_gnt || rd[0].valid || rd[1].valid || rd[2].valid ||
+          |mem_clear))) begin
         fail("an output is active during reset");
       end
+      first = 0;
       @(negedge clk);
     end
     for (int e = 0; e < NUM_EGS; e++) begin
@@ -1872,6 +1884,8 @@ module tb_window;
     insn_valid = 1'b0;
     insn = '0;
     unit_ready = '0;
+    mul_div_busy = 1'b0;
+    fpu_div_busy = 1'b0;
     result_ready = 1'b0;
     wr0 = '0;
     ldu_wr = '0;

@@ -365,6 +365,9 @@ Verification gaps:
   fault), because the specification gives no exact value.
 - The window's proof ties the load unit's second write input to zero, so the rules of
   two segment fields a cycle are checked by simulation assertions alone.
+- The window's proof leaves out multiplier and FPU divides, whose writes come after its
+  depth, so their write slots and the divider's hold are checked by `make test-window`
+  and the cluster testbenches alone.
 - Review of the fault cut: its plan was worked through while its RTL was being
   written, because no reviewer was free before; the findings (design review rows 59
   to 65) were taken into the RTL before it was merged.
