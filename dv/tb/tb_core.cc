@@ -33,6 +33,7 @@ void Core::vpu_reset() {
   illegal_reported = 0;
   sub_wait_ = false;
   harness_.clear();
+  delayed_writes_.clear();
   pins_forced_ = false;
   l2_.written.clear();
   last_progress_ = cycle;
@@ -213,6 +214,9 @@ void Core::sample(Valy_vpu* top, bool in_reset) {
   if (!store_open && !store_drained_ && cycle - store_seen_at_ > 64 && vector_idle() && state_ != State::kDone)
     fail("store drained low with no store outstanding for 64 cycles");
 
+  if (l2_.quarantine())
+    for (auto& entry : inflight_) entry.saw_quarantine = true;
+
   // fault reporting latency from the oldest entry's commit
   if (!inflight_.empty() && inflight_.front().committed) {
     if (inflight_.front().id != oldest_id_) {
@@ -302,6 +306,7 @@ void Core::on_result(Entry& entry, const aly::Result& dut) {
     return;
   }
 
+  ended_source_ = 0;
   check_program_result(entry, dut);
   if (dut.exc && dut.cause == 2) illegal_reported++;
 
@@ -310,7 +315,13 @@ void Core::on_result(Entry& entry, const aly::Result& dut) {
   if (dut.exc && (dut.cause == 5 || dut.cause == 7)) {
     for (uint64_t addr : l2_.hung_issued) ref_.abandon(addr);
     l2_.hung_issued.clear();
+    l2_.abandon_open();
   }
+  // a timeout or an abort may leave owed beats without strobes, an error response or a completion never
+  if (!dut.exc || ended_source_ == 6 || ended_source_ == 7) l2_.require_whole();
+  l2_.instruction_ended();
+  // a store's AXI writes all come before its own result, and a trap flushes every younger one
+  if (entry.store || dut.exc) l2_.store_ended();
   if (dut.exc) {
     drop_from(0);
     restore(entry.checkpoint);
@@ -326,7 +337,7 @@ void Core::on_result(Entry& entry, const aly::Result& dut) {
     if (stray) fail("%zu AXI bytes written by flushed instructions", stray);
     l2_.written.clear();
     l2_.failed_bursts.clear();
-    queue_dump(false, settings.fault_memory_check && dut.cause >= 4 && dut.cause <= 7);
+    if (settings.fault_dump) queue_dump(false, settings.fault_memory_check && dut.cause >= 4 && dut.cause <= 7);
     return;
   }
   unsigned rd = field(entry.insn, 11, 7);
@@ -363,6 +374,9 @@ void Core::check_program_result(Entry& entry, const aly::Result& dut) {
   // the model performs every element before it, so memory and registers are still checked
   if (watchdog_tcm && dut.exc && (dut.cause == 5 || dut.cause == 7) && dut.tval == 0) ref_.abort_next(dut.vstart);
 
+  // a port still in quarantine refuses the instruction's AXI accesses; one that left quarantine while the
+  // instruction was held may have refused them or not, and the design's trap tells which
+  ref_.set_port_quarantine(l2_.quarantine() || (entry.saw_quarantine && dut.exc));
   aly::Issue issue{entry.insn, entry.rs1, entry.rs2, entry.frm};
   aly::Result expected = ref_.execute(issue);
   if (log) {
@@ -399,7 +413,9 @@ void Core::check_program_result(Entry& entry, const aly::Result& dut) {
          dut.rd_kind, dut.rd, (unsigned long long)dut.data, dut.fflags, expected.exc, expected.cause, expected.vstart,
          (unsigned long long)expected.tval, expected.rd_kind, expected.rd, (unsigned long long)expected.data, expected.fflags);
   if (dut.exc) {
+    ended_source_ = expected.source;
     last_trap_cycle = cycle;
+    last_trap_insn = entry.insn;
     if (on_trap) on_trap(expected, opcode == 0x27);
   }
 
@@ -628,7 +644,14 @@ void Core::run_harness() {
 }
 
 void Core::step(bool in_reset) {
-  if (in_reset || state_ == State::kDone) return;
+  if (release_pending_ && !in_reset && cycle >= release_at_) {
+    release_pending_ = false;
+    l2_.release_hang(release_addr_);
+    ref_.release_hang(release_addr_);
+  }
+  if (in_reset) return;
+  issue_delayed_writes();
+  if (state_ == State::kDone) return;
   if (sub_wait_) return;
   if (state_ == State::kHarness) {
     run_harness();

@@ -225,6 +225,20 @@ void Core::control_write(uint64_t offset, uint64_t value) {
     case 0x28:
       dma_data_ = value;
       return;
+    case 0x40:
+      count_addr_ = value;
+      return;
+    case 0x48:
+      // a register write made by the harness after a delay: cycles in bits 63:44, register offset in bits 43:32,
+      // data in bits 31:0
+      delayed_writes_.push_back({cycle + (value >> 44), uint32_t(value >> 32) & 0xfff, uint32_t(value)});
+      return;
+    case 0x88:
+      // the hung target at bits 39:0 is released bits 63:48 cycles later, while the program goes on
+      release_addr_ = value & ((1ull << 40) - 1);
+      release_at_ = cycle + (value >> 48);
+      release_pending_ = true;
+      return;
     case 0x30:
     case 0x38: {
       // DMA on the subordinate port, started when the vector side is granted the word: address in bits 39:0,
@@ -256,6 +270,27 @@ void Core::control_write(uint64_t offset, uint64_t value) {
   }
 }
 
+// the write is queued behind any register access of the program and does not hold the core
+void Core::issue_delayed_writes() {
+  for (size_t i = 0; i < delayed_writes_.size();) {
+    DelayedWrite write = delayed_writes_[i];
+    if (cycle < write.due || !sub_.registers) {
+      i++;
+      continue;
+    }
+    delayed_writes_.erase(delayed_writes_.begin() + i);
+    note("harness writes %08x to register %03x after a delay", write.data, write.addr);
+    RegisterAccess access;
+    access.addr = write.addr;
+    access.write = true;
+    access.data = write.data;
+    access.done = [addr = write.addr](uint32_t, bool error) {
+      if (error) fail("delayed register write %03x refused", addr);
+    };
+    sub_.registers(std::move(access));
+  }
+}
+
 uint64_t Core::control_read(uint64_t offset) const {
   switch (offset) {
     case 0x40: return dma_read_data_;
@@ -263,6 +298,15 @@ uint64_t Core::control_read(uint64_t offset) const {
     case 0x50: return dma_done_;
     case 0x58: return mirror_issues_at_edge;
     case 0x60: return l2_.beats_written;
+    case 0x68:
+    case 0x70:
+    case 0x78:
+    case 0x80: {
+      // AXI address handshakes at the address written to 0x40, and the W beats of those writes
+      auto it = l2_.counts.find(count_addr_);
+      if (it == l2_.counts.end()) return 0;
+      return offset == 0x68 ? it->second.reads : offset == 0x70 ? it->second.writes : offset == 0x78 ? it->second.beats : it->second.strobed_beats;
+    }
     default: return 0;
   }
 }

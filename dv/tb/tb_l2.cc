@@ -60,7 +60,39 @@ void L2Model::release_hang(uint64_t addr) {
   fail("no hung AXI target at %#llx to release", (unsigned long long)addr);
 }
 
+unsigned L2Model::latency_at(uint64_t addr) {
+  for (auto& range : latency_ranges)
+    if (addr >= range.base && addr - range.base < range.size) return unsigned(rng_.range(range.min, range.max));
+  return unsigned(rng_.range(settings.latency_min, settings.latency_max));
+}
+
+void L2Model::abandon_open() {
+  for (auto* queue : {&reads_, &writes_})
+    for (auto& burst : *queue) burst.abandoned = true;
+}
+
+bool L2Model::quarantine() const {
+  for (auto* queue : {&reads_, &writes_})
+    for (auto& burst : *queue)
+      if (burst.abandoned) return true;
+  return false;
+}
+
+void L2Model::require_whole() {
+  if (!check_whole) return;
+  for (auto& handshake : since_result) {
+    if (handshake.channel != 'W') continue;
+    whole_serials_.insert(handshake.serial);
+    if (zero_beat_serials_.count(handshake.serial))
+      fail("axi write burst at %#llx sent a beat without strobes, though its store ended without a timeout or an abort",
+           (unsigned long long)handshake.addr);
+  }
+}
+
 void L2Model::reset() {
+  since_result.clear();
+  posted_open_ = true;
+  aw_offered_ = false;
   hung_issued.clear();
   failed_bursts.clear();
   read_counts_.clear();
@@ -76,7 +108,7 @@ void L2Model::check_expected(const char* channel, uint64_t addr, unsigned len, u
   Window* window = nullptr;
   for (auto& candidate : expect_windows)
     if (addr >= candidate.base && addr < candidate.base + candidate.size) window = &candidate;
-  if (!window) return;
+  if (!window || (channel[1] == 'R' && !window->reads)) return;
   auto& expected = channel[1] == 'R' ? window->ar : window->aw;
   if (expected.empty()) {
     fail("axi %s %#llx len %u size %u: no further request expected in the window", channel, (unsigned long long)addr, len, size);
@@ -196,6 +228,12 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     fail("axi AW dropped or changed before AWREADY");
   if (w_pending_ && (!top->o_maxi_wvalid || std::memcmp(w_now, w_seen_, sizeof w_now)))
     fail("axi W dropped or changed before WREADY");
+  if (top->o_maxi_awvalid && !aw_offered_ && writes_.empty() && posted_open_) {
+    if (posted != posted_setting) note("axi writes %s from %#llx on", posted_setting ? "posted" : "precise", (unsigned long long)top->o_maxi_awaddr);
+    posted = posted_setting;
+    posted_open_ = false;
+  }
+  aw_offered_ = top->o_maxi_awvalid && !aw_ready_;
   ar_pending_ = top->o_maxi_arvalid && !ar_ready_;
   aw_pending_ = top->o_maxi_awvalid && !aw_ready_;
   w_pending_ = top->o_maxi_wvalid && !w_ready_;
@@ -211,7 +249,7 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     burst.size = top->o_maxi_arsize;
     burst.burst = top->o_maxi_arburst;
     burst.id = top->o_maxi_arid;
-    burst.due = cycle + rng_.range(settings.latency_min, settings.latency_max);
+    burst.due = cycle + latency_at(burst.addr);
     check_request("AR", burst.addr, burst.len, burst.size, burst.burst);
     check_expected("AR", burst.addr, burst.len, burst.size);
     note("axi AR %#llx len %u size %u", (unsigned long long)burst.addr, burst.len, burst.size);
@@ -220,6 +258,9 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
       burst.hung = true;
     }
     reads_.push_back(burst);
+    since_result.push_back({'R', burst.addr, 0});
+    counts[burst.addr].reads++;
+    if (on_address) on_address('R', burst.addr);
     for (unsigned beat = 0; beat <= burst.len && !read_once.empty(); beat++) {
       uint64_t addr = beat_addr(burst, beat) & ~((1ull << burst.size) - 1);
       for (auto& [base, size] : read_once)
@@ -250,6 +291,9 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
       burst.hung = true;
     }
     writes_.push_back(burst);
+    since_result.push_back({'W', burst.addr, burst.serial});
+    counts[burst.addr].writes++;
+    if (on_address) on_address('W', burst.addr);
     if (writes_.size() > max_writes) max_writes = writes_.size();
     if (writes_.size() > MAXI_OUTSTANDING) fail("axi: %zu writes in flight", writes_.size());
   }
@@ -280,6 +324,12 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
         else if (strb)
           fail("axi W beat %u of an abandoned burst at %#llx has strobes %04x", target->beat, (unsigned long long)target->addr, strb);
       }
+      if (check_whole && !strb && !target->released) {
+        if (whole_serials_.count(target->serial))
+          fail("axi W beat %u of the burst at %#llx has no strobes, though its store ended without a timeout or an abort",
+               target->beat, (unsigned long long)target->addr);
+        zero_beat_serials_.insert(target->serial);
+      }
       bool last = target->beat == target->len;
       if (bool(top->o_maxi_wlast) != last) fail("axi WLAST %d on beat %u of len %u", top->o_maxi_wlast, target->beat, target->len);
       int resp = resp_of(addr);
@@ -294,10 +344,12 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
           }
       }
       beats_written++;
+      counts[target->addr].beats++;
+      if (strb) counts[target->addr].strobed_beats++;
       target->beat++;
       if (last) {
         target->data_done = true;
-        target->due = cycle + rng_.range(settings.latency_min, settings.latency_max);
+        target->due = cycle + latency_at(target->addr);
       }
     }
   }
@@ -307,8 +359,11 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     Burst& burst = reads_.front();
     beats_read++;
     if (resp_of(beat_addr(burst, burst.beat)) != RESP_OKAY && !burst.hung && !first_error_at) first_error_at = cycle;
-    if (burst.beat == burst.len)
+    if (burst.beat == burst.len) {
+      bool abandoned = burst.abandoned;
       reads_.pop_front();
+      if (abandoned && !quarantine()) quarantine_ended_at = cycle;
+    }
     else
       burst.beat++;
     r_valid_ = false;
@@ -319,6 +374,7 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     Burst failed = writes_.front();
     writes_.pop_front();
     b_valid_ = false;
+    if (failed.abandoned && !quarantine()) quarantine_ended_at = cycle;
     if (failed.resp != RESP_OKAY) failed_bursts.push_back(failed.serial);
     if (failed.resp != RESP_OKAY && !failed.hung && !first_error_at) first_error_at = cycle;
     if (failed.resp != RESP_OKAY && posted) {
