@@ -1,7 +1,6 @@
-# latency and ready come through from the op, which the window sends early; the valid
-# comes through the window from the latency
-set_input_delay -max $port_through -clock clk [get_ports {i_op i_peek_op}]
-set_input_delay -max [expr {$clock_period * 0.85}] -clock clk [get_ports i_valid]
+# op and valid come through the window, and the divider's busy flag goes into its path to the valid
+set_input_delay -max $port_tight -clock clk [get_ports {i_op i_valid}]
+set_output_delay -max $port_tight -clock clk [get_ports o_div_busy]
 
-# write port 0 takes this result ahead of the register file's path to v0_next
+# the result is registered and keeps a quarter of the cycle for the top-level OR of write port 0
 set_output_delay -max $port_tight -clock clk [get_ports o_wr]

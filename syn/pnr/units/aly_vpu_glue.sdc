@@ -5,10 +5,12 @@ set glue_inputs [lsearch -inline -all -not -exact $unit_inputs [get_ports i_rst_
 set_input_delay -max $unit_share -clock clk $glue_inputs
 set_output_delay -max $unit_share -clock clk [all_outputs]
 
-# write port 0 joins the fixed pipes' registered results and the window's load write
+# write port 0 joins the fixed pipes' registered results, which the window also takes, and
+# the window's load write
 set_input_delay -max [expr {$clock_period * 0.25}] -clock clk [get_ports {u_alu_o_wr_* u_mul_o_wr_* u_fpu_o_wr_*}]
 set_input_delay -max [expr {$clock_period * 0.65}] -clock clk [get_ports u_window_o_wr0_ldu_*]
-set_output_delay -max [expr {$clock_period * 0.25}] -clock clk [get_ports u_window_i_wr_*]
+set_output_delay -max [expr {$clock_period * 0.25}] -clock clk [get_ports u_vrf_i_wr_*]
+set_output_delay -max [expr {$clock_period * 0.65}] -clock clk [get_ports u_window_i_wr0_pipes_*]
 
 # ports of the chip and the unit ports behind them, which leave the pin wire to these gates
 set chip_share [expr {$clock_period * 0.60}]
