@@ -67,8 +67,9 @@ $(PNR_UNITS:%=pnr-eq-%): pnr-eq-%:
 	echo $(call pnr_eq_list,$*) > $(PNR_DIR)/$*/eq-steps
 	for step in $(or $(PNR_EQ_ONLY),$(call pnr_eq_list,$*)); do \
 	  rm -f $(PNR_DIR)/$*/eq-$$step.log; \
-	  REPO=$(REPO) UNIT=$* EQ_TOP=$(patsubst %_glue,%,$*) EQ_WRAP=$(if $(PNR_BOXES_$*),eq/wrap.v) LIBDIR=$(ASAP7_LIB_DIR) EQ_STEP=$$step EQ_BUDGET=$(EQ_BUDGET) EQ_THREADS=$(PNR_CORES) \
-	    EQ_KEPT="$(PNR_KEEP_$*)" python3 $(REPO)/tools/eq_job.py > $(PNR_DIR)/$*/eq-$$step.yaml || exit 1; \
+	  (cd $(PNR_DIR)/$* && REPO=$(REPO) UNIT=$* EQ_TOP=$(patsubst %_glue,%,$*) EQ_WRAP=$(if $(PNR_BOXES_$*),eq/wrap.v) \
+	    LIBDIR=$(ASAP7_LIB_DIR) EQ_STEP=$$step EQ_BUDGET=$(EQ_BUDGET) EQ_THREADS=$(PNR_CORES) \
+	    EQ_KEPT="$(PNR_KEEP_$*)" python3 $(REPO)/tools/eq_job.py) > $(PNR_DIR)/$*/eq-$$step.yaml || exit 1; \
 	  if [ $$step != rtl ] && [ $$step != layout ]; then \
 	    (cd $(PNR_DIR)/$* && TMPDIR=/tmp $(GATESYN) ref --top $$step --lib $(ASAP7_LIB_DIR)/fakeram7_2048x39.lib \
 	      --blackbox fakeram7_2048x39 $$(sed 's/^/--blackbox /' eq/boxes-$$step.txt) --ignore-assertions \
