@@ -12,3 +12,6 @@ set_input_delay -max [expr {$clock_period * 0.30}] -clock clk [get_ports i_flush
 # issue valid passes the top-level trap gate, so dispatch keeps 0.30 of the cycle on them
 set_output_delay -max [expr {$clock_period * 0.70}] -clock clk [get_ports o_ibuf_store]
 set_input_delay -max [expr {$clock_period * 0.70}] -clock clk [get_ports i_issue_valid]
+
+# the instruction leaves out_insn_r with 0.20 of the cycle for the window's decode and skip
+set_output_delay -max [expr {$clock_period * 0.80}] -clock clk [get_ports o_insn]
