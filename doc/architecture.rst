@@ -743,11 +743,16 @@ The top level's own gates are laid out as a unit of their own and sit in the wir
      - 0.05 from the pin
      - none
      - 0.35
-   * - Window op to multiplier or FPU latency, back to the window's valid, to the unit
+   * - Register-file v0 or a unit's busy flag through the window to a unit's op or valid
+     - 0.20 (v0) or 0.25 (busy, ready)
+     - 0.10 on each side
+     - 0.35
      - 0.25
-     - 0.10 on each of three
-     - 0.10 in the unit, 0.20 in the window
-     - 0.15
+   * - Window read request to the register file's read register
+     - 0.50
+     - 0.10
+     - none
+     - 0.40
    * - Unit port through a top-level gate to or from a chip port (result valid, store drained, issue valid, result fire)
      - 0.30 in the unit, or 0.60 outside the chip
      - 0.10 with the gate
@@ -767,7 +772,7 @@ The top level's own gates are laid out as a unit of their own and sit in the wir
      - 0.25 (fixed pipes), 0.65 (window)
      - 0.10 with the OR
      - none
-     - 0.25
+     - 0.25 (register file), 0.65 (window, from the fixed pipes)
 
 A unit port takes the default unless its unit's fragment names it. The fragment of a unit
 with a path through it names the neighbour whose share shrinks: a port that feeds a path
