@@ -639,6 +639,15 @@ target never responds. Nothing is retried, so no element is written twice. An
 aborted fault-only-first load faults rather than trimming vl.
 
 The watchdog stays armed while a memory instruction ends early after a response
-fault. If the budget runs out before that instruction has completed, the
-instruction ends as a watchdog abort. When the fault ends the instruction in the
-cycle the budget runs out, the fault's own report is given.
+fault, so an instruction whose early end does not drain is still ended at its
+budget. When the fault ends the instruction in the cycle the budget runs out, the
+fault's own report is given.
+
+An aborted instruction ends at the first element not performed. When a fault of its
+own (an address check fault, a double-bit error, SLVERR, DECERR or an AXI access
+refused in quarantine) is found at that element or at an earlier one, before the
+abort or while it drains, that fault ends the instruction. Its own source and tval
+are reported, and the abort is neither counted in ERRCNT[9] nor flagged in
+IRQ_STATUS.WATCHDOG. Otherwise the instruction ends as a watchdog abort, counted and
+flagged as above. An AXI timeout at such an element is reported as the watchdog
+abort, because the abort ends the transactions it abandons as timeouts.

@@ -31,6 +31,7 @@ module aly_lsu_report
 
   logic   fault_real;
   logic   wdog;
+  logic   wdog_event;
   logic   ecc_corrected;
   logic   ecc_uncorrected;
   cause_e cause;
@@ -42,6 +43,10 @@ module aly_lsu_report
       (i_head_fault.src == FSRC_WATCHDOG || i_head_fault.src == FSRC_TIMEOUT);
   assign cause = wdog ? (i_head.store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS) :
       i_head_fault.cause;
+
+  // An abort is counted and flagged only when it is what the instruction reports. A fault found
+  // at or below the abort's element, before the abort or in its drain, reports itself instead.
+  assign wdog_event = i_head.aborted && (wdog || !fault_real);
 
   always_comb begin
     ecc_corrected   = 1'b0;
@@ -80,7 +85,7 @@ module aly_lsu_report
           o_checked_valid <= 1'b1;
           o_checked_tag   <= i_head.tag;
         end
-        o_event.watchdog <= i_head.aborted;
+        o_event.watchdog <= wdog_event;
         if (fault_real) begin
           o_event.fault  <= 1'b1;
           o_event.src    <= wdog ? FSRC_WATCHDOG : i_head_fault.src;
@@ -100,6 +105,9 @@ module aly_lsu_report
   early_not_done_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_check_valid && i_head_complete |-> i_head.checked);
+  abort_event_reported_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_event.watchdog |-> o_done.valid && (!o_done.fault || o_done.src == FSRC_WATCHDOG));
   fault_has_cause_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_done.valid && o_done.fault |-> o_done.cause != CAUSE_NONE);

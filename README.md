@@ -406,9 +406,6 @@ Weaknesses found while building:
   walk.
 - A cut that starts in the cycle the watchdog budget runs out wins, and the watchdog
   is then not armed again for that instruction (design review row 64).
-- The watchdog still counts an abort of a store that has already faulted on a
-  double-bit error, when the abort lands while its later words are being dropped
-  (`store_dbe_abort_drain.S`); the store traps at the failed element.
 - `store_hold_load_dbe.S` reaches the seal of a held word under a load at budget 69
   of its sweep on this build; a timing change could move it out of the sweep. The bank
   queue testbench (`make test-bankq`) reaches the case directly.
