@@ -386,7 +386,12 @@ field before it as a skip, which raises the load's done in that cycle when the l
 traps. A store sets its walk up at
 field 0, collects the data of each field from its op, and sends the walk under its
 last field op in the cycle that op arrives, merging the fields of a segment into
-each word before the write. The hold buffer has 16 entries, one per field op, so a
+each word before the write. A store segment with a byte outside the TCM is walked
+field by field instead: each of its AXI fields is a slot of its own, sent as a single
+transfer of the element size, and each of its TCM words goes whole under the first
+field in it. The walk tells these segments from the address of the segment, so it
+sends up to four fields a beat and two beats for a segment of more than four
+fields. The hold buffer has 16 entries, one per field op, so a
 group of up to eight fields and the group after it fit together. A word below EEW
 64 is checked per 4-byte half, which no PMP boundary splits, so a fault is found at
 the first field of the failing half. A fault stops the access at that field. The

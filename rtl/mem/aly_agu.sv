@@ -583,17 +583,21 @@ module aly_agu
   assign seg_start = seg_op && !empty_op && field_r == '0 &&
       (seg_store ? s1_emit && !op_dead : s1_setup);
 
-  aly_agu_seg u_seg (
+  aly_agu_seg #(
+      .TCM_BASE(TCM_BASE)
+  ) u_seg (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_flush        (i_flush),
       .i_clear        (redirect_replay || redirect_fault || s1_init || (prime && !seg_start)),
       .i_elem_en      (op.elem_en),
+      .i_store        (seg_store),
       .i_indexed      (indexed),
       .i_size_log     (size_log),
       .i_wide_log     (wide_log),
       .i_idx_eew      (op.idx_eew),
       .i_chunk_log    (chunk_log),
+      .i_fields       (fields),
       .i_seg_bytes    (seg_bytes),
       .i_elem_base    (elem_base),
       .i_part_elems   (part_elems),

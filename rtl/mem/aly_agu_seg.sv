@@ -1,7 +1,9 @@
 module aly_agu_seg
   import aly_pkg::*;
   import aly_agu_pkg::*;
-(
+#(
+    parameter logic [PA_WIDTH-1:0] TCM_BASE = 40'h00_1000_0000
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_flush,
@@ -9,11 +11,13 @@ module aly_agu_seg
 
     // shape of the op in stage 1
     input logic [MAX_ELEMS_EG-1:0] i_elem_en,
+    input logic                    i_store,
     input logic                    i_indexed,
     input logic [             1:0] i_size_log,
     input logic [             1:0] i_wide_log,
     input sew_e                    i_idx_eew,
     input logic [             2:0] i_chunk_log,
+    input logic [             2:0] i_fields,
     input logic [             6:0] i_seg_bytes,
     input logic [        VL_W-1:0] i_elem_base,
     input logic [             4:0] i_part_elems,
@@ -156,43 +160,98 @@ module aly_agu_seg
     end
   end
 
-  // one beat: up to four words of the segment, in order
+  // A store segment with a byte outside the TCM goes out field by field, because every AXI
+  // field must be a transfer of its own. Its TCM words still go whole, each under its first
+  // field, and the fields after that one in the word send nothing.
+  localparam int unsigned BLOCK_W = 64 - TCM_AW;
+  localparam logic [BLOCK_W-1:0] TCM_BLOCK = BLOCK_W'(TCM_BASE >> TCM_AW);
+
+  logic                             split;
+  logic [SEG_FIELDS-1:0]            field_tcm;
+  logic [SEG_FIELDS-1:0]            field_sent;
+  logic [SEG_FIELDS-1:0][      2:0] field_word;
+  logic [SEG_FIELDS-1:0][      7:0] field_strb;
+  logic                             fields_alone;
+
+  always_comb begin
+    logic block_tcm;
+    logic next_tcm;
+    logic block_top;
+    logic end_next;
+    block_tcm = addr_r[63:TCM_AW] == TCM_BLOCK;
+    next_tcm  = addr_r[63:TCM_AW] == TCM_BLOCK - BLOCK_W'(1);
+    block_top = &addr_r[TCM_AW-1:6];
+    end_next  = block_top && {1'b0, addr_r[5:0]} + i_seg_bytes > 7'd64;
+    split     = i_store && !(block_tcm && !end_next);
+    for (int unsigned f = 0; f < SEG_FIELDS; f++) begin
+      logic        next;
+      logic [5:0]  in_word;
+      logic [15:0] bytes;
+      next          = block_top && {1'b0, addr_r[5:0]} + (7'(f) << i_size_log) > 7'd63;
+      in_word       = {3'd0, addr_r[2:0]} + (6'(f) << i_size_log);
+      bytes         = (16'd1 << (5'd1 << i_size_log)) - 16'd1;
+      field_tcm[f]  = next ? next_tcm : block_tcm;
+      field_word[f] = in_word[5:3];
+      field_strb[f] = 8'(bytes << in_word[2:0]);
+      field_sent[f] = 3'(f) <= i_fields &&
+          (!field_tcm[f] || f == 0 || (in_word[2:0] >> i_size_log) == '0);
+    end
+  end
+
+  // one beat: up to four words of the segment, or up to four of its fields, in order
   always_comb begin
     logic [2:0] n;
+    logic [2:0] position;
+    logic [7:0] strb;
     logic [2:0] lo_byte;
     logic [2:0] hi_byte;
     logic [6:0] start;
     logic [4:0] pos;
     o_more       = !half_r && seg_words > 4'd4 && i_elem_en[seg_j_r[4:0]];
     o_next_field = 3'((7'd32 - {4'd0, addr_r[2:0]}) >> i_size_log);
+    if (split) begin
+      o_more = !half_r && field_sent[7:4] != '0 && i_elem_en[seg_j_r[4:0]];
+      for (int f = SEG_FIELDS - 1; f >= 4; f--) begin
+        if (field_sent[f]) o_next_field = 3'(unsigned'(f));
+      end
+    end
     o_last       = !o_more && !seg_any_r;
     pos          = 5'((6'(i_part_elems) + seg_j_r) << i_size_log);
     o_slot       = '0;
+    fields_alone = 1'b1;
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
-      n       = {half_r, 2'(k)};
+      position = {half_r, 2'(k)};
+      n        = split ? field_word[position] : position;
+      strb     = seg_wstrb[n];
+      if (split && !field_tcm[position]) strb = strb & field_strb[position];
       lo_byte = '0;
       hi_byte = '0;
       for (int b = 7; b >= 0; b--) begin
-        if (seg_wstrb[n][b]) lo_byte = 3'(unsigned'(b));
+        if (strb[b]) lo_byte = 3'(unsigned'(b));
       end
       for (int unsigned b = 0; b < 8; b++) begin
-        if (seg_wstrb[n][b]) hi_byte = 3'(b);
+        if (strb[b]) hi_byte = 3'(b);
       end
-      o_slot[k].valid      = seg_wstrb[n] != '0 && i_elem_en[seg_j_r[4:0]];
+      o_slot[k].valid      = strb != '0 && i_elem_en[seg_j_r[4:0]] &&
+          (!split || field_sent[position]);
       o_slot[k].addr       = {addr_r[63:3] + 61'(n), lo_byte};
       o_slot[k].addr_end   = {addr_r[63:3] + 61'(n), hi_byte};
-      o_slot[k].misaligned = n == '0 && (addr_r[2:0] & ((3'd1 << i_size_log) - 3'd1)) != '0;
+      o_slot[k].misaligned = position == '0 && (addr_r[2:0] & ((3'd1 << i_size_log) - 3'd1)) != '0;
       o_slot[k].elem       = i_elem_base + VL_W'(seg_j_r);
       o_slot[k].first      = pos;
       o_slot[k].final_byte = pos + ((5'd1 << i_size_log) - 5'd1);
       o_slot[k].wdata      = seg_wdata[n];
-      o_slot[k].wstrb      = seg_wstrb[n];
+      o_slot[k].wstrb      = strb;
       start                = {1'b0, n, lo_byte} - {4'd0, addr_r[2:0]};
       o_slot[k].field      = 3'(start >> i_size_log);
       start                = {1'b0, n, hi_byte} - {4'd0, addr_r[2:0]};
       o_slot[k].field_last = 3'(start >> i_size_log);
       start                = {1'b0, n, 3'd4} - {4'd0, addr_r[2:0]};
       o_slot[k].field_hi   = 3'(start >> i_size_log);
+      if (split && !field_tcm[position] && o_slot[k].valid &&
+          o_slot[k].field != o_slot[k].field_last) begin
+        fields_alone = 1'b0;
+      end
     end
   end
 
@@ -246,5 +305,10 @@ module aly_agu_seg
     i_step && seg_any_r |-> i_elem_en[seg_next_r[4:0]] && seg_next_r > seg_j_r &&
       gap_r == 5'(seg_next_r - seg_j_r) &&
       (i_elem_en & ((32'd1 << seg_next_r[4:0]) - (32'd2 << seg_j_r[4:0]))) == '0);
+
+  // a field outside the TCM goes alone, and only a store is ever split
+  split_fields_alone_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_clear)
+    walk_r |-> fields_alone && (i_store || !split));
 
 endmodule

@@ -206,7 +206,7 @@ module aly_lsu
       slot_meta[k].first      = beat.slot[k].first;
       slot_meta[k].final_byte = beat.slot[k].final_byte;
       slot_meta[k].partial    = beat.slot[k].wstrb != 8'hff;
-      slot_meta[k].word       = beat.unit || (beat.seg_word && beat.store);
+      slot_meta[k].word       = beat.unit || (beat.seg_word && beat.store && !check.go_axi[k]);
       slot_meta[k].seg        = beat.seg_word;
       slot_meta[k].joined     = '0;
       slot_meta[k].size       = seg_load || (beat.unit && !beat.store) ? seg_size[k] : {1'b0, beat.eew};

@@ -46,10 +46,11 @@ store that covers a TCM word whole writes it whole even when the word's read ret
 a double-bit error. Ordered scatters write up to four words a cycle as a run across
 banks, and a vector write that meets the subordinate port's slot waits one cycle in
 the bank's write register instead of losing its turn. Segment loads and stores
-request each 64-bit word a segment touches once. A segment load walks under its
-field-0 op and reserves its fields' entries in the sixteen-entry load hold buffer,
-and its fields are written as their entries close, two a cycle when write port 0 is
-free of fixed-pipe writes. A segment store sets its walk up at field 0, and a segment
+request each 64-bit word a segment touches once in the TCM, and a store segment with
+a byte outside the TCM sends each of its AXI fields as a transfer of its own. A
+segment load walks under its field-0 op and reserves its fields' entries in the
+sixteen-entry load hold buffer, and its fields are written as their entries close,
+two a cycle when write port 0 is free of fixed-pipe writes. A segment store sets its walk up at field 0, and a segment
 walk goes from one active segment straight to the next. Every memory access passes
 over the chunks of an instruction that hold no active element, a strided op steps
 straight to its next group of four with an active element, and the window takes these
