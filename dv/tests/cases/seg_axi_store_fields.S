@@ -3,8 +3,9 @@
 # Segment stores to AXI send every active field as a single transfer of the element size, in
 # field order, never a word with the strobes of several fields: unit-stride, strided and
 # ordered indexed forms at EEW 8 to 64 with two to eight fields and masks, and stores whose
-# segments lie on both sides of the TCM base, some across it. Their TCM words are still
-# written whole. The AXI target just below the TCM lies outside the memory that Spike is given
+# segments lie on both sides of the start and of the end of the TCM, some across them. Their
+# TCM words are still written whole. The AXI targets next to the TCM lie outside the memory
+# that Spike is given
 #include "tb.inc"
 
   .equ L2, 0x80140000
@@ -89,6 +90,17 @@
   li s2, 0x40
   vssseg3e16.v v8, (s1), s2, v0.t
 
+  # three byte fields up to the end of the TCM, segments 2 and 3 past it
+  vsetivli x0, 4, e8, m1, ta, mu
+  li s1, 0x1001fffa
+  vsseg3e8.v v8, (s1)
+
+  # strided, three 16-bit fields, segment 0 across the end of the TCM
+  vsetivli x0, 2, e16, m1, ta, mu
+  li s1, 0x1001fffc
+  li s2, 0x10
+  vssseg3e16.v v8, (s1), s2
+
   # read back through the loads, whose wider reads stay
   vsetivli x0, 8, e8, m1, ta, mu
   li s1, 0x0ffffff6
@@ -171,3 +183,14 @@ resume_table: .dword 0
   .ascii "ar 0x0ffffff8 0 1\n"
   .ascii "ar 0x0ffffff8 0 3\n"
   .ascii "ar 0x0ffffffe 0 1\n"
+  .ascii "axi_window 0x10020000 0x1000\n"
+  .ascii "aw 0x10020000 0 0\n"
+  .ascii "aw 0x10020001 0 0\n"
+  .ascii "aw 0x10020002 0 0\n"
+  .ascii "aw 0x10020003 0 0\n"
+  .ascii "aw 0x10020004 0 0\n"
+  .ascii "aw 0x10020005 0 0\n"
+  .ascii "aw 0x10020000 0 1\n"
+  .ascii "aw 0x1002000c 0 1\n"
+  .ascii "aw 0x1002000e 0 1\n"
+  .ascii "aw 0x10020010 0 1\n"
