@@ -663,7 +663,9 @@ known to be final as follows:
 - A fault-only-first load that trims vl is never cut, because no flush follows it.
 
 The watchdog stays armed during a cut, so a cut store that does not drain is still
-ended at its budget (interface specification, Watchdog).
+ended at its budget. Its report is then still the fault's own whenever the fault lies
+at or below the first element not performed, and only a watchdog report counts and
+flags an abort (interface specification, Watchdog).
 
 Choices left open by RVV 1.0
 ----------------------------
