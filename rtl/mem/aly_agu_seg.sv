@@ -166,12 +166,12 @@ module aly_agu_seg
   localparam int unsigned BLOCK_W = 64 - TCM_AW;
   localparam logic [BLOCK_W-1:0] TCM_BLOCK = BLOCK_W'(TCM_BASE >> TCM_AW);
 
-  logic                             split;
-  logic [SEG_FIELDS-1:0]            field_tcm;
-  logic [SEG_FIELDS-1:0]            field_sent;
-  logic [SEG_FIELDS-1:0][      2:0] field_word;
-  logic [SEG_FIELDS-1:0][      7:0] field_strb;
-  logic                             fields_alone;
+  logic                       split;
+  logic [SEG_FIELDS-1:0]      field_tcm;
+  logic [SEG_FIELDS-1:0]      field_sent;
+  logic [SEG_FIELDS-1:0][2:0] field_word;
+  logic [SEG_FIELDS-1:0][7:0] field_strb;
+  logic                       fields_alone;
 
   always_comb begin
     logic block_tcm;
@@ -185,12 +185,12 @@ module aly_agu_seg
     split     = i_store && !(block_tcm && !end_next);
     for (int unsigned f = 0; f < SEG_FIELDS; f++) begin
       logic        next;
-      logic [5:0]  in_word;
+      logic [ 5:0] in_word;
       logic [15:0] bytes;
-      next          = block_top && {1'b0, addr_r[5:0]} + (7'(f) << i_size_log) > 7'd63;
-      in_word       = {3'd0, addr_r[2:0]} + (6'(f) << i_size_log);
-      bytes         = (16'd1 << (5'd1 << i_size_log)) - 16'd1;
-      field_tcm[f]  = next ? next_tcm : block_tcm;
+      next = block_top && {1'b0, addr_r[5:0]} + (7'(f) << i_size_log) > 7'd63;
+      in_word = {3'd0, addr_r[2:0]} + (6'(f) << i_size_log);
+      bytes = (16'd1 << (5'd1 << i_size_log)) - 16'd1;
+      field_tcm[f] = next ? next_tcm : block_tcm;
       field_word[f] = in_word[5:3];
       field_strb[f] = 8'(bytes << in_word[2:0]);
       field_sent[f] = 3'(f) <= i_fields &&
@@ -202,6 +202,7 @@ module aly_agu_seg
   always_comb begin
     logic [2:0] n;
     logic [2:0] position;
+    logic       sent;
     logic [7:0] strb;
     logic [2:0] lo_byte;
     logic [2:0] hi_byte;
@@ -221,6 +222,7 @@ module aly_agu_seg
     fields_alone = 1'b1;
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
       position = {half_r, 2'(k)};
+      sent     = !split || field_sent[position];
       n        = split ? field_word[position] : position;
       strb     = seg_wstrb[n];
       if (split && !field_tcm[position]) strb = strb & field_strb[position];
@@ -232,8 +234,7 @@ module aly_agu_seg
       for (int unsigned b = 0; b < 8; b++) begin
         if (strb[b]) hi_byte = 3'(b);
       end
-      o_slot[k].valid      = strb != '0 && i_elem_en[seg_j_r[4:0]] &&
-          (!split || field_sent[position]);
+      o_slot[k].valid      = strb != '0 && i_elem_en[seg_j_r[4:0]] && sent;
       o_slot[k].addr       = {addr_r[63:3] + 61'(n), lo_byte};
       o_slot[k].addr_end   = {addr_r[63:3] + 61'(n), hi_byte};
       o_slot[k].misaligned = position == '0 && (addr_r[2:0] & ((3'd1 << i_size_log) - 3'd1)) != '0;
