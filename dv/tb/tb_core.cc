@@ -33,6 +33,7 @@ void Core::vpu_reset() {
   illegal_reported = 0;
   sub_wait_ = false;
   harness_.clear();
+  delayed_writes_.clear();
   pins_forced_ = false;
   l2_.written.clear();
   last_progress_ = cycle;
@@ -319,6 +320,8 @@ void Core::on_result(Entry& entry, const aly::Result& dut) {
   // a timeout or an abort may leave owed beats without strobes, an error response or a completion never
   if (!dut.exc || ended_source_ == 6 || ended_source_ == 7) l2_.require_whole();
   l2_.instruction_ended();
+  // a store's AXI writes all come before its own result, and a trap flushes every younger one
+  if (entry.store || dut.exc) l2_.store_ended();
   if (dut.exc) {
     drop_from(0);
     restore(entry.checkpoint);
@@ -646,7 +649,9 @@ void Core::step(bool in_reset) {
     l2_.release_hang(release_addr_);
     ref_.release_hang(release_addr_);
   }
-  if (in_reset || state_ == State::kDone) return;
+  if (in_reset) return;
+  issue_delayed_writes();
+  if (state_ == State::kDone) return;
   if (sub_wait_) return;
   if (state_ == State::kHarness) {
     run_harness();
