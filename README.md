@@ -394,11 +394,6 @@ Known failing tests (they stay in the suite and do not fail CI):
 - `axi_posted_element_error`: a posted segment store whose field 0 of segment 5 fails
   with every later field sent reports FLOG_WRITTEN 6, counting the failing single
   transfer, instead of the 5 later fields.
-- `wdog_dbe_report_sweep`: a double-bit error that ends a strided load or store with
-  its own report, at budgets where the watchdog runs out at about the same cycle, also
-  counts a watchdog abort in ERRCNT[9] and sets IRQ_STATUS.WATCHDOG.
-- `seg_axi_store_single`: segment stores to AXI are merged into 8-byte writes instead
-  of one write of the element size per active field.
 - `axi_posted_error_wready_hold`: a posted store whose burst 0 fails while later bursts
   owe beats to a target that holds WREADY low reports 23 cycles after the response,
   and the store resumed in the quarantine is refused 32 cycles after becoming oldest
