@@ -13,6 +13,7 @@ void Model::Impl::reset() {
   vxrm = 0;
   vxsat = false;
   unanswered.clear();
+  port_quarantine = false;
   decode_vtype(1ull << 63);
 }
 
@@ -249,7 +250,8 @@ void Model::release_hang(uint64_t addr) {
     }
   }
 }
-bool Model::quarantine() const { return !impl_->unanswered.empty(); }
+bool Model::quarantine() const { return impl_->in_quarantine(); }
+void Model::set_port_quarantine(bool on) { impl_->port_quarantine = on; }
 void Model::abandon(uint64_t addr) {
   const Region* region = impl_->region_at(addr);
   if (region && region->kind == RegionKind::kAxiHang) impl_->unanswered.insert(region->base);

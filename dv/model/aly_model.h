@@ -107,6 +107,9 @@ class Model {
   // A transaction to addr outlived its instruction, as a later element's read issued before an
   // earlier element's error; in a HANG range it keeps the port in quarantine the same way.
   void abandon(uint64_t addr);
+  // The port is also in quarantine while transactions abandoned by an earlier instruction's fault or abort
+  // are still unanswered, which only the bus knows.
+  void set_port_quarantine(bool on);
 
   // the next memory instruction is aborted by the watchdog at this element (tval 0), when the
   // element is at or after vstart and below the element count; elements before it are performed

@@ -77,6 +77,8 @@ struct Model::Impl {
 
   // bases of hung regions that owe a response; the AXI port is in quarantine while any does
   std::set<uint64_t> unanswered;
+  bool port_quarantine = false;
+  bool in_quarantine() const { return port_quarantine || !unanswered.empty(); }
 
   // instruction in flight
   uint8_t snapshot[32 * kVlenBytes] = {};

@@ -179,7 +179,7 @@ void Model::Impl::exec_load_store(bool store) {
   // a burst that fails anywhere faults at its first active element, and earlier bursts are performed
   int64_t burst_fault = -1;
   uint64_t burst_fault_byte = 0;
-  if (store && merged && nf == 1 && unanswered.empty()) {
+  if (store && merged && nf == 1 && !in_quarantine()) {
     auto axi_error = [&](uint64_t addr) {
       RegionKind kind = region_of(addr);
       return kind == RegionKind::kAxiSlverr || kind == RegionKind::kAxiDecerr || kind == RegionKind::kAxiHang;
@@ -255,7 +255,7 @@ void Model::Impl::exec_load_store(bool store) {
       } else if (!pmp_allows(addr, bytes, store)) {
         cause = access;
         source = kSourcePmp;
-      } else if (region_of(addr) != RegionKind::kTcm && !unanswered.empty()) {
+      } else if (region_of(addr) != RegionKind::kTcm && in_quarantine()) {
         // quarantine: refused at once, and no transaction is issued
         cause = access;
         source = kSourceQuarantine;

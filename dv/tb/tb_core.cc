@@ -213,6 +213,9 @@ void Core::sample(Valy_vpu* top, bool in_reset) {
   if (!store_open && !store_drained_ && cycle - store_seen_at_ > 64 && vector_idle() && state_ != State::kDone)
     fail("store drained low with no store outstanding for 64 cycles");
 
+  if (l2_.quarantine())
+    for (auto& entry : inflight_) entry.saw_quarantine = true;
+
   // fault reporting latency from the oldest entry's commit
   if (!inflight_.empty() && inflight_.front().committed) {
     if (inflight_.front().id != oldest_id_) {
@@ -310,7 +313,9 @@ void Core::on_result(Entry& entry, const aly::Result& dut) {
   if (dut.exc && (dut.cause == 5 || dut.cause == 7)) {
     for (uint64_t addr : l2_.hung_issued) ref_.abandon(addr);
     l2_.hung_issued.clear();
+    l2_.abandon_open();
   }
+  l2_.instruction_ended();
   if (dut.exc) {
     drop_from(0);
     restore(entry.checkpoint);
@@ -326,7 +331,7 @@ void Core::on_result(Entry& entry, const aly::Result& dut) {
     if (stray) fail("%zu AXI bytes written by flushed instructions", stray);
     l2_.written.clear();
     l2_.failed_bursts.clear();
-    queue_dump(false, settings.fault_memory_check && dut.cause >= 4 && dut.cause <= 7);
+    if (settings.fault_dump) queue_dump(false, settings.fault_memory_check && dut.cause >= 4 && dut.cause <= 7);
     return;
   }
   unsigned rd = field(entry.insn, 11, 7);
@@ -363,6 +368,9 @@ void Core::check_program_result(Entry& entry, const aly::Result& dut) {
   // the model performs every element before it, so memory and registers are still checked
   if (watchdog_tcm && dut.exc && (dut.cause == 5 || dut.cause == 7) && dut.tval == 0) ref_.abort_next(dut.vstart);
 
+  // a port still in quarantine refuses the instruction's AXI accesses; one that left quarantine while the
+  // instruction was held may have refused them or not, and the design's trap tells which
+  ref_.set_port_quarantine(l2_.quarantine() || (entry.saw_quarantine && dut.exc));
   aly::Issue issue{entry.insn, entry.rs1, entry.rs2, entry.frm};
   aly::Result expected = ref_.execute(issue);
   if (log) {

@@ -23,6 +23,7 @@ struct CoreSettings {
   unsigned max_inflight = 24;
   unsigned max_ipc = 2;
   bool fault_memory_check = true;
+  bool fault_dump = true;             // registers and memory compared at every memory fault, not only at the end
 };
 
 struct ScalarState {
@@ -87,6 +88,7 @@ class Core {
     uint64_t commit_due = 0;
     uint64_t issued_at = 0;
     bool store = false;
+    bool saw_quarantine = false;     // the AXI port was in quarantine at some point while it was held
     int rd_kind = 0;                 // scalar destination the core expects: 0 none, 1 x, 2 f
     std::function<void(const aly::Result&)> on_result;
   };
@@ -149,6 +151,7 @@ class Core {
   bool pins_forced_ = false;
   uint64_t mirror_changed_at_ = 0;   // first cycle the PMP pins show the latest change
   uint64_t mirror_last_[10] = {};
+  uint64_t count_addr_ = 0;
   uint64_t dma_data_ = 0, dma_read_data_ = 0, dma_cycles_ = 0, dma_done_ = 0;
   bool is_vector_memory(uint32_t insn) const;
 

@@ -225,6 +225,9 @@ void Core::control_write(uint64_t offset, uint64_t value) {
     case 0x28:
       dma_data_ = value;
       return;
+    case 0x40:
+      count_addr_ = value;
+      return;
     case 0x30:
     case 0x38: {
       // DMA on the subordinate port, started when the vector side is granted the word: address in bits 39:0,
@@ -263,6 +266,15 @@ uint64_t Core::control_read(uint64_t offset) const {
     case 0x50: return dma_done_;
     case 0x58: return mirror_issues_at_edge;
     case 0x60: return l2_.beats_written;
+    case 0x68:
+    case 0x70:
+    case 0x78:
+    case 0x80: {
+      // AXI address handshakes at the address written to 0x40, and the W beats of those writes
+      auto it = l2_.counts.find(count_addr_);
+      if (it == l2_.counts.end()) return 0;
+      return offset == 0x68 ? it->second.reads : offset == 0x70 ? it->second.writes : offset == 0x78 ? it->second.beats : it->second.strobed_beats;
+    }
     default: return 0;
   }
 }

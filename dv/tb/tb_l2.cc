@@ -60,7 +60,27 @@ void L2Model::release_hang(uint64_t addr) {
   fail("no hung AXI target at %#llx to release", (unsigned long long)addr);
 }
 
+unsigned L2Model::latency_at(uint64_t addr) {
+  for (auto& range : latency_ranges)
+    if (addr >= range.base && addr - range.base < range.size) return unsigned(rng_.range(range.min, range.max));
+  return unsigned(rng_.range(settings.latency_min, settings.latency_max));
+}
+
+void L2Model::abandon_open() {
+  for (auto* queue : {&reads_, &writes_})
+    for (auto& burst : *queue) burst.abandoned = true;
+}
+
+bool L2Model::quarantine() const {
+  for (auto* queue : {&reads_, &writes_})
+    for (auto& burst : *queue)
+      if (burst.abandoned) return true;
+  return false;
+}
+
 void L2Model::reset() {
+  posted_open_ = true;
+  aw_offered_ = false;
   hung_issued.clear();
   failed_bursts.clear();
   read_counts_.clear();
@@ -196,6 +216,12 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     fail("axi AW dropped or changed before AWREADY");
   if (w_pending_ && (!top->o_maxi_wvalid || std::memcmp(w_now, w_seen_, sizeof w_now)))
     fail("axi W dropped or changed before WREADY");
+  if (top->o_maxi_awvalid && !aw_offered_ && writes_.empty() && posted_open_) {
+    if (posted != posted_setting) note("axi writes %s from %#llx on", posted_setting ? "posted" : "precise", (unsigned long long)top->o_maxi_awaddr);
+    posted = posted_setting;
+    posted_open_ = false;
+  }
+  aw_offered_ = top->o_maxi_awvalid && !aw_ready_;
   ar_pending_ = top->o_maxi_arvalid && !ar_ready_;
   aw_pending_ = top->o_maxi_awvalid && !aw_ready_;
   w_pending_ = top->o_maxi_wvalid && !w_ready_;
@@ -211,7 +237,7 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     burst.size = top->o_maxi_arsize;
     burst.burst = top->o_maxi_arburst;
     burst.id = top->o_maxi_arid;
-    burst.due = cycle + rng_.range(settings.latency_min, settings.latency_max);
+    burst.due = cycle + latency_at(burst.addr);
     check_request("AR", burst.addr, burst.len, burst.size, burst.burst);
     check_expected("AR", burst.addr, burst.len, burst.size);
     note("axi AR %#llx len %u size %u", (unsigned long long)burst.addr, burst.len, burst.size);
@@ -220,6 +246,8 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
       burst.hung = true;
     }
     reads_.push_back(burst);
+    counts[burst.addr].reads++;
+    if (on_address) on_address('R', burst.addr);
     for (unsigned beat = 0; beat <= burst.len && !read_once.empty(); beat++) {
       uint64_t addr = beat_addr(burst, beat) & ~((1ull << burst.size) - 1);
       for (auto& [base, size] : read_once)
@@ -250,6 +278,8 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
       burst.hung = true;
     }
     writes_.push_back(burst);
+    counts[burst.addr].writes++;
+    if (on_address) on_address('W', burst.addr);
     if (writes_.size() > max_writes) max_writes = writes_.size();
     if (writes_.size() > MAXI_OUTSTANDING) fail("axi: %zu writes in flight", writes_.size());
   }
@@ -294,10 +324,12 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
           }
       }
       beats_written++;
+      counts[target->addr].beats++;
+      if (strb) counts[target->addr].strobed_beats++;
       target->beat++;
       if (last) {
         target->data_done = true;
-        target->due = cycle + rng_.range(settings.latency_min, settings.latency_max);
+        target->due = cycle + latency_at(target->addr);
       }
     }
   }
@@ -307,8 +339,11 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     Burst& burst = reads_.front();
     beats_read++;
     if (resp_of(beat_addr(burst, burst.beat)) != RESP_OKAY && !burst.hung && !first_error_at) first_error_at = cycle;
-    if (burst.beat == burst.len)
+    if (burst.beat == burst.len) {
+      bool abandoned = burst.abandoned;
       reads_.pop_front();
+      if (abandoned && !quarantine()) quarantine_ended_at = cycle;
+    }
     else
       burst.beat++;
     r_valid_ = false;
@@ -319,6 +354,7 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     Burst failed = writes_.front();
     writes_.pop_front();
     b_valid_ = false;
+    if (failed.abandoned && !quarantine()) quarantine_ended_at = cycle;
     if (failed.resp != RESP_OKAY) failed_bursts.push_back(failed.serial);
     if (failed.resp != RESP_OKAY && !failed.hung && !first_error_at) first_error_at = cycle;
     if (failed.resp != RESP_OKAY && posted) {

@@ -1,6 +1,7 @@
 #pragma once
 
 #include <deque>
+#include <functional>
 #include <map>
 #include <vector>
 
@@ -34,6 +35,14 @@ class L2Model {
   L2Kind kind_at(uint64_t addr) const;
   L2Settings settings;
 
+  // response latency of the transactions that start in a range, in place of the settings'
+  struct LatencyRange {
+    uint64_t base, size;
+    unsigned min, max;
+  };
+  std::vector<LatencyRange> latency_ranges;
+  unsigned latency_at(uint64_t addr);
+
   void reset();
   void drive(Valy_vpu* top, bool in_reset);
   void sample(Valy_vpu* top, bool in_reset);
@@ -47,8 +56,11 @@ class L2Model {
   std::deque<WriteByte> written;
 
   // with posted writes, bursts behind a failed one may still be performed; their bytes are kept apart until the
-  // fault has been reported, and the harness copies them into the reference model
+  // fault has been reported, and the harness copies them into the reference model. A store takes CTRL.POSTED_WRITES
+  // when its first write is offered, so the setting is latched at the first AW after an instruction has ended
+  bool posted_setting = false;
   bool posted = false;
+  void instruction_ended() { posted_open_ = true; }
   std::deque<WriteByte> posted_bytes;
   uint64_t posted_bursts = 0;      // bursts performed behind a failed one
   void close_error() {
@@ -84,6 +96,22 @@ class L2Model {
 
   // write bursts answered with an error, whose OKAY beats the target may still have performed
   std::vector<uint64_t> failed_bursts;
+
+  // transactions still open when an access fault is reported are abandoned, and the port is in quarantine until
+  // every one of them has been answered
+  void abandon_open();
+  bool quarantine() const;
+  uint64_t quarantine_ended_at = 0;
+
+  // address handshakes, for programs that act on one or count those of one address
+  std::function<void(char channel, uint64_t addr)> on_address;
+  size_t writes_in_flight() const { return writes_.size(); }
+  size_t reads_in_flight() const { return reads_.size(); }
+  struct AddressCount {
+    uint64_t reads = 0, writes = 0, beats = 0, strobed_beats = 0;
+  };
+  std::map<uint64_t, AddressCount> counts;
+
   uint64_t beats_read = 0;
   uint64_t beats_written = 0;
   uint64_t first_error_at = 0;   // first SLVERR or DECERR handshake since the harness last cleared it
@@ -105,6 +133,7 @@ class L2Model {
     bool released = false;    // its target hung and answered late; the manager has abandoned it
     bool held_beat = false;   // the one beat after the release that may still carry data
     bool hung = false;        // sent to a target that did not answer then; its late response is no detection
+    bool abandoned = false;
   };
   static uint64_t beat_addr(const Burst& burst, unsigned beat);
   void check_request(const char* channel, uint64_t addr, unsigned len, unsigned size, unsigned burst);
@@ -125,6 +154,8 @@ class L2Model {
   std::map<uint64_t, unsigned> read_counts_;
   bool error_open_ = false;
   bool close_pending_ = false;
+  bool posted_open_ = true;
+  bool aw_offered_ = false;
 };
 
 }  // namespace tb

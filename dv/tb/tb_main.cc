@@ -58,6 +58,16 @@ struct ProgramConfig {
   bool reset_noise = false;               // every port is offered transfers while the design is in reset
   std::vector<std::pair<std::string, double>> core;        // core model settings of the program
   std::vector<std::pair<std::string, uint64_t>> witness;   // port events the program must show at least so often
+  struct ApbTrigger {
+    char channel;          // 'R' or 'W': at the address handshake of addr; 'N': once count writes are in flight
+    uint64_t addr = 0;
+    unsigned count = 0;
+    uint32_t offset = 0, value = 0;
+    bool fired = false;
+  };
+  std::vector<ApbTrigger> apb_triggers;   // register writes made by the harness at a bus event
+  int max_writes = -1;                    // AXI writes the program may have in flight at most
+  std::vector<L2Model::LatencyRange> latency_ranges;
 };
 
 ProgramConfig parse_config(const ElfImage& image) {
@@ -156,6 +166,31 @@ ProgramConfig parse_config(const ElfImage& image) {
       if (config.scratch_size < 128 || (config.scratch_base | config.scratch_size) & 127 || !in_tcm(config.scratch_base) ||
           !in_tcm(config.scratch_base + config.scratch_size - 1))
         fail("scratch %s %s: not a TCM range of 128-byte blocks", base.c_str(), size.c_str());
+    } else if (key == "apb_on") {
+      // apb_on ar|aw ADDR OFFSET VALUE, or apb_on writes COUNT OFFSET VALUE
+      std::string event, what, offset, value;
+      words >> event >> what >> offset >> value;
+      ProgramConfig::ApbTrigger trigger;
+      trigger.channel = event == "ar" ? 'R' : event == "aw" ? 'W' : event == "writes" ? 'N' : 0;
+      if (!trigger.channel || value.empty()) fail("apb_on: cannot parse '%s'", line.c_str());
+      if (trigger.channel == 'N')
+        trigger.count = unsigned(std::stoul(what, nullptr, 0));
+      else if (trigger.channel)
+        trigger.addr = std::stoull(what, nullptr, 0);
+      if (trigger.channel) {
+        trigger.offset = uint32_t(std::stoul(offset, nullptr, 0));
+        trigger.value = uint32_t(std::stoul(value, nullptr, 0));
+        config.apb_triggers.push_back(trigger);
+      }
+    } else if (key == "latency_range") {
+      std::string base, size;
+      L2Model::LatencyRange range{};
+      words >> base >> size >> range.min >> range.max;
+      range.base = std::stoull(base, nullptr, 0);
+      range.size = std::stoull(size, nullptr, 0);
+      config.latency_ranges.push_back(range);
+    } else if (key == "max_writes") {
+      words >> config.max_writes;
     } else if (key == "wdog_budget") {
       std::string value;
       words >> value;
@@ -315,10 +350,13 @@ constexpr uint32_t APB_FLOG_ADDR_LO = 0x028;
 constexpr uint32_t APB_FLOG_ADDR_HI = 0x02C;
 constexpr uint32_t APB_FLOG_WRITTEN = 0x030;
 constexpr uint32_t VLMAX_MAX = 512;
+constexpr uint8_t SOURCE_RANGE = 4;
+constexpr uint8_t SOURCE_QUARANTINE = 10;
 
 // The fault log as the first program trap since the last clear or reset leaves it, from the model's
 // cause, source, element and tval. FLOG_WRITTEN is only bounded: no element of a load, an illegal
-// instruction or a misaligned access, and no more than the elements from FLOG_ELEM on for a store.
+// instruction, an element refused by its address check or by the quarantine, and no more than the
+// elements from FLOG_ELEM on for a store.
 struct FaultLogModel {
   bool valid = false;
   uint32_t info = 0, elem = 0, written_max = 0;
@@ -331,7 +369,10 @@ struct FaultLogModel {
     info = uint32_t(trap.source) << 8 | uint32_t(trap.cause) << 4 | 1;
     elem = trap.vstart;
     addr = trap.tval;
-    written_max = store && trap.cause == 7 ? VLMAX_MAX - trap.vstart : 0;
+    // an element refused by its address check or by the quarantine ends the walk there, so nothing from it on
+    // is written
+    bool walk_stopped = trap.source <= SOURCE_RANGE || trap.source == SOURCE_QUARANTINE;
+    written_max = store && trap.cause == 7 && !walk_stopped ? VLMAX_MAX - trap.vstart : 0;
   }
   void clear() { valid = false; }
 
@@ -461,6 +502,7 @@ int main(int argc, char** argv) {
     reference.config.regions.push_back({region.base, region.size, kind});
   }
   l2.read_once = config.read_once;
+  l2.latency_ranges = config.latency_ranges;
   l2.expect_windows = config.expect_windows;
   if (config.latency_min >= 0) {
     l2.settings.latency_min = config.latency_min;
@@ -497,6 +539,7 @@ int main(int argc, char** argv) {
     else if (name == "junk") core.settings.junk_probability = value;
     else if (name == "rekill") core.settings.rekill_probability = value;
     else if (name == "bad_commit") core.settings.bad_commit_probability = value;
+    else if (name == "fault_dump") core.settings.fault_dump = value != 0;
     else fail("unknown core setting %s", name.c_str());
   }
   core.check_ranges = config.checks;
@@ -539,7 +582,6 @@ int main(int argc, char** argv) {
   uint64_t illegal_reports = 0, illegal_worst = 0;
   uint64_t dbe_reads_seen = 0, last_dbe_read_at = 0, dbe_fault_reports = 0, dbe_fault_worst = 0;
   int64_t worst_over = 0, best_over = 0;
-  bool result_shown = false;
   queue_preload();
   apb.read(0x000, 0x414C5901);
   if (config.wdog_budget) {
@@ -563,7 +605,41 @@ int main(int argc, char** argv) {
 
   // program register accesses; a write to an error counter clears it, so the end-of-run check starts again there
   FaultLogModel flog;
-  core.on_trap = [&flog](const aly::Result& trap, bool store) { flog.trap(trap, store); };
+  uint64_t result_first_at = 0, refusal_reports = 0, refusal_worst = 0;
+  bool result_shown = false;
+  core.on_trap = [&](const aly::Result& trap, bool store) {
+    flog.trap(trap, store);
+
+    // a refusal happens while the port is in quarantine, so a port that left it at Q reports it by Q + 16
+    if (trap.source == SOURCE_QUARANTINE && !l2.quarantine() && l2.quarantine_ended_at) {
+      uint64_t shown = result_shown ? result_first_at : cycle;
+      uint64_t after = shown > l2.quarantine_ended_at ? shown - l2.quarantine_ended_at : 0;
+      note("access refused in quarantine reported %llu cycles after the quarantine ended", (unsigned long long)after);
+      refusal_worst = std::max(refusal_worst, after);
+      refusal_reports++;
+    }
+  };
+  l2.on_address = [&](char channel, uint64_t addr) {
+    // triggers are armed one at a time, in the order listed
+    for (auto& trigger : config.apb_triggers) {
+      if (trigger.fired) continue;
+      bool hit = trigger.channel == 'N' ? channel == 'W' && l2.writes_in_flight() >= trigger.count
+                                        : trigger.channel == channel && trigger.addr == addr;
+      if (!hit) break;
+      trigger.fired = true;
+      note("harness writes %08x to register %03x", trigger.value, trigger.offset);
+      RegisterAccess access;
+      access.addr = trigger.offset;
+      access.write = true;
+      access.data = trigger.value;
+      access.done = [offset = trigger.offset](uint32_t, bool error) {
+        if (error) fail("harness register write %03x refused", offset);
+        note("harness register write %03x done", offset);
+      };
+      apb.access(std::move(access));
+      break;
+    }
+  };
   sub.registers = [&](RegisterAccess access) {
     uint32_t word = access.addr & ~3u;
     if (!access.write && word >= APB_FLOG_INFO && word <= APB_FLOG_WRITTEN) {
@@ -645,7 +721,7 @@ int main(int argc, char** argv) {
     core.sample(top.get(), in_reset);
     store_watch.sample(top.get(), in_reset);
     bound_log.sample(top.get(), in_reset);
-    l2.posted = apb.ctrl & CTRL_POSTED_WRITES;
+    l2.posted_setting = apb.ctrl & CTRL_POSTED_WRITES;
     l2.sample(top.get(), in_reset);
     for (auto& byte : l2.posted_bytes) reference.write8(byte.addr, byte.data);
     l2.posted_bytes.clear();
@@ -705,6 +781,7 @@ int main(int argc, char** argv) {
         illegal_reports++;
       }
       if (top->o_cp_result_valid && top->i_cp_result_ready) l2.first_error_at = 0;
+      if (top->o_cp_result_valid && !result_shown) result_first_at = cycle;
       result_shown = top->o_cp_result_valid && !top->i_cp_result_ready;
       if (top->o_cp_result_valid && top->i_cp_result_ready && top->o_cp_result_exc) l2.close_error();
       if (top->o_cp_result_valid && top->i_cp_result_ready) last_result = cycle;
@@ -876,6 +953,17 @@ int main(int argc, char** argv) {
     if (config.axi_fault_latency && axi_fault_worst > FAULT_REPORT_LIMIT)
       fail("AXI fault reported %llu cycles after the later of its error response and becoming oldest, above %u",
            (unsigned long long)axi_fault_worst, FAULT_REPORT_LIMIT);
+  }
+  for (auto& trigger : config.apb_triggers)
+    if (!trigger.fired) fail("apb_on trigger at %c %#llx count %u never fired", trigger.channel, (unsigned long long)trigger.addr, trigger.count);
+  if (config.max_writes >= 0 && l2.max_writes > unsigned(config.max_writes))
+    fail("%u AXI writes in flight, at most %d allowed", l2.max_writes, config.max_writes);
+  if (refusal_reports) {
+    std::printf("quarantine refusal report: worst %llu cycles after the port left quarantine, over %llu reports\n",
+                (unsigned long long)refusal_worst, (unsigned long long)refusal_reports);
+    if (refusal_worst > FAULT_REPORT_LIMIT)
+      fail("access refused in quarantine reported %llu cycles after the port left quarantine, above %u", (unsigned long long)refusal_worst,
+           FAULT_REPORT_LIMIT);
   }
   if (illegal_reports) {
     std::printf("illegal instruction report latency: worst %llu cycles over %llu faults\n", (unsigned long long)illegal_worst,

@@ -87,6 +87,9 @@ void Reference::release_hang(uint64_t addr) {
 void Reference::abandon(uint64_t addr) {
   if (model_) model_->abandon(addr);
 }
+void Reference::set_port_quarantine(bool on) {
+  if (model_) model_->set_port_quarantine(on);
+}
 void Reference::abort_next(uint32_t element) {
   if (model_) model_->abort_next(element);
 }

@@ -49,6 +49,7 @@ class Reference {
   void abort_next(uint32_t element);
   void release_hang(uint64_t addr);
   void abandon(uint64_t addr);
+  void set_port_quarantine(bool on);
 
  private:
   bool started_ = false;
