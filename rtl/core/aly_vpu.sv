@@ -435,7 +435,11 @@ module aly_vpu
   logic                       b_ready;
   axi_err_e                   b_err;
   logic                       b_refused;
+  logic                       ar_refused;
+  logic                       aw_refused;
   logic                       axi_abort;
+  logic                       axi_abort_fill;
+  logic                       axi_quarantine;
   mem_ctrl_t                  mem_ctrl;
   mem_event_t                 mem_event;
   logic                       store_busy;
@@ -471,12 +475,14 @@ module aly_vpu
       .o_ar_valid     (ar_valid),
       .i_ar_ready     (ar_ready),
       .o_ar           (ar),
+      .i_ar_refused   (ar_refused),
       .i_r_valid      (r_valid),
       .o_r_ready      (r_ready),
       .i_r            (r),
       .o_aw_valid     (aw_valid),
       .i_aw_ready     (aw_ready),
       .o_aw           (aw),
+      .i_aw_refused   (aw_refused),
       .o_w_valid      (w_valid),
       .i_w_ready      (w_ready),
       .o_w            (w),
@@ -484,7 +490,9 @@ module aly_vpu
       .o_b_ready      (b_ready),
       .i_b_err        (b_err),
       .i_b_refused    (b_refused),
+      .i_axi_quarantine(axi_quarantine),
       .o_axi_abort    (axi_abort),
+      .o_axi_abort_fill(axi_abort_fill),
       .i_ctrl         (mem_ctrl),
       .o_event        (mem_event),
       .o_store_busy   (store_busy)
@@ -540,7 +548,6 @@ module aly_vpu
   );
 
   // axi manager
-  logic axi_quarantine;
   logic axi_idle;
   logic axi_evt_timeout;
   logic [1:0] axi_evt_slverr;
@@ -552,12 +559,14 @@ module aly_vpu
       .i_ar_valid    (ar_valid),
       .o_ar_ready    (ar_ready),
       .i_ar          (ar),
+      .o_ar_refused  (ar_refused),
       .o_r_valid     (r_valid),
       .i_r_ready     (r_ready),
       .o_r           (r),
       .i_aw_valid    (aw_valid),
       .o_aw_ready    (aw_ready),
       .i_aw          (aw),
+      .o_aw_refused  (aw_refused),
       .i_w_valid     (w_valid),
       .o_w_ready     (w_ready),
       .i_w           (w),
@@ -566,6 +575,7 @@ module aly_vpu
       .o_b_err       (b_err),
       .o_b_refused   (b_refused),
       .i_abort       (axi_abort),
+      .i_abort_fill  (axi_abort_fill),
       .i_ctrl        (mem_ctrl),
       .o_quarantine  (axi_quarantine),
       .o_idle        (axi_idle),

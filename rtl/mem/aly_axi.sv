@@ -8,6 +8,7 @@ module aly_axi
     input  logic      i_ar_valid,
     output logic      o_ar_ready,
     input  axi_areq_t i_ar,
+    output logic      o_ar_refused,
     output logic      o_r_valid,
     input  logic      i_r_ready,
     output axi_rrsp_t o_r,
@@ -16,6 +17,7 @@ module aly_axi
     input  logic      i_aw_valid,
     output logic      o_aw_ready,
     input  axi_areq_t i_aw,
+    output logic      o_aw_refused,
     input  logic      i_w_valid,
     output logic      o_w_ready,
     input  axi_wreq_t i_w,
@@ -25,6 +27,7 @@ module aly_axi
     output logic      o_b_refused,
 
     input  logic            i_abort,
+    input  logic            i_abort_fill,
     input  mem_ctrl_t       i_ctrl,
     output logic            o_quarantine,
     output logic            o_idle,
@@ -149,7 +152,9 @@ module aly_axi
   // quarantine: entered on a timeout or an abort, left when every abandoned
   // transaction has been answered and every started burst has been completed
   logic                        quarantine_r;
+  logic                        fill_r;
   logic                        abandon;
+  logic                        abandon_fill;
   logic                        timeout;
   logic                        rd_timeout;
   logic                        wr_timeout;
@@ -189,6 +194,7 @@ module aly_axi
                       (quarantine_r || (!ar_valid_r && rd_out_r < OUT_W'(MAXI_OUTSTANDING)));
   assign rd_push = i_ar_valid && o_ar_ready;
   assign rd_push_bus = rd_push && !quarantine_r;
+  assign o_ar_refused = rd_push && quarantine_r;
   assign ar_fire_bus = o_maxi_arvalid && i_maxi_arready;
 
   // responses for the memory pipe: abandoned and quarantined requests answer at once
@@ -273,12 +279,16 @@ module aly_axi
   logic      [QDEPTH-1:0][7:0] wq_len_r;
   logic      [QDEPTH-1:0]      wq_bus_r;
   logic      [QDEPTH-1:0]      wq_lost_r;
+  logic      [QDEPTH-1:0]      wq_fill_r;
   logic      [  QPTR_W:0]      wq_head_r;
   logic      [  QPTR_W:0]      wq_tail_r;
   logic      [  QPTR_W:0]      wq_wptr_r;
   logic      [       7:0]      wq_wbeat_r;
   logic                        wq_full;
   logic                        wq_empty;
+  logic                        wq_open;
+  logic      [  QPTR_W:0]      wq_used;
+  logic      [  QPTR_W:0]      wq_wahead;
   logic      [QPTR_W-1:0]      wq_head_idx;
   logic      [QPTR_W-1:0]      wq_widx;
   logic                        wq_wpending;
@@ -309,13 +319,18 @@ module aly_axi
   logic                        b_fire_bus;
   logic                        b_fire_pipe;
 
-  assign wq_full = (wq_head_r[QPTR_W] != wq_tail_r[QPTR_W]) && (wq_head_r[QPTR_W-1:0] == wq_tail_r[QPTR_W-1:0]);
+  // An abandoned or refused write is answered at once, so the W pointer can trail the head. A slot
+  // is free again only once both have passed it.
+  assign wq_used = wq_tail_r - wq_head_r;
+  assign wq_wahead = wq_wptr_r - wq_head_r;
+  assign wq_full = wq_used == (QPTR_W + 1)'(QDEPTH) || (wq_tail_r - wq_wptr_r) == (QPTR_W + 1)'(QDEPTH);
   assign wq_empty = wq_head_r == wq_tail_r;
+  assign wq_open = !wq_empty || wq_wpending;
   assign wq_head_idx = wq_head_r[QPTR_W-1:0];
   assign wq_widx = wq_wptr_r[QPTR_W-1:0];
   assign wq_wpending = wq_wptr_r != wq_tail_r;
   assign wq_head_lost = !wq_bus_r[wq_head_idx] || wq_lost_r[wq_head_idx];
-  assign wq_head_wdone = wq_wptr_r != wq_head_r;
+  assign wq_head_wdone = wq_wahead != '0 && wq_wahead <= wq_used;
   assign bw_empty = bw_head_r == bw_tail_r;
   assign bw_head_idx = bw_head_r[QPTR_W-1:0];
 
@@ -323,16 +338,18 @@ module aly_axi
                       (quarantine_r || (!aw_valid_r && wr_out_r < OUT_W'(MAXI_OUTSTANDING)));
   assign wr_push = i_aw_valid && o_aw_ready;
   assign wr_push_bus = wr_push && !quarantine_r;
+  assign o_aw_refused = wr_push && quarantine_r;
   assign aw_fire_bus = o_maxi_awvalid && i_maxi_awready;
   assign w_fire_bus = o_maxi_wvalid && i_maxi_wready;
 
-  // w beats from the pipe are forwarded for live bursts and dropped otherwise;
-  // after a timeout the bus side pads every owed beat with zero strobes
-  assign w_forward = wq_wpending && wq_bus_r[wq_widx] && !wq_lost_r[wq_widx] && !quarantine_r;
+  // W beats from the pipe are forwarded for the bursts on the bus and dropped otherwise. After a
+  // timeout or a watchdog abort the bus side pads every owed beat with zero strobes. After an
+  // error alone the owed beats keep their data, because the target is still taking beats.
+  assign w_forward = wq_wpending && wq_bus_r[wq_widx] && !wq_fill_r[wq_widx];
   assign w_load = !w_valid_r || w_fire_bus;
   assign o_w_ready = i_rst_n && wq_wpending && (!w_forward || (w_load && !bw_empty));
   assign w_fire_pipe = i_w_valid && o_w_ready;
-  assign w_fill = quarantine_r && !bw_empty && w_load;
+  assign w_fill = quarantine_r && fill_r && !bw_empty && w_load;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -384,20 +401,18 @@ module aly_axi
     end
   end
 
-  // responses for the memory pipe
+  // responses for the memory pipe; abandoned and refused writes answer at once, ahead of their beats
   always_comb begin
     o_b_valid   = 1'b0;
     o_b_err     = AXR_OKAY;
     o_b_refused = 1'b0;
-    if (!wq_empty && wq_head_wdone) begin
-      if (wq_head_lost) begin
-        o_b_valid   = 1'b1;
-        o_b_err     = AXR_TIMEOUT;
-        o_b_refused = !wq_bus_r[wq_head_idx];
-      end else begin
-        o_b_valid = bslot_valid && !quarantine_r;
-        o_b_err   = resp_to_err(bslot_resp);
-      end
+    if (!wq_empty && wq_head_lost) begin
+      o_b_valid   = 1'b1;
+      o_b_err     = AXR_TIMEOUT;
+      o_b_refused = !wq_bus_r[wq_head_idx];
+    end else if (!wq_empty && wq_head_wdone) begin
+      o_b_valid = bslot_valid && !quarantine_r;
+      o_b_err   = resp_to_err(bslot_resp);
     end
   end
 
@@ -413,15 +428,20 @@ module aly_axi
       wq_wbeat_r <= '0;
       wq_bus_r   <= '0;
       wq_lost_r  <= '0;
+      wq_fill_r  <= '0;
     end else begin
       if (wr_push) begin
         wq_len_r[wq_tail_r[QPTR_W-1:0]] <= i_aw.len;
         wq_bus_r[wq_tail_r[QPTR_W-1:0]] <= !quarantine_r;
         wq_lost_r[wq_tail_r[QPTR_W-1:0]] <= 1'b0;
+        wq_fill_r[wq_tail_r[QPTR_W-1:0]] <= 1'b0;
         wq_tail_r <= wq_tail_r + 1'b1;
       end
       if (abandon) begin
         wq_lost_r <= '1;
+      end
+      if (abandon && abandon_fill) begin
+        wq_fill_r <= '1;
       end
       if (w_fire_pipe) begin
         if (wq_wbeat_r == wq_len_r[wq_widx]) begin
@@ -494,7 +514,8 @@ module aly_axi
   assign rd_timeout = rd_open && !rd_progress && rd_timer_r >= i_ctrl.axi_timeout;
   assign wr_timeout = wr_open && !wr_progress && wr_timer_r >= i_ctrl.axi_timeout;
   assign timeout = rd_timeout || wr_timeout;
-  assign abandon = !quarantine_r && (timeout || (i_abort && (!rq_empty || !wq_empty)));
+  assign abandon = !quarantine_r && (timeout || (i_abort && (!rq_empty || wq_open)));
+  assign abandon_fill = timeout || i_abort_fill;
 
   assign bus_quiet = rd_out_r == '0 && wr_out_r == '0 && !ar_valid_r && !aw_valid_r &&
                      !w_valid_r && bw_empty;
@@ -502,10 +523,13 @@ module aly_axi
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       quarantine_r <= 1'b0;
+      fill_r       <= 1'b0;
     end else if (abandon) begin
       quarantine_r <= 1'b1;
+      fill_r       <= abandon_fill;
     end else if (quarantine_r && bus_quiet) begin
       quarantine_r <= 1'b0;
+      fill_r       <= 1'b0;
     end
   end
 
@@ -539,7 +563,7 @@ module aly_axi
   assign o_maxi_wlast = w_r.last;
 
   assign o_quarantine = quarantine_r;
-  assign o_idle = rq_empty && wq_empty && bus_quiet;
+  assign o_idle = rq_empty && !wq_open && bus_quiet;
   assign o_evt_timeout = timeout && !quarantine_r;
   // a read and a write error can reach the pipe in one cycle: bit 0 read, bit 1 write
   assign o_evt_slverr = {
@@ -614,6 +638,28 @@ module aly_axi
   endproperty
   a_no_new_bus_in_quarantine :
   assert property (p_no_new_bus_in_quarantine);
+
+  // in quarantine every request is answered at once, so no instruction waits on the bus
+  property p_answer_in_quarantine;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      quarantine_r |-> (rq_empty || o_r_valid) && (wq_empty || o_b_valid);
+  endproperty
+  a_answer_in_quarantine :
+  assert property (p_answer_in_quarantine);
+
+  // beats without strobes only after a timeout or a watchdog abort, never after an error alone
+  property p_pad_after_fill;
+    @(posedge i_clk) disable iff (!i_rst_n) o_maxi_wvalid && o_maxi_wstrb == '0 |-> fill_r;
+  endproperty
+  a_pad_after_fill :
+  assert property (p_pad_after_fill);
+
+  property p_refused_off_bus;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (o_ar_refused || o_aw_refused) |-> quarantine_r && !rd_push_bus && !wr_push_bus;
+  endproperty
+  a_refused_off_bus :
+  assert property (p_refused_off_bus);
 
   property p_unexpected_response;
     @(posedge i_clk) disable iff (!i_rst_n) rslot_valid |-> rd_out_r != '0;

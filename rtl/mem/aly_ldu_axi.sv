@@ -9,6 +9,8 @@ module aly_ldu_axi
     input logic                i_aborting,
     input logic [IQ_IDX_W-1:0] i_abort_iq,
     input logic [  WINDOW-1:0] i_mem_clear,
+    input logic                i_done_valid,
+    input logic [IQ_IDX_W-1:0] i_done_iq,
 
     // read queue
     input  logic      [          AGU_SLOTS-1:0] i_alq_push,
@@ -16,11 +18,13 @@ module aly_ldu_axi
     input  mem_meta_t [          AGU_SLOTS-1:0] i_alq_meta,
     input  logic                                i_alq_end,
     output logic      [$clog2(ALQ_DEPTH+1)-1:0] o_alq_free,
+    output logic      [           IQ_DEPTH-1:0] o_alq_refused,
 
     // AXI read channels
     output logic      o_ar_valid,
     input  logic      i_ar_ready,
     output axi_areq_t o_ar,
+    input  logic      i_ar_refused,
     input  logic      i_r_valid,
     output logic      o_r_ready,
     input  axi_rrsp_t i_r,
@@ -272,6 +276,8 @@ module aly_ldu_axi
   logic      [IQ_IDX_W-1:0] drop_iq;
   logic                   drop_r;
   logic      [IQ_IDX_W-1:0] drop_iq_r;
+  logic                   abort_drop;
+  logic      [IQ_DEPTH-1:0] refused_r;
 
   assign form_first = queue_r[form_r[QIDX_W-1:0]];
   // the burst at the form pointer is closed once a word beyond it is queued or the run ends
@@ -282,17 +288,20 @@ module aly_ldu_axi
 
   // Reads of an aborted instruction never reach the bus, they return as dropped. The drop goes on
   // after the abort has ended, because an instruction cut by its fault completes before its last
-  // words are dropped. Its queue entry is not taken again until they are answered.
-  assign drop_on   = i_aborting || drop_r;
-  assign drop_iq   = i_aborting ? i_abort_iq : drop_iq_r;
-  assign form_drop = waiting != '0 && drop_on && form_first.meta.iq == drop_iq;
+  // words are dropped. Its queue entry is not taken again until they are answered. The reads of
+  // an instruction with a read refused in quarantine are dropped the same way until it completes,
+  // so the end of the quarantine cannot let a later one out.
+  assign drop_on    = i_aborting || drop_r;
+  assign drop_iq    = i_aborting ? i_abort_iq : drop_iq_r;
+  assign abort_drop = waiting != '0 && drop_on && form_first.meta.iq == drop_iq;
+  assign form_drop  = abort_drop || (waiting != '0 && refused_r[form_first.meta.iq]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       drop_r    <= 1'b0;
       drop_iq_r <= '0;
     end else begin
-      drop_r    <= i_aborting || form_drop;
+      drop_r    <= i_aborting || abort_drop;
       drop_iq_r <= drop_iq;
     end
   end
@@ -332,11 +341,21 @@ module aly_ldu_axi
   logic                     ar_withdraw;
   logic                     ar_load;
 
-  assign ar_withdraw = ar_valid_r && i_aborting && ar_iq_r == i_abort_iq;
+  assign ar_withdraw = ar_valid_r && ((i_aborting && ar_iq_r == i_abort_iq) || refused_r[ar_iq_r]);
   assign o_ar_valid  = ar_valid_r && !ar_withdraw;
   assign o_ar        = ar_r;
   assign ar_fire     = o_ar_valid && i_ar_ready;
   assign ar_load     = form_ready && (!ar_valid_r || ar_fire) && !i_flush;
+  assign o_alq_refused = refused_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      refused_r <= '0;
+    end else begin
+      if (i_done_valid) refused_r[i_done_iq] <= 1'b0;
+      if (ar_fire && i_ar_refused) refused_r[ar_iq_r] <= 1'b1;
+    end
+  end
 
   // words at the head answered from the beat on the bus, or dropped without one
   entry_t [2:0] head_entry;
@@ -393,7 +412,7 @@ module aly_ldu_axi
     drop_count = '0;
     if (form_drop && !ar_valid_r) begin
       drop_count = 2'd1;
-      if (waiting > QPTR_W'(1) && queue_r[QIDX_W'(form_r+QPTR_W'(1))].meta.iq == drop_iq) begin
+      if (waiting > QPTR_W'(1) && queue_r[QIDX_W'(form_r+QPTR_W'(1))].meta.iq == form_first.meta.iq) begin
         drop_count = 2'd2;
       end
     end
@@ -592,5 +611,12 @@ module aly_ldu_axi
     o_ar_valid && !i_ar_ready && !i_aborting |=> i_aborting || o_ar_valid && $stable(
       o_ar
   ));
+  // no read of an instruction is offered after one of its reads was refused
+  refused_stop_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_ar_valid |-> !refused_r[ar_iq_r]);
+  refused_drop_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    ar_load |-> !refused_r[form_first.meta.iq]);
 
 endmodule

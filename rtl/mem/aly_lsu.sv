@@ -44,12 +44,14 @@ module aly_lsu
     output logic      o_ar_valid,
     input  logic      i_ar_ready,
     output axi_areq_t o_ar,
+    input  logic      i_ar_refused,
     input  logic      i_r_valid,
     output logic      o_r_ready,
     input  axi_rrsp_t i_r,
     output logic      o_aw_valid,
     input  logic      i_aw_ready,
     output axi_areq_t o_aw,
+    input  logic      i_aw_refused,
     output logic      o_w_valid,
     input  logic      i_w_ready,
     output axi_wreq_t o_w,
@@ -57,7 +59,9 @@ module aly_lsu
     output logic      o_b_ready,
     input  axi_err_e  i_b_err,
     input  logic      i_b_refused,
+    input  logic      i_axi_quarantine,
     output logic      o_axi_abort,
+    output logic      o_axi_abort_fill,
 
     // control and status
     // the AXI timeout belongs to the manager
@@ -232,6 +236,7 @@ module aly_lsu
   logic [          AGU_SLOTS-1:0] overlap_slot;
   logic                           overlap;
   logic [$clog2(ALQ_DEPTH+1)-1:0] alq_free;
+  logic [           IQ_DEPTH-1:0] alq_refused;
   logic [$clog2(SDQ_DEPTH+1)-1:0] sdq_free;
 
   always_comb begin
@@ -248,6 +253,12 @@ module aly_lsu
     end else begin
       accept = accept && (!beat.beat_first || hold_fit) && ld_ok && !overlap &&
           ($clog2(ALQ_DEPTH + 1))'(axi_count) <= alq_free;
+      // A load with a read refused in quarantine queues no more reads, because each would have to
+      // be dropped before its cut reports. One that trims or walks by segment groups goes on.
+      if (axi_count != '0 && alq_refused[beat_iq] && !iq_fof[beat_iq] && !beat.seg_word &&
+          beat.seg_span == '0) begin
+        accept = 1'b0;
+      end
     end
   end
 
@@ -323,9 +334,13 @@ module aly_lsu
       .i_alq_meta       (slot_meta),
       .i_alq_end        (fire && (run_break || (beat.beat_last && beat.op_last) || check.fault)),
       .o_alq_free       (alq_free),
+      .o_alq_refused    (alq_refused),
       .o_ar_valid       (o_ar_valid),
       .i_ar_ready       (i_ar_ready),
       .o_ar             (o_ar),
+      .i_ar_refused     (i_ar_refused),
+      .i_done_valid     (head_complete),
+      .i_done_iq        (iq_head),
       .i_r_valid        (i_r_valid),
       .o_r_ready        (o_r_ready),
       .i_r              (i_r),
@@ -383,6 +398,8 @@ module aly_lsu
       .o_abort_elem      (stu_abort_elem),
       .o_abort_field     (stu_abort_field),
       .i_posted          (i_ctrl.posted_writes),
+      .i_quarantine      (i_axi_quarantine),
+      .i_aw_refused      (i_aw_refused),
       .o_aw_valid        (o_aw_valid),
       .i_aw_ready        (i_aw_ready),
       .o_aw              (o_aw),
@@ -538,12 +555,13 @@ module aly_lsu
 
   // A response fault ends its instruction through the abort once everything before it has an
   // outcome. AXI responses return in issue order, so an AXI fault has every earlier AXI element
-  // answered and the later ones can be abandoned. A double-bit error of a load that went to AXI
+  // answered and the later ones can be abandoned. An access refused in quarantine is answered in
+  // the same order and ends its instruction the same way. A double-bit error of a load that went to AXI
   // waits for its reads, and a store waits until its store data queue holds no earlier element.
   // A check fault has stopped the walk already. A fault-only-first load that trims is left to
   // drain, because no flush follows it.
   assign axi_fault = head_fault.src == FSRC_SLVERR || head_fault.src == FSRC_DECERR ||
-      head_fault.src == FSRC_TIMEOUT;
+      head_fault.src == FSRC_TIMEOUT || head_fault.src == FSRC_QUARANTINE;
   assign cut_ready = head_valid && head_fault.valid && !head.aborted &&
       (axi_fault || (head_fault.src == FSRC_ECC && (head.store || !head.axi))) &&
       (!head.fof || head_fault.elem == '0) &&
@@ -594,8 +612,10 @@ module aly_lsu
   // stores not yet performed keep the drained flag low
   assign o_store_busy = !stu_idle || iq_store_busy;
 
-  // every transaction still open belongs to the aborted instruction or to a flushed one
-  assign o_axi_abort = abort_go && (!abort_cut || head.axi);
+  // Every transaction still open belongs to the aborted instruction or to a flushed one. Only a
+  // watchdog abort or a timeout pads the owed beats; after an error the target still takes them.
+  assign o_axi_abort      = abort_go && (!abort_cut || head.axi);
+  assign o_axi_abort_fill = !abort_cut || head_fault.src == FSRC_TIMEOUT;
 
   idle_when_empty_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

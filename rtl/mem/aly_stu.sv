@@ -39,6 +39,8 @@ module aly_stu
 
     // AXI writes
     input  logic      i_posted,
+    input  logic      i_quarantine,
+    input  logic      i_aw_refused,
     output logic      o_aw_valid,
     input  logic      i_aw_ready,
     output axi_areq_t o_aw,
@@ -168,6 +170,7 @@ module aly_stu
   localparam int unsigned BURST_WORDS = 16;
 
   logic                       axi_release;
+  logic                       axi_refuse;
   logic                       axi_start;
   logic                       axi_single;
   logic                       axi_end;
@@ -199,6 +202,21 @@ module aly_stu
   logic      [  IQ_IDX_W-1:0] withdrawn_iq;
   logic      [           4:0] withdrawn_entries;
   logic                       axi_idle;
+  logic       [          1:0] axi_fault;
+  mem_fault_t [          1:0] axi_fault_info;
+  logic       [1:0][IQ_IDX_W-1:0] axi_fault_iq;
+
+  // the last refusal of a store and the fault it reports
+  typedef struct packed {
+    logic                valid;
+    logic [IQ_IDX_W-1:0] iq;
+    logic [VL_W-1:0]     elem;
+    logic [2:0]          field;
+  } refused_t;
+
+  refused_t                   refused_r;
+  refused_t                   refuse_fault_r;
+  logic      [  PA_WIDTH-1:0] refuse_addr_r;
 
   // a run of contiguous words of one instruction at the head, inside one 4 KiB page
   logic                                  run_word;
@@ -457,8 +475,12 @@ module aly_stu
     head_axi = count_r != '0 && head_entry[0].axi && !slot_drop[0] &&
         !at_fault(head_entry[0].req.meta.iq, head_entry[0].req.meta.elem,
                   head_entry[0].req.meta.field) &&
-        i_mem_clear[head_entry[0].tag] && !risky_any[head_entry[0].req.meta.iq];
-    axi_release = head_axi && (burst_cont || axi_room) && tcm_open_r == '0 && !i_flush;
+        i_mem_clear[head_entry[0].tag] && !risky_any[head_entry[0].req.meta.iq] &&
+        !(refused_r.valid && refused_r.iq == head_entry[0].req.meta.iq);
+    // in quarantine a new write is refused here, taking no slot that a dead burst may hold
+    axi_refuse  = head_axi && !burst_cont && i_quarantine && tcm_open_r == '0 && !i_flush;
+    axi_release = head_axi && (burst_cont || axi_room) && !axi_refuse && tcm_open_r == '0 &&
+        !i_flush;
     tcm_pop_all = pop_count == count_r;
     axi_pop_all = SCNT_W'(axi_take) == count_r;
     if (axi_release) pop_count = SCNT_W'(axi_take);
@@ -476,7 +498,10 @@ module aly_stu
 
   // A posted store whose earlier write failed drops the rest of its run, so its open burst is
   // withdrawn whole rather than sent short. The fault of this cycle is checked, as for the head.
-  always_comb burst_withdraw = burst_open && at_fault(burst_iq, burst_elem, burst_field);
+  always_comb begin
+    burst_withdraw = burst_open && (at_fault(burst_iq, burst_elem, burst_field) ||
+                                    (refused_r.valid && refused_r.iq == burst_iq));
+  end
 
   // The last beat of a store without a word in it ends the run of the word pushed before. Both
   // pop counts are compared ahead, so the AXI release, which waits on this cycle's fault record,
@@ -593,16 +618,49 @@ module aly_stu
       .o_withdrawn        (withdrawn),
       .o_withdrawn_iq     (withdrawn_iq),
       .o_withdrawn_entries(withdrawn_entries),
-      .o_fault            (o_fault[TCM_BANKS+:2]),
-      .o_fault_info       (o_fault_info[TCM_BANKS+:2]),
-      .o_fault_iq         (o_fault_iq[TCM_BANKS+:2]),
+      .o_fault            (axi_fault),
+      .o_fault_info       (axi_fault_info),
+      .o_fault_iq         (axi_fault_iq),
       .o_unsure           (o_unsure),
       .o_unsure_iq        (o_unsure_iq),
       .o_unsure_count     (o_unsure_count),
       .o_idle             (axi_idle)
   );
 
-  // TCM faults: a double-bit error under a held word, or a word dropped after the store's cut
+  // A refusal in quarantine holds the rest of its store until its fault is in the record, because
+  // the quarantine can end before. A write refused by the manager is the one the store unit
+  // offered last, whose burst record is still the open one.
+  refused_t head_refusal;
+
+  assign head_refusal = '{
+      valid: axi_refuse,
+      iq: head_entry[0].req.meta.iq,
+      elem: head_entry[0].req.meta.elem,
+      field: head_entry[0].req.meta.field
+  };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      refused_r      <= '0;
+      refuse_fault_r <= '0;
+    end else begin
+      refuse_fault_r <= head_refusal;
+      if (i_aw_refused) begin
+        refused_r <= '{valid: 1'b1, iq: burst_iq, elem: burst_elem, field: burst_field};
+      end else if (axi_refuse) begin
+        refused_r <= head_refusal;
+      end else if (at_fault(refused_r.iq, refused_r.elem, refused_r.field)) begin
+        refused_r.valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (axi_refuse) refuse_addr_r <= run_addr[0];
+  end
+
+  // TCM faults and the AXI ports. The write port of a watchdog withdrawal also reports refusals,
+  // and the two never meet, because a store being aborted releases nothing.
   always_comb begin
     for (int unsigned b = 0; b < TCM_BANKS; b++) begin
       o_fault[b]            = store_rsp_r[b].valid && store_rsp_r[b].err;
@@ -614,6 +672,22 @@ module aly_stu
       o_fault_info[b].elem  = store_rsp_r[b].meta.elem;
       o_fault_info[b].field = store_rsp_r[b].meta.field;
       o_fault_info[b].tval  = 64'(store_rsp_r[b].meta.addr);
+    end
+    o_fault[TCM_BANKS]        = axi_fault[0];
+    o_fault_info[TCM_BANKS]   = axi_fault_info[0];
+    o_fault_iq[TCM_BANKS]     = axi_fault_iq[0];
+    o_fault[TCM_BANKS+1]      = axi_fault[1] || refuse_fault_r.valid;
+    o_fault_info[TCM_BANKS+1] = axi_fault_info[1];
+    o_fault_iq[TCM_BANKS+1]   = axi_fault_iq[1];
+    if (refuse_fault_r.valid) begin
+      o_fault_info[TCM_BANKS+1]       = '0;
+      o_fault_info[TCM_BANKS+1].valid = 1'b1;
+      o_fault_info[TCM_BANKS+1].cause = CAUSE_STORE_ACCESS;
+      o_fault_info[TCM_BANKS+1].src   = FSRC_QUARANTINE;
+      o_fault_info[TCM_BANKS+1].elem  = refuse_fault_r.elem;
+      o_fault_info[TCM_BANKS+1].field = refuse_fault_r.field;
+      o_fault_info[TCM_BANKS+1].tval  = 64'(refuse_addr_r);
+      o_fault_iq[TCM_BANKS+1]         = refuse_fault_r.iq;
     end
   end
 
@@ -766,5 +840,18 @@ module aly_stu
   open_bounded_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     tcm_answered <= tcm_open_r);
+  // no write of a store is released after one of its writes was refused, until the refusal is
+  // in its fault record
+  refused_stop_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    axi_release |-> !(refused_r.valid && refused_r.iq == head_entry[0].req.meta.iq));
+  refused_offered_last_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_aw_refused |-> !burst_open);
+  refusals_one_store_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_aw_refused && axi_refuse |-> burst_iq == head_entry[0].req.meta.iq);
+  refuse_port_alone_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    !(refuse_fault_r.valid && axi_fault[1]));
 
 endmodule

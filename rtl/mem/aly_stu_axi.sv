@@ -218,7 +218,7 @@ module aly_stu_axi
     if (!i_rst_n || i_flush) begin
       failed_r <= '0;
     end else if (bresp_r.valid) begin
-      if (bresp_r.err != AXR_OKAY && bresp_r.more) failed_r[bresp_r.txn.iq] <= 1'b1;
+      if (bresp_r.err != AXR_OKAY && !bresp_r.refused && bresp_r.more) failed_r[bresp_r.txn.iq] <= 1'b1;
       if (!bresp_r.more) failed_r[bresp_r.txn.iq] <= 1'b0;
     end
   end
@@ -231,9 +231,11 @@ module aly_stu_axi
   assign o_withdrawn_iq = cancel_r.txn.iq;
   assign o_withdrawn_entries = cancel_r.txn.entries;
 
-  // every byte of a failing burst may have been written, a single element only on a timeout
-  assign o_unsure = bresp_r.valid && (bresp_r.err == AXR_TIMEOUT || failed_r[bresp_r.txn.iq] ||
-                                      (bresp_r.err != AXR_OKAY && bresp_r.txn.burst));
+  // every byte of a failing burst may have been written, a single element only on a timeout, and
+  // a write refused in quarantine never
+  assign o_unsure = bresp_r.valid && !bresp_r.refused &&
+      (bresp_r.err == AXR_TIMEOUT || failed_r[bresp_r.txn.iq] ||
+       (bresp_r.err != AXR_OKAY && bresp_r.txn.burst));
   assign o_unsure_iq = bresp_r.txn.iq;
   assign o_unsure_count = bresp_r.txn.elems;
 

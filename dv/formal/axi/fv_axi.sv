@@ -14,6 +14,7 @@ module fv_axi
     input axi_wreq_t              i_w,
     input logic                   i_b_ready,
     input logic                   i_abort,
+    input logic                   i_abort_fill,
     input mem_ctrl_t              i_ctrl,
     input logic                   i_maxi_awready,
     input logic                   i_maxi_wready,
@@ -30,6 +31,8 @@ module fv_axi
   localparam int unsigned COUNT_W = 5;
 
   logic                     ar_ready;
+  logic                     ar_refused;
+  logic                     aw_refused;
   logic                     r_valid;
   axi_rrsp_t                r;
   logic                     aw_ready;
@@ -75,12 +78,14 @@ module fv_axi
       .i_ar_valid    (i_ar_valid),
       .o_ar_ready    (ar_ready),
       .i_ar          (i_ar),
+      .o_ar_refused  (ar_refused),
       .o_r_valid     (r_valid),
       .i_r_ready     (i_r_ready),
       .o_r           (r),
       .i_aw_valid    (i_aw_valid),
       .o_aw_ready    (aw_ready),
       .i_aw          (i_aw),
+      .o_aw_refused  (aw_refused),
       .i_w_valid     (i_w_valid),
       .o_w_ready     (w_ready),
       .i_w           (i_w),
@@ -89,6 +94,7 @@ module fv_axi
       .o_b_err       (b_err),
       .o_b_refused   (b_refused),
       .i_abort       (i_abort),
+      .i_abort_fill  (i_abort_fill),
       .i_ctrl        (i_ctrl),
       .o_quarantine  (quarantine),
       .o_idle        (idle),
@@ -208,6 +214,42 @@ module fv_axi
     assume (i_maxi_rdata[MAXI_DATA_W-1:2] == '0);
   end
 
+  // requests the pipe handed over and the answers it got, reads counted by their last beat
+  logic [COUNT_W-1:0] rd_asked_r;
+  logic [COUNT_W-1:0] rd_answered_r;
+  logic [COUNT_W-1:0] wr_asked_r;
+  logic [COUNT_W-1:0] wr_answered_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_asked_r    <= '0;
+      rd_answered_r <= '0;
+      wr_asked_r    <= '0;
+      wr_answered_r <= '0;
+    end else begin
+      rd_asked_r    <= rd_asked_r + COUNT_W'(i_ar_valid && ar_ready);
+      rd_answered_r <= rd_answered_r + COUNT_W'(r_valid && i_r_ready && r.last);
+      wr_asked_r    <= wr_asked_r + COUNT_W'(i_aw_valid && aw_ready);
+      wr_answered_r <= wr_answered_r + COUNT_W'(b_valid && i_b_ready);
+    end
+  end
+
+  // A quarantine where beats without strobes may go out: one started by a timeout or by an abort
+  // that pads. The pipe's own beats always carry a strobe.
+  logic pad_ok_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pad_ok_r <= 1'b0;
+    end else if (!quarantine) begin
+      pad_ok_r <= evt_timeout || (i_abort && i_abort_fill);
+    end
+  end
+
+  always_comb begin
+    assume (i_w.strb[1:0] != '0);
+  end
+
   // one write burst, picked when it is taken, is followed through the bus
   logic               picked_r;
   logic [COUNT_W-1:0] pick_burst_r;
@@ -289,6 +331,15 @@ module fv_axi
       if (picked_r && w_fire && w_done_r == pick_burst_r) begin
         assert (wlast == (w_beat_r == pick_len_r));
       end
+
+      // a refused request never reaches the bus, and in quarantine every request is answered at
+      // once, so no instruction waits on the bus
+      if (ar_refused || aw_refused) assert (quarantine);
+      if (quarantine && rd_asked_r != rd_answered_r) assert (r_valid);
+      if (quarantine && wr_asked_r != wr_answered_r) assert (b_valid);
+
+      // beats without strobes only after a timeout or a padding abort, never after an error alone
+      if (wvalid && wstrb == '0) assert (pad_ok_r);
 
       // idle only with every burst addressed, its data complete and answered
       if (idle) begin

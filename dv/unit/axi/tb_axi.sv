@@ -92,6 +92,7 @@ module tb_axi;
   axi_err_e o_b_err;
   logic o_b_refused;
   logic i_abort;
+  logic i_abort_fill;
   mem_ctrl_t i_ctrl;
   logic o_quarantine;
   logic o_idle;
@@ -178,12 +179,14 @@ module tb_axi;
       .i_ar_valid    (i_ar_valid),
       .o_ar_ready    (o_ar_ready),
       .i_ar          (i_ar),
+      .o_ar_refused  (),
       .o_r_valid     (o_r_valid),
       .i_r_ready     (i_r_ready),
       .o_r           (dut_o_r),
       .i_aw_valid    (i_aw_valid),
       .o_aw_ready    (o_aw_ready),
       .i_aw          (i_aw),
+      .o_aw_refused  (),
       .i_w_valid     (i_w_valid),
       .o_w_ready     (o_w_ready),
       .i_w           (i_w),
@@ -192,6 +195,7 @@ module tb_axi;
       .o_b_err       (o_b_err),
       .o_b_refused   (o_b_refused),
       .i_abort       (i_abort),
+      .i_abort_fill  (i_abort_fill),
       .i_ctrl        (i_ctrl),
       .o_quarantine  (dut_o_quarantine),
       .o_idle        (dut_o_idle),
@@ -253,6 +257,7 @@ module tb_axi;
   // stimulus controls
   bit reset_active;
   bit abort_request;
+  bit abort_fill = 1;
   mem_ctrl_t ctrl;
   int timeout_cycles;
 
@@ -537,6 +542,7 @@ module tb_axi;
   function automatic void drive();
     rst_n = !reset_active;
     i_abort = abort_request;
+    i_abort_fill = abort_fill;
     abort_request = 0;
     i_ctrl = ctrl;
 
