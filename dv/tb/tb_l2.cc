@@ -1,5 +1,7 @@
 #include "tb_l2.h"
 
+#include "Valy_vpu__Dpi.h"
+
 namespace tb {
 
 namespace {
@@ -60,6 +62,13 @@ void L2Model::release_hang(uint64_t addr) {
   fail("no hung AXI target at %#llx to release", (unsigned long long)addr);
 }
 
+L2Model* L2Model::current = nullptr;
+
+void L2Model::refused(bool write) {
+  note("axi %s refused in quarantine", write ? "write" : "read");
+  if (!first_refusal_at) first_refusal_at = cycle;
+}
+
 unsigned L2Model::latency_at(uint64_t addr) {
   for (auto& range : latency_ranges)
     if (addr >= range.base && addr - range.base < range.size) return unsigned(rng_.range(range.min, range.max));
@@ -88,6 +97,7 @@ void L2Model::reset() {
   writes_.clear();
   error_open_ = close_pending_ = false;
   first_error_at = 0;
+  first_refusal_at = 0;
   ar_pending_ = aw_pending_ = w_pending_ = false;
   r_valid_ = b_valid_ = false;
 }
@@ -376,3 +386,8 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
 }
 
 }  // namespace tb
+
+// a netlist build has no manager or store unit to bind to, and refusals are then not timed
+void aly_axi_watch_refused(int write) {
+  if (tb::L2Model::current) tb::L2Model::current->refused(write != 0);
+}

@@ -28,7 +28,8 @@ struct L2Settings {
 // memory behind the AXI manager, with per-range errors and hangs
 class L2Model {
  public:
-  L2Model(SparseMemory& memory, Rng& rng) : memory_(memory), rng_(rng) {}
+  L2Model(SparseMemory& memory, Rng& rng) : memory_(memory), rng_(rng) { current = this; }
+  static L2Model* current;   // the model the watcher of refusals reports to
 
   void add_region(const L2Region& region) { regions_.push_back(region); }
   void release_hang(uint64_t addr);   // the hung target at addr answers everything late, with SLVERR
@@ -115,6 +116,8 @@ class L2Model {
   uint64_t beats_read = 0;
   uint64_t beats_written = 0;
   uint64_t first_error_at = 0;   // first SLVERR or DECERR handshake since the harness last cleared it
+  uint64_t first_refusal_at = 0; // first access refused in quarantine, seen inside the design, cleared alike
+  void refused(bool write);
   bool idle() const { return reads_.empty() && writes_.empty(); }
 
  private:

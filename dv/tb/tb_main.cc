@@ -46,7 +46,7 @@ struct ProgramConfig {
   std::vector<L2Model::Window> expect_windows;   // AXI requests there must be those listed after the window, in order
   int latency_min = -1, latency_max = -1;
   unsigned watchdog = 0;                  // the first access faults of the program are watchdog aborts to be timed
-  bool axi_fault_latency = false;         // AXI error faults must be reported within the fault report limit
+  bool axi_fault_latency = false;         // AXI error and refusal faults must be reported within the fault report limit
   bool tcm_fault_latency = false;         // and double-bit errors, from the macro read that returned them
   unsigned min_reads = 0, min_writes = 0; // AXI transactions the program must have in flight at some point
   double ready_probability = -1, valid_probability = -1;
@@ -751,12 +751,15 @@ int main(int argc, char** argv) {
         }
         access_faults++;
       }
-      // an AXI error is detected at its response handshake, which the harness sees at the port
-      if (top->o_cp_result_valid && top->o_cp_result_exc && !result_shown && l2.first_error_at &&
+      // an AXI error is detected at its response handshake, which the harness sees at the port, and a refusal
+      // in quarantine where the design takes the access, which its watcher reports
+      uint64_t detected = l2.first_error_at;
+      if (l2.first_refusal_at && (!detected || l2.first_refusal_at < detected)) detected = l2.first_refusal_at;
+      if (top->o_cp_result_valid && top->o_cp_result_exc && !result_shown && detected &&
           (top->o_cp_result_cause == 5 || top->o_cp_result_cause == 7)) {
         uint64_t oldest = std::max(committed_at[top->o_cp_result_id & 31], last_result);
-        uint64_t latency = cycle - std::max(oldest, l2.first_error_at);
-        note("AXI fault reported %llu cycles after its error response or becoming oldest", (unsigned long long)latency);
+        uint64_t latency = cycle - std::max(oldest, detected);
+        note("AXI fault reported %llu cycles after its error response or refusal, or becoming oldest", (unsigned long long)latency);
         axi_fault_worst = std::max(axi_fault_worst, latency);
         axi_fault_reports++;
       }
@@ -780,7 +783,7 @@ int main(int argc, char** argv) {
         illegal_worst = std::max(illegal_worst, latency);
         illegal_reports++;
       }
-      if (top->o_cp_result_valid && top->i_cp_result_ready) l2.first_error_at = 0;
+      if (top->o_cp_result_valid && top->i_cp_result_ready) l2.first_error_at = l2.first_refusal_at = 0;
       if (top->o_cp_result_valid && !result_shown) result_first_at = cycle;
       result_shown = top->o_cp_result_valid && !top->i_cp_result_ready;
       if (top->o_cp_result_valid && top->i_cp_result_ready && top->o_cp_result_exc) l2.close_error();
@@ -951,7 +954,7 @@ int main(int argc, char** argv) {
     std::printf("axi fault report latency: worst %llu cycles over %llu faults\n", (unsigned long long)axi_fault_worst,
                 (unsigned long long)axi_fault_reports);
     if (config.axi_fault_latency && axi_fault_worst > FAULT_REPORT_LIMIT)
-      fail("AXI fault reported %llu cycles after the later of its error response and becoming oldest, above %u",
+      fail("AXI fault reported %llu cycles after the later of its error response or refusal and becoming oldest, above %u",
            (unsigned long long)axi_fault_worst, FAULT_REPORT_LIMIT);
   }
   for (auto& trigger : config.apb_triggers)
