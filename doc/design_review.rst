@@ -684,7 +684,9 @@ ordering specification. A test marked planned does not exist yet.
        in FLOG_WRITTEN. A burst not taken by then is withdrawn with its beats and never
        sent. The store unit's address register checks the fault record of its own cycle,
        as the head AXI element does, so nothing is taken after the error is recorded.
-     - Planned: a top-level program with posted writes that delays AWREADY so that the
+     - ``axi_posted_error_taken.S`` (SLVERR on the first of four posted bursts while the
+       third is offered: the third is sent whole, the fourth never, FLOG_WRITTEN 192).
+       Planned: a top-level program with posted writes that delays AWREADY so that the
        error arrives with a burst in each of the two address registers.
    * - 71
      - After a write timeout in burst 0, bursts 1 to 3 whose addresses the interconnect
@@ -709,8 +711,10 @@ ordering specification. A test marked planned does not exist yet.
        flushed, and by reset, so every request carries its instruction index.
        Alternatively the load and store units refuse at release from the quarantine flag
        and stop the instruction's AXI release in the same cycle.
-     - Planned: a top-level program with a refusal at element 0, the quarantine ending
-       within 3 cycles, and the resumed load and store completing without a fault.
+     - ``axi_quarantine_load_stop.S`` (a load refused at element 0 while the quarantine
+       ends in its walk, then a load that completes without a fault). Planned: a
+       top-level program with a refusal at element 0, the quarantine ending within 3
+       cycles, and the resumed load and store completing without a fault.
    * - 73
      - vle64ff.v with vl = 8, elements 0 to 3 in the last 32 bytes of the TCM and 4 to 7
        on AXI, port in quarantine. Element 4 is refused. A fault-only-first load that
@@ -763,7 +767,9 @@ ordering specification. A test marked planned does not exist yet.
        is a failing unit-stride transaction, a failing single transfer that was abandoned,
        and every later transaction of the store that reached the bus. A refused or dropped
        transaction never counts, and no refused answer marks later ones.
-     - Planned: a top-level program with that store, FLOG_WRITTEN checked against 0.
+     - ``axi_quarantine_store_written.S`` (a unit-stride and a strided store refused after
+       a read timeout) and the posted store of ``axi_quarantine_load_stop.S`` expect
+       FLOG_WRITTEN = 0. Planned: the posted strided store of this row.
    * - 78
      - A vse16.v with vl = 4 at 0x8000_0000 is one 8-byte transfer carrying four elements.
        On SLVERR a model written from the rule counts none as possibly written, while the

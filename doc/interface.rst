@@ -224,8 +224,8 @@ Store drained
 ``o_cp_store_drained`` is low from the cycle after a vector store's issue handshake
 until that store retires, is killed or is flushed, wherever it is in the VPU. A
 store retires only when every write is performed in the TCM or acknowledged on
-AXI. AXI transactions abandoned after a timeout or a watchdog abort are not
-counted; STATUS.QUARANTINE shows them. A fence in the core waits for this flag.
+AXI. AXI transactions abandoned when their instruction ends (see AXI4 manager) are
+not counted; STATUS.QUARANTINE shows them. A fence in the core waits for this flag.
 
 PMP mirror and interrupt
 ------------------------
@@ -368,23 +368,34 @@ precise by default, with one write transaction in flight per store instruction. 
 failing strided or indexed element faults with vstart at that element, and a failing
 burst faults at its first active element. With CTRL.POSTED_WRITES set, up to 8
 writes are in flight, and a write error can leave up to 7 later transactions of the
-store performed. The fault log then counts the active elements of those transactions
-in FLOG_WRITTEN. A later burst of the store that has not been offered when the error
-is seen is never sent, so each later burst is sent whole or not at all.
+store performed. A later transaction of the store is sent whole, with its data and
+strobes, exactly when the manager took its address before the error ended the store,
+and one not taken by then is withdrawn and never sent.
 
 Every transaction has a response timeout (AXI_TIMEOUT cycles). On a timeout the
-transaction ends as an access fault and the port enters quarantine. In quarantine
-the manager completes the handshakes it has started (every asserted valid and its
-payload is held until accepted, and the remaining W beats of an open burst are sent
-with WSTRB = 0), keeps RREADY and BREADY high, drops late responses, and fails every
-new AXI access at once. Quarantine ends when every abandoned transaction has been
-answered. A target that never answers keeps the port in quarantine until reset. This
-also holds for a transaction whose instruction has already ended, such as the read
-of a later element that was issued before an earlier element's error response
-returned. Its timeout raises no fault of its own, because the instruction has
-already trapped at the earlier element, but the port enters quarantine. An error
-response that ends its instruction abandons that instruction's transactions still
-open in the same way, so the port is in quarantine until they are answered.
+transaction ends as an access fault and the port enters quarantine. The port also
+enters quarantine when an instruction ends through a fault or a watchdog abort with
+transactions still open, which are then abandoned. In quarantine the manager
+completes the handshakes it has started (every asserted valid and its payload is
+held until accepted, and every burst whose address was taken gets all its W beats),
+keeps RREADY and BREADY high, drops late responses, and fails every new AXI access
+at once. The owed W beats are sent with WSTRB = 0 after a timeout or a watchdog
+abort, and with their data and strobes after an error response or a refusal.
+Quarantine ends when every abandoned transaction has been answered and every owed
+beat has been sent. A target that never answers or never takes the owed beats keeps
+the port in quarantine until reset. This also holds for a transaction whose
+instruction has already ended, such as the read of a later element that was issued
+before an earlier element's error response returned. Its timeout raises no fault of
+its own, because the instruction has already trapped at the earlier element, but the
+port enters quarantine.
+
+An access refused in quarantine sends nothing and is a fault of its element with
+FLOG_INFO.SOURCE 10. It ends its instruction as an error response at that element
+would, with the refusal as the element's response for the report bound (see
+Result): the instruction traps there, or a fault-only-first load above element 0
+trims vl. No later transaction of the instruction is issued, also when the
+quarantine ends before the instruction does. A refusal counts in no ERRCNT entry and
+sets no IRQ_STATUS bit, because the event that started the quarantine was counted.
 
 AXI4 subordinate
 ----------------
@@ -564,7 +575,7 @@ to read-only registers are ignored without error. Byte strobes apply to RW field
      - FLOG_WRITTEN
      - RO
      - 0
-     - Elements at or after FLOG_ELEM that may have been written, including the active elements of a failing write burst; a failing single transfer counts only on a timeout, a refused one never.
+     - Elements at or after FLOG_ELEM that may have been written, counted in fields for a segment access. Only transactions that reached the bus count: the active elements of a failing unit-stride transaction, of a failing single transfer that a timeout or a watchdog abort abandoned, and of every later transaction of the store whose address the manager took. A refused transaction never counts.
    * - 0x040 + 4k
      - ERRCNT[k]
      - RO, write clears
