@@ -40,6 +40,7 @@ module tb_axi;
     logic [MAXI_DATA_W-1:0] data[$];
     logic [DATA_BYTES-1:0] strb[$];
     int pipe_cycle[$];
+    bit keep_data;
     bit bus_b;
     logic [1:0] bus_bresp;
     int bus_b_cycle;
@@ -693,7 +694,7 @@ module tb_axi;
           ));
     txn = burst.txn;
     if (txn == null) return;
-    if (txn.abandon == STRICT && seen.first_cycle > txn.abandon_cycle + 1) begin
+    if (txn.abandon == STRICT && !txn.keep_data && seen.first_cycle > txn.abandon_cycle + 1) begin
       if (seen.beat.strb != '0)
         fail($sformatf(
              "W beat %0d of an abandoned burst (%0s) sent with WSTRB %04h, expected 0",
@@ -705,7 +706,7 @@ module tb_axi;
              ));
       return;
     end
-    if (txn.abandon != KEEP && seen.beat.strb == '0) return;
+    if (txn.abandon != KEEP && !txn.keep_data && seen.beat.strb == '0) return;
     if (beat >= txn.pipe_cycle.size() || txn.pipe_cycle[beat] > seen.first_cycle) begin
       fail($sformatf(
            "W beat %0d of %0s on the bus before the pipe supplied it",
@@ -1268,6 +1269,10 @@ module tb_axi;
     timeout_prev = o_evt_timeout;
     if (i_abort && open_now) begin
       mark_abandon(STRICT, STRICT);
+      // an abort that does not pad leaves the owed beats with their data
+      for (int i = write_head; i < writes.size(); i++) begin
+        if (writes[i].abandon_cycle == cycle && !i_abort_fill) writes[i].keep_data = 1;
+      end
       quarantine_check_cycle = cycle + 2;
     end
 
@@ -1791,6 +1796,39 @@ module tb_axi;
     end_test();
   endtask
 
+  // an abort after an error response leaves the beats owed for taken bursts with their data:
+  // the target holds WREADY low inside the first burst while two more are taken
+  task automatic test_abort_keep_data();
+    bus_write burst;
+    begin_test("abort_keep_data", 73);
+    set_timeout(5000);
+    normal_traffic(4);
+    w_ready_pct = 100;
+    aw_ready_pct = 100;
+    pipe_w_pct = 100;
+    w_stuck_after = 3;
+    repeat (3) write_queue.push_back(make_request(4'h2, 7, 4));
+    step(40);
+    abort_fill = 0;
+    abort_request = 1;
+    step(30);
+    abort_fill = 1;
+    if (!o_quarantine) fail("no quarantine after the writes were abandoned");
+    quarantine_requests();
+    step(100);
+    w_stuck = 0;
+    w_stuck_after = -1;
+    wait_quarantine_exit(100);
+    for (int i = 0; i < bus_writes.size(); i++) begin
+      burst = bus_writes[i];
+      if (burst.beats != int'(burst.request.len) + 1)
+        fail($sformatf("burst %0d completed with %0d beats, expected %0d", i, burst.beats,
+                       burst.request.len + 1));
+    end
+    normal_traffic(8);
+    end_test();
+  endtask
+
   task automatic test_ready_stuck(bit write);
     begin_test(write ? "awready_stuck" : "arready_stuck", write ? 62 : 61);
     set_timeout(64);
@@ -2058,6 +2096,7 @@ module tb_axi;
     if (wanted("arready_stuck")) test_ready_stuck(0);
     if (wanted("awready_stuck")) test_ready_stuck(1);
     if (wanted("abort")) test_abort();
+    if (wanted("abort_keep_data")) test_abort_keep_data();
     if (wanted("hang_until_reset")) test_hang_until_reset();
     if (wanted("reset_under_traffic"))
       for (int seed = 1; seed <= reset_seeds; seed++) test_reset_traffic(seed);
