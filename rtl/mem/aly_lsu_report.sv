@@ -80,7 +80,8 @@ module aly_lsu_report
           o_checked_valid <= 1'b1;
           o_checked_tag   <= i_head.tag;
         end
-        o_event.watchdog <= i_head.aborted;
+        // a cut that the budget overtook still reports its own fault, and no watchdog event
+        o_event.watchdog <= i_head.aborted && (wdog || !fault_real);
         if (fault_real) begin
           o_event.fault  <= 1'b1;
           o_event.src    <= wdog ? FSRC_WATCHDOG : i_head_fault.src;

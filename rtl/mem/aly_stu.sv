@@ -586,6 +586,7 @@ module aly_stu
       .i_release       (axi_release),
       .i_release_start (axi_start),
       .i_release_single(axi_single),
+      .i_release_unit  (run_word && !head_entry[0].req.meta.seg),
       .i_release_end   (axi_end),
       .i_release_entries(axi_take),
       .i_release_words (axi_words),

@@ -24,6 +24,7 @@ module aly_stu_axi
     input  logic                       i_release,
     input  logic                       i_release_start,
     input  logic                       i_release_single,
+    input  logic                       i_release_unit,
     input  logic                       i_release_end,
     input  logic [          2:0]       i_release_entries,
     input  logic [          2:0]       i_release_words,
@@ -81,7 +82,7 @@ module aly_stu_axi
   // one write transaction from its close to its response
   typedef struct packed {
     logic                dead;
-    logic                burst;
+    logic                burst;  // unit-stride, counted whole when it fails
     logic [IQ_IDX_W-1:0] iq;
     logic [VL_W-1:0]     elem;
     logic [2:0]          field;
@@ -124,6 +125,7 @@ module aly_stu_axi
   logic                       open_r;
   logic                       ended_r;
   logic                       single_r;
+  logic                       unit_r;
   logic      [           2:0] size_r;
   logic      [           4:0] pos_r;
   logic                       first_r;
@@ -295,6 +297,7 @@ module aly_stu_axi
     end
     if (i_release && i_release_start) begin
       single_r           <= i_release_single;
+      unit_r             <= i_release_unit;
       size_r             <= i_release_size;
       first_r            <= i_release_addr[3];
       open_txn_r         <= '0;
@@ -367,7 +370,7 @@ module aly_stu_axi
       aw_r <= close_aw;
       txn_r[txn_head_r+TPTR_W'(txn_count_r)] <= '{
           dead: 1'b0,
-          burst: !single_r,
+          burst: unit_r,
           iq: open_txn_r.iq,
           elem: open_txn_r.elem,
           field: open_txn_r.field,
