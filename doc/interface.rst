@@ -656,6 +656,6 @@ target never responds. Nothing is retried, so no element is written twice. An
 aborted fault-only-first load faults rather than trimming vl.
 
 The watchdog stays armed while a memory instruction ends early after a response
-fault. If the budget runs out before that instruction has completed, the
-instruction ends as a watchdog abort. When the fault ends the instruction in the
-cycle the budget runs out, the fault's own report is given.
+fault. If the budget runs out before that instruction has completed, it still
+reports its own fault and sets neither IRQ_STATUS.WATCHDOG nor ERRCNT[9], except
+after a response timeout, which then ends as a watchdog abort.
