@@ -372,6 +372,20 @@ store performed. A later transaction of the store is sent whole, with its data a
 strobes, exactly when the manager took its address before the error ended the store,
 and one not taken by then is withdrawn and never sent.
 
+A store takes its write mode from CTRL.POSTED_WRITES as the bit is in the cycle its
+first AXI element is released from the store data queue, and keeps the mode until it
+ends. Writing the bit therefore affects only stores whose first AXI element is
+released afterwards. The release comes 3 cycles before the store's first AWVALID
+when the first transaction is released in one cycle (a single transfer, or a burst
+of up to four words) and the manager has room for its address, and earlier
+otherwise, for example for a longer burst, which is released four words a cycle as
+its words are queued. A value of the bit that first holds in one of the two cycles
+before the store's first AWVALID, or later, never sets the mode of that store. In
+either mode a TCM element of a store is written only after every earlier AXI write
+of the same store has been answered OKAY, so a store that faults on an AXI write has
+written none of its later TCM elements. A store without AXI elements never waits for
+AXI writes.
+
 Every transaction has a response timeout (AXI_TIMEOUT cycles). On a timeout the
 transaction ends as an access fault and the port enters quarantine. The port also
 enters quarantine when an instruction ends through a fault or a watchdog abort with
@@ -525,7 +539,7 @@ to read-only registers are ignored without error. Byte strobes apply to RW field
      - CTRL
      - RW
      - 0x00000002
-     - bit 0 POSTED_WRITES, bit 1 PERF_EN (performance counters run).
+     - bit 0 POSTED_WRITES (taken by each store at its first AXI element, see AXI4 manager), bit 1 PERF_EN (performance counters run).
    * - 0x008
      - STATUS
      - RO
