@@ -658,8 +658,9 @@ ordering specification. A test marked planned does not exist yet.
        not after its beats. The store unit's W buffer sends the offered bursts on its
        own, across completion and flush, and the count of possibly written elements
        is taken from the transactions the manager had taken at the cut.
-     - ``axi_posted_error_wready_hold.S`` (WREADY held low for good, a known failure).
-       Planned: WREADY held low for 200 cycles.
+     - ``axi_posted_error_wready_hold.S`` (WREADY held low for good) and the AXI manager
+       testbench's abort_keep_data (WREADY held low, then released). Planned: WREADY held
+       low for 200 cycles at the top level.
    * - 69
      - The same store is resumed at vstart 0 while the beats of the dead bursts are still
        owed. They fill the 16-beat W buffer and the write tracker, so the resumed store's
@@ -670,7 +671,8 @@ ordering specification. A test marked planned does not exist yet.
      - In quarantine the store unit refuses an AXI element at its release, without a W
        buffer slot or a tracker slot. Alternatively room ignores dead transactions, and
        a refused entry is answered without waiting for the entries ahead of it.
-     - ``axi_posted_error_wready_hold.S`` (a known failure).
+     - ``axi_posted_error_wready_hold.S``, a known failure: the resumed store is reported
+       17 cycles after becoming oldest, 12 after its refusal.
    * - 70
      - "Offered" is not defined for the bursts that an error response leaves whole. A
        burst whose address waits in the store unit's address register when burst 0's
@@ -778,8 +780,8 @@ ordering specification. A test marked planned does not exist yet.
      - Low
      - Every unit-stride transaction counts as a burst. For segment accesses FLOG_WRITTEN
        counts fields, from the faulting field of segment FLOG_ELEM on.
-     - ``axi_posted_element_error.S`` (SLVERR on a segment field, posted, a known
-       failure). Planned: SLVERR on a one-word run.
+     - ``axi_posted_element_error.S`` (SLVERR on a segment field, posted). Planned:
+       SLVERR on a one-word run.
    * - 79
      - CTRL.POSTED_WRITES is 1 and vsuxei64.v with vl = 2 sends element 0 to AXI and
        element 1 to a full TCM word. Element 0's transfer closes in posted mode, so it is

@@ -381,27 +381,12 @@ Known failing tests (they stay in the suite and do not fail CI):
   fourth word fails its PMP check goes out element by element (above).
 - `seg_fault_cut_late`: a segment load whose double-bit error lies past the first
   segment of its group is reported 43 cycles after the failing read (above).
-- `axi_quarantine_load_walk`, `axi_quarantine_resume`: a strided, indexed or segment
-  load refused in quarantine goes on walking and reads its later elements once the
-  quarantine has ended, and a unit-stride load refused there is reported 23 cycles
-  after the port left quarantine.
-- `axi_quarantine_store_written`: a store refused in quarantine reports FLOG_WRITTEN 4
-  or 1 instead of 0.
-- `axi_posted_burst_tear`, `axi_posted_burst_tear_stalls`: a posted store's error
-  withdraws a later burst whose address was already offered, which sends its last beats
-  with WSTRB 0; with stalls the error is also reported 21 cycles after its response.
-- `axi_posted_element_error`: a posted segment store whose field 0 of segment 5 fails
-  with every later field sent reports FLOG_WRITTEN 6, counting the failing single
-  transfer, instead of the 5 later fields.
-- `wdog_dbe_report_sweep`: a double-bit error that ends a strided load or store with
-  its own report, at budgets where the watchdog runs out at about the same cycle, also
-  counts a watchdog abort in ERRCNT[9] and sets IRQ_STATUS.WATCHDOG.
 - `seg_axi_store_single`: segment stores to AXI are merged into 8-byte writes instead
   of one write of the element size per active field.
-- `axi_posted_error_wready_hold`: a posted store whose burst 0 fails while later bursts
-  owe beats to a target that holds WREADY low reports 23 cycles after the response,
-  and the store resumed in the quarantine is refused 32 cycles after becoming oldest
-  with FLOG_WRITTEN 32 (design review rows 68, 69 and 77).
+- `axi_posted_error_wready_hold`: the store resumed in the quarantine left by a posted
+  store whose later bursts owe beats to a target that holds WREADY low is reported 17
+  cycles after becoming oldest, 12 after its refusal, because it completes only once
+  its last EG op has reached the memory pipeline (design review row 69).
 - 32 classes of the bound, listed with their figures in `dv/tests/bound_known.txt`
   (above): 24 narrow scatters to one bank at their design figure and 8 one-field
   classes at their recorded worst case. `make test-bound` reports a listed class
