@@ -53,7 +53,7 @@ void L2Model::release_hang(uint64_t addr) {
       region.kind = L2Kind::kSlverr;
       note("hung AXI target at %#llx released", (unsigned long long)region.base);
       for (auto& burst : writes_)
-        if (!burst.data_done && burst.addr >= region.base && burst.addr < region.base + region.size) {
+        if (!burst.data_done && !burst.keeps_data && burst.addr >= region.base && burst.addr < region.base + region.size) {
           burst.released = true;
           burst.held_beat = true;
         }
@@ -76,6 +76,10 @@ unsigned L2Model::latency_at(uint64_t addr) {
 }
 
 void L2Model::abandon_open() {
+  // the manager pads the owed beats with zero strobes only after a timeout or a watchdog abort
+  bool error = first_error_at || first_refusal_at;
+  for (auto& burst : writes_)
+    if (!burst.abandoned) burst.keeps_data = error;
   for (auto* queue : {&reads_, &writes_})
     for (auto& burst : *queue) burst.abandoned = true;
 }

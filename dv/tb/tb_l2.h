@@ -153,6 +153,7 @@ class L2Model {
     bool held_beat = false;   // the one beat after the release that may still carry data
     bool hung = false;        // sent to a target that did not answer then; its late response is no detection
     bool abandoned = false;
+    bool keeps_data = false;  // abandoned after an error response or a refusal, so its owed beats keep their data
   };
   static uint64_t beat_addr(const Burst& burst, unsigned beat);
   void check_request(const char* channel, uint64_t addr, unsigned len, unsigned size, unsigned burst);
