@@ -372,7 +372,8 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
   if (r_valid_ && top->o_maxi_rready) {
     Burst& burst = reads_.front();
     beats_read++;
-    if (resp_of(beat_addr(burst, burst.beat)) != RESP_OKAY && !burst.hung && !first_error_at) first_error_at = cycle;
+    if (resp_of(beat_addr(burst, burst.beat)) != RESP_OKAY && !burst.hung && !burst.abandoned && !first_error_at)
+      first_error_at = cycle;
     if (burst.beat == burst.len) {
       bool abandoned = burst.abandoned;
       reads_.pop_front();
@@ -390,8 +391,9 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     b_valid_ = false;
     if (failed.abandoned && !quarantine()) quarantine_ended_at = cycle;
     if (failed.resp != RESP_OKAY) failed_bursts.push_back(failed.serial);
-    if (failed.resp != RESP_OKAY && !failed.hung && !first_error_at) first_error_at = cycle;
-    if (failed.resp != RESP_OKAY && posted) {
+    // the late response of an abandoned write belongs to an instruction that has trapped already
+    if (failed.resp != RESP_OKAY && !failed.hung && !failed.abandoned && !first_error_at) first_error_at = cycle;
+    if (failed.resp != RESP_OKAY && posted && !failed.abandoned) {
       error_open_ = true;
       for (auto& burst : writes_)
         if (!burst.after_error) {
