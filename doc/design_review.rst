@@ -658,8 +658,9 @@ ordering specification. A test marked planned does not exist yet.
        not after its beats. The store unit's W buffer sends the offered bursts on its
        own, across completion and flush, and the count of possibly written elements
        is taken from the transactions the manager had taken at the cut.
-     - ``axi_posted_error_wready_hold.S`` (WREADY held low for good, a known failure).
-       Planned: WREADY held low for 200 cycles.
+     - ``axi_posted_error_wready_hold.S`` (WREADY held low for good) and the AXI manager
+       testbench's abort_keep_data (WREADY held low, then released). Planned: WREADY held
+       low for 200 cycles at the top level.
    * - 69
      - The same store is resumed at vstart 0 while the beats of the dead bursts are still
        owed. They fill the 16-beat W buffer and the write tracker, so the resumed store's
@@ -670,7 +671,8 @@ ordering specification. A test marked planned does not exist yet.
      - In quarantine the store unit refuses an AXI element at its release, without a W
        buffer slot or a tracker slot. Alternatively room ignores dead transactions, and
        a refused entry is answered without waiting for the entries ahead of it.
-     - ``axi_posted_error_wready_hold.S`` (a known failure).
+     - ``axi_posted_error_wready_hold.S``, a known failure: the resumed store is reported
+       17 cycles after becoming oldest, 12 after its refusal.
    * - 70
      - "Offered" is not defined for the bursts that an error response leaves whole. A
        burst whose address waits in the store unit's address register when burst 0's
@@ -683,9 +685,10 @@ ordering specification. A test marked planned does not exist yet.
        sent. The store unit's address register checks the fault record of its own cycle,
        as the head AXI element does, so nothing is taken after the error is recorded.
      - ``axi_posted_burst_tear.S`` (a burst offered in the cycle of the error),
-       ``axi_posted_burst_tear_stalls.S`` (AWREADY stalled at random), both known
-       failures. Planned: AWREADY delayed so that the error arrives with a burst in each
-       of the two address registers.
+       ``axi_posted_burst_tear_stalls.S`` (AWREADY stalled at random) and
+       ``axi_posted_error_taken.S`` (the third of four bursts offered when the first
+       fails: sent whole, the fourth never, FLOG_WRITTEN 192). Planned: AWREADY delayed
+       so that the error arrives with a burst in each of the two address registers.
    * - 71
      - After a write timeout in burst 0, bursts 1 to 3 whose addresses the interconnect
        has accepted still owe 8 beats each, but the rule allows WSTRB = 0 only for the open
@@ -710,8 +713,8 @@ ordering specification. A test marked planned does not exist yet.
        Alternatively the load and store units refuse at release from the quarantine flag
        and stop the instruction's AXI release in the same cycle.
      - ``axi_quarantine_resume.S`` (the quarantine ending 6 to 10 cycles before the
-       report of the refusal, resumed loads and stores; a known failure for the strided
-       load's walk).
+       report of the refusal, resumed loads and stores) and ``axi_quarantine_load_stop.S``
+       (the quarantine ending in the walk of a refused load, then a load that completes).
    * - 73
      - vle64ff.v with vl = 8, elements 0 to 3 in the last 32 bytes of the TCM and 4 to 7
        on AXI, port in quarantine. Element 4 is refused. A fault-only-first load that
@@ -765,9 +768,10 @@ ordering specification. A test marked planned does not exist yet.
        is a failing unit-stride transaction, a failing single transfer that was abandoned,
        and every later transaction of the store that reached the bus. A refused or dropped
        transaction never counts, and no refused answer marks later ones.
-     - ``axi_quarantine_store_written.S`` (posted vsse64.v with vl = 8 refused in a
-       quarantine that does not end, a known failure). Planned: the quarantine ending
-       during the store.
+     - ``axi_quarantine_store_written.S`` (every store form refused in a quarantine that
+       does not end, a posted vsse64.v with vl = 8 among them) and the posted store of
+       ``axi_quarantine_load_stop.S`` (the quarantine ending during the store) expect
+       FLOG_WRITTEN = 0.
    * - 78
      - A vse16.v with vl = 4 at 0x8000_0000 is one 8-byte transfer carrying four elements.
        On SLVERR a model written from the rule counts none as possibly written, while the
@@ -776,8 +780,8 @@ ordering specification. A test marked planned does not exist yet.
      - Low
      - Every unit-stride transaction counts as a burst. For segment accesses FLOG_WRITTEN
        counts fields, from the faulting field of segment FLOG_ELEM on.
-     - ``axi_posted_element_error.S`` (SLVERR on a segment field, posted, a known
-       failure). Planned: SLVERR on a one-word run.
+     - ``axi_posted_element_error.S`` (SLVERR on a segment field, posted). Planned:
+       SLVERR on a one-word run.
    * - 79
      - CTRL.POSTED_WRITES is 1 and vsuxei64.v with vl = 2 sends element 0 to AXI and
        element 1 to a full TCM word. Element 0's transfer closes in posted mode, so it is

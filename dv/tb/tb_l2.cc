@@ -1,5 +1,7 @@
 #include "tb_l2.h"
 
+#include "Valy_vpu__Dpi.h"
+
 namespace tb {
 
 namespace {
@@ -51,13 +53,20 @@ void L2Model::release_hang(uint64_t addr) {
       region.kind = L2Kind::kSlverr;
       note("hung AXI target at %#llx released", (unsigned long long)region.base);
       for (auto& burst : writes_)
-        if (!burst.data_done && burst.addr >= region.base && burst.addr < region.base + region.size) {
+        if (!burst.data_done && !burst.keeps_data && burst.addr >= region.base && burst.addr < region.base + region.size) {
           burst.released = true;
           burst.held_beat = true;
         }
       return;
     }
   fail("no hung AXI target at %#llx to release", (unsigned long long)addr);
+}
+
+L2Model* L2Model::current = nullptr;
+
+void L2Model::refused(bool write) {
+  note("axi %s refused in quarantine", write ? "write" : "read");
+  if (!first_refusal_at) first_refusal_at = cycle;
 }
 
 unsigned L2Model::latency_at(uint64_t addr) {
@@ -67,6 +76,10 @@ unsigned L2Model::latency_at(uint64_t addr) {
 }
 
 void L2Model::abandon_open() {
+  // the manager pads the owed beats with zero strobes only after a timeout or a watchdog abort
+  bool error = first_error_at || first_refusal_at;
+  for (auto& burst : writes_)
+    if (!burst.abandoned) burst.keeps_data = error;
   for (auto* queue : {&reads_, &writes_})
     for (auto& burst : *queue) burst.abandoned = true;
 }
@@ -100,6 +113,7 @@ void L2Model::reset() {
   writes_.clear();
   error_open_ = close_pending_ = false;
   first_error_at = 0;
+  first_refusal_at = 0;
   ar_pending_ = aw_pending_ = w_pending_ = false;
   r_valid_ = b_valid_ = false;
 }
@@ -358,7 +372,8 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
   if (r_valid_ && top->o_maxi_rready) {
     Burst& burst = reads_.front();
     beats_read++;
-    if (resp_of(beat_addr(burst, burst.beat)) != RESP_OKAY && !burst.hung && !first_error_at) first_error_at = cycle;
+    if (resp_of(beat_addr(burst, burst.beat)) != RESP_OKAY && !burst.hung && !burst.abandoned && !first_error_at)
+      first_error_at = cycle;
     if (burst.beat == burst.len) {
       bool abandoned = burst.abandoned;
       reads_.pop_front();
@@ -376,8 +391,9 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     b_valid_ = false;
     if (failed.abandoned && !quarantine()) quarantine_ended_at = cycle;
     if (failed.resp != RESP_OKAY) failed_bursts.push_back(failed.serial);
-    if (failed.resp != RESP_OKAY && !failed.hung && !first_error_at) first_error_at = cycle;
-    if (failed.resp != RESP_OKAY && posted) {
+    // the late response of an abandoned write belongs to an instruction that has trapped already
+    if (failed.resp != RESP_OKAY && !failed.hung && !failed.abandoned && !first_error_at) first_error_at = cycle;
+    if (failed.resp != RESP_OKAY && posted && !failed.abandoned) {
       error_open_ = true;
       for (auto& burst : writes_)
         if (!burst.after_error) {
@@ -396,3 +412,8 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
 }
 
 }  // namespace tb
+
+// a netlist build has no manager or store unit to bind to, and refusals are then not timed
+void aly_axi_watch_refused(int write) {
+  if (tb::L2Model::current) tb::L2Model::current->refused(write != 0);
+}

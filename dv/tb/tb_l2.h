@@ -29,7 +29,8 @@ struct L2Settings {
 // memory behind the AXI manager, with per-range errors and hangs
 class L2Model {
  public:
-  L2Model(SparseMemory& memory, Rng& rng) : memory_(memory), rng_(rng) {}
+  L2Model(SparseMemory& memory, Rng& rng) : memory_(memory), rng_(rng) { current = this; }
+  static L2Model* current;   // the model the watcher of refusals reports to
 
   void add_region(const L2Region& region) { regions_.push_back(region); }
   void release_hang(uint64_t addr);   // the hung target at addr answers everything late, with SLVERR
@@ -131,6 +132,8 @@ class L2Model {
   uint64_t beats_read = 0;
   uint64_t beats_written = 0;
   uint64_t first_error_at = 0;   // first SLVERR or DECERR handshake since the harness last cleared it
+  uint64_t first_refusal_at = 0; // first access refused in quarantine, seen inside the design, cleared alike
+  void refused(bool write);
   bool idle() const { return reads_.empty() && writes_.empty(); }
 
  private:
@@ -150,6 +153,7 @@ class L2Model {
     bool held_beat = false;   // the one beat after the release that may still carry data
     bool hung = false;        // sent to a target that did not answer then; its late response is no detection
     bool abandoned = false;
+    bool keeps_data = false;  // abandoned after an error response or a refusal, so its owed beats keep their data
   };
   static uint64_t beat_addr(const Burst& burst, unsigned beat);
   void check_request(const char* channel, uint64_t addr, unsigned len, unsigned size, unsigned burst);

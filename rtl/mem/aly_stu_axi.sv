@@ -25,6 +25,7 @@ module aly_stu_axi
     input  logic                       i_release,
     input  logic                       i_release_start,
     input  logic                       i_release_single,
+    input  logic                       i_release_unit,
     input  logic                       i_release_end,
     input  logic [          2:0]       i_release_entries,
     input  logic [          2:0]       i_release_words,
@@ -83,7 +84,7 @@ module aly_stu_axi
   typedef struct packed {
     logic                dead;
     logic                posted;
-    logic                burst;
+    logic                burst;  // unit-stride, counted whole when it fails
     logic [IQ_IDX_W-1:0] iq;
     logic [VL_W-1:0]     elem;
     logic [2:0]          field;
@@ -126,6 +127,7 @@ module aly_stu_axi
   logic                       open_r;
   logic                       ended_r;
   logic                       single_r;
+  logic                       unit_r;
   logic      [           2:0] size_r;
   logic      [           4:0] pos_r;
   logic                       first_r;
@@ -230,7 +232,7 @@ module aly_stu_axi
     if (!i_rst_n || i_flush) begin
       failed_r <= '0;
     end else if (bresp_r.valid) begin
-      if (bresp_r.err != AXR_OKAY && bresp_r.more) failed_r[bresp_r.txn.iq] <= 1'b1;
+      if (bresp_r.err != AXR_OKAY && !bresp_r.refused && bresp_r.more) failed_r[bresp_r.txn.iq] <= 1'b1;
       if (!bresp_r.more) failed_r[bresp_r.txn.iq] <= 1'b0;
     end
   end
@@ -243,9 +245,11 @@ module aly_stu_axi
   assign o_withdrawn_iq = cancel_r.txn.iq;
   assign o_withdrawn_entries = cancel_r.txn.entries;
 
-  // every byte of a failing burst may have been written, a single element only on a timeout
-  assign o_unsure = bresp_r.valid && (bresp_r.err == AXR_TIMEOUT || failed_r[bresp_r.txn.iq] ||
-                                      (bresp_r.err != AXR_OKAY && bresp_r.txn.burst));
+  // every byte of a failing burst may have been written, a single element only on a timeout, and
+  // a write refused in quarantine never
+  assign o_unsure = bresp_r.valid && !bresp_r.refused &&
+      (bresp_r.err == AXR_TIMEOUT || failed_r[bresp_r.txn.iq] ||
+       (bresp_r.err != AXR_OKAY && bresp_r.txn.burst));
   assign o_unsure_iq = bresp_r.txn.iq;
   assign o_unsure_count = bresp_r.txn.elems;
 
@@ -305,6 +309,7 @@ module aly_stu_axi
     end
     if (i_release && i_release_start) begin
       single_r           <= i_release_single;
+      unit_r             <= i_release_unit;
       size_r             <= i_release_size;
       first_r            <= i_release_addr[3];
       open_txn_r         <= '0;
@@ -379,7 +384,7 @@ module aly_stu_axi
       txn_r[txn_head_r+TPTR_W'(txn_count_r)] <= '{
           dead: 1'b0,
           posted: open_txn_r.posted,
-          burst: !single_r,
+          burst: unit_r,
           iq: open_txn_r.iq,
           elem: open_txn_r.elem,
           field: open_txn_r.field,

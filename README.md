@@ -46,10 +46,11 @@ store that covers a TCM word whole writes it whole even when the word's read ret
 a double-bit error. Ordered scatters write up to four words a cycle as a run across
 banks, and a vector write that meets the subordinate port's slot waits one cycle in
 the bank's write register instead of losing its turn. Segment loads and stores
-request each 64-bit word a segment touches once. A segment load walks under its
-field-0 op and reserves its fields' entries in the sixteen-entry load hold buffer,
-and its fields are written as their entries close, two a cycle when write port 0 is
-free of fixed-pipe writes. A segment store sets its walk up at field 0, and a segment
+request each 64-bit word a segment touches once in the TCM, and a store segment with
+a byte outside the TCM sends each of its AXI fields as a transfer of its own. A
+segment load walks under its field-0 op and reserves its fields' entries in the
+sixteen-entry load hold buffer, and its fields are written as their entries close,
+two a cycle when write port 0 is free of fixed-pipe writes. A segment store sets its walk up at field 0, and a segment
 walk goes from one active segment straight to the next. Every memory access passes
 over the chunks of an instruction that hold no active element, a strided op steps
 straight to its next group of four with an active element, and the window takes these
@@ -371,6 +372,13 @@ Verification gaps:
 - The window's proof leaves out multiplier and FPU divides, whose writes come after its
   depth, so their write slots and the divider's hold are checked by `make test-window`
   and the cluster testbenches alone.
+- With posted writes, the harness's AXI target model takes an error response that
+  comes after its store has trapped (a later field of that store in the same error
+  range) as a new open error, and then files the bytes of every later AXI store as
+  written behind an error and reports them missing. `reg_axiscat_0004`, `_0010` and
+  `_0015` of `make regress` fail on this alone, and pass when the model ignores the
+  error responses of transfers offered before the trap, which a posted store may have
+  in flight when its first error returns.
 - Review of the fault cut: its plan was worked through while its RTL was being
   written, because no reviewer was free before; the findings (design review rows 59
   to 65) were taken into the RTL before it was merged.
@@ -381,27 +389,10 @@ Known failing tests (they stay in the suite and do not fail CI):
   fourth word fails its PMP check goes out element by element (above).
 - `seg_fault_cut_late`: a segment load whose double-bit error lies past the first
   segment of its group is reported 43 cycles after the failing read (above).
-- `axi_quarantine_load_walk`, `axi_quarantine_resume`: a strided, indexed or segment
-  load refused in quarantine goes on walking and reads its later elements once the
-  quarantine has ended, and a unit-stride load refused there is reported 23 cycles
-  after the port left quarantine.
-- `axi_quarantine_store_written`: a store refused in quarantine reports FLOG_WRITTEN 4
-  or 1 instead of 0.
-- `axi_posted_burst_tear`, `axi_posted_burst_tear_stalls`: a posted store's error
-  withdraws a later burst whose address was already offered, which sends its last beats
-  with WSTRB 0; with stalls the error is also reported 21 cycles after its response.
-- `axi_posted_element_error`: a posted segment store whose field 0 of segment 5 fails
-  with every later field sent reports FLOG_WRITTEN 6, counting the failing single
-  transfer, instead of the 5 later fields.
-- `wdog_dbe_report_sweep`: a double-bit error that ends a strided load or store with
-  its own report, at budgets where the watchdog runs out at about the same cycle, also
-  counts a watchdog abort in ERRCNT[9] and sets IRQ_STATUS.WATCHDOG.
-- `seg_axi_store_single`: segment stores to AXI are merged into 8-byte writes instead
-  of one write of the element size per active field.
-- `axi_posted_error_wready_hold`: a posted store whose burst 0 fails while later bursts
-  owe beats to a target that holds WREADY low reports 23 cycles after the response,
-  and the store resumed in the quarantine is refused 32 cycles after becoming oldest
-  with FLOG_WRITTEN 32 (design review rows 68, 69 and 77).
+- `axi_posted_error_wready_hold`: the store resumed in the quarantine left by a posted
+  store whose later bursts owe beats to a target that holds WREADY low is reported 17
+  cycles after becoming oldest, 12 after its refusal, because it completes only once
+  its last EG op has reached the memory pipeline (design review row 69).
 - 32 classes of the bound, listed with their figures in `dv/tests/bound_known.txt`
   (above): 24 narrow scatters to one bank at their design figure and 8 one-field
   classes at their recorded worst case. `make test-bound` reports a listed class
@@ -436,9 +427,6 @@ Weaknesses found while building:
   walk.
 - A cut that starts in the cycle the watchdog budget runs out wins, and the watchdog
   is then not armed again for that instruction (design review row 64).
-- The watchdog still counts an abort of a store that has already faulted on a
-  double-bit error, when the abort lands while its later words are being dropped
-  (`store_dbe_abort_drain.S`); the store traps at the failed element.
 - `store_hold_load_dbe.S` reaches the seal of a held word under a load at budget 69
   of its sweep on this build; a timing change could move it out of the sweep. The bank
   queue testbench (`make test-bankq`) reaches the case directly.
