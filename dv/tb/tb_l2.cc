@@ -82,9 +82,30 @@ void L2Model::abandon_open() {
     if (!burst.abandoned) burst.keeps_data = error;
   for (auto* queue : {&reads_, &writes_})
     for (auto& burst : *queue) burst.abandoned = true;
+  abandoning_ = true;
+  abandon_keeps_data_ = error;
+}
+
+// the trap is taken before this cycle's address handshakes are sampled, so an address taken in its cycle, or
+// held across it and taken later, is the trapped instruction's and abandoned with the rest
+void L2Model::close_error() {
+  if (abandoning_) {
+    for (auto& burst : writes_)
+      if (!burst.abandoned) burst.keeps_data = abandon_keeps_data_;
+    for (auto* queue : {&reads_, &writes_})
+      for (auto& burst : *queue) burst.abandoned = true;
+    abandon_ar_ = ar_pending_;
+    abandon_aw_ = aw_pending_;
+    abandoning_ = false;
+  }
+  if (aw_pending_)
+    close_pending_ = true;
+  else
+    error_open_ = false;
 }
 
 bool L2Model::quarantine() const {
+  if (abandon_ar_ || abandon_aw_) return true;
   for (auto* queue : {&reads_, &writes_})
     for (auto& burst : *queue)
       if (burst.abandoned) return true;
@@ -112,6 +133,7 @@ void L2Model::reset() {
   reads_.clear();
   writes_.clear();
   error_open_ = close_pending_ = false;
+  abandoning_ = abandon_ar_ = abandon_aw_ = abandon_keeps_data_ = false;
   first_error_at = 0;
   first_refusal_at = 0;
   ar_pending_ = aw_pending_ = w_pending_ = false;
@@ -264,6 +286,8 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     burst.burst = top->o_maxi_arburst;
     burst.id = top->o_maxi_arid;
     burst.due = cycle + latency_at(burst.addr);
+    burst.abandoned = abandon_ar_;
+    abandon_ar_ = false;
     check_request("AR", burst.addr, burst.len, burst.size, burst.burst);
     check_expected("AR", burst.addr, burst.len, burst.size);
     note("axi AR %#llx len %u size %u", (unsigned long long)burst.addr, burst.len, burst.size);
@@ -297,6 +321,9 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     burst.after_error = error_open_;
     if (burst.after_error) posted_bursts++;
     if (close_pending_) error_open_ = close_pending_ = false;
+    burst.abandoned = abandon_aw_;
+    burst.keeps_data = abandon_aw_ && abandon_keeps_data_;
+    abandon_aw_ = false;
     check_request("AW", burst.addr, burst.len, burst.size, burst.burst);
     check_expected("AW", burst.addr, burst.len, burst.size);
     note("axi AW %#llx len %u size %u", (unsigned long long)burst.addr, burst.len, burst.size);

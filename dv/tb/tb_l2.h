@@ -66,13 +66,8 @@ class L2Model {
   void store_ended() { posted_open_ = true; }
   std::deque<WriteByte> posted_bytes;
   uint64_t posted_bursts = 0;      // bursts performed behind a failed one
-  void close_error() {
-    // an address offered before the fault was reported still belongs to the failed instruction
-    if (aw_pending_)
-      close_pending_ = true;
-    else
-      error_open_ = false;
-  }
+  // an address offered before the fault was reported still belongs to the failed instruction
+  void close_error();
   // addresses of transactions issued to a hung target, taken by the core model at the next memory fault
   std::vector<uint64_t> hung_issued;
   // ranges the program reads exactly once, so a second read of an address there is a read issued speculatively
@@ -174,6 +169,8 @@ class L2Model {
   std::map<uint64_t, unsigned> read_counts_;
   bool error_open_ = false;
   bool close_pending_ = false;
+  bool abandoning_ = false;
+  bool abandon_ar_ = false, abandon_aw_ = false, abandon_keeps_data_ = false;
   std::set<uint64_t> zero_beat_serials_, whole_serials_;
   bool posted_open_ = true;
   bool aw_offered_ = false;
