@@ -372,13 +372,6 @@ Verification gaps:
 - The window's proof leaves out multiplier and FPU divides, whose writes come after its
   depth, so their write slots and the divider's hold are checked by `make test-window`
   and the cluster testbenches alone.
-- With posted writes, the harness's AXI target model takes an error response that
-  comes after its store has trapped (a later field of that store in the same error
-  range) as a new open error, and then files the bytes of every later AXI store as
-  written behind an error and reports them missing. `reg_axiscat_0004`, `_0010` and
-  `_0015` of `make regress` fail on this alone, and pass when the model ignores the
-  error responses of transfers offered before the trap, which a posted store may have
-  in flight when its first error returns.
 - Review of the fault cut: its plan was worked through while its RTL was being
   written, because no reviewer was free before; the findings (design review rows 59
   to 65) were taken into the RTL before it was merged.
