@@ -50,8 +50,9 @@ request each 64-bit word a segment touches once in the TCM, and a store segment 
 a byte outside the TCM sends each of its AXI fields as a transfer of its own. A
 segment load walks under its field-0 op and reserves its fields' entries in the
 sixteen-entry load hold buffer, and its fields are written as their entries close,
-two a cycle when write port 0 is free of fixed-pipe writes. A segment store sets its walk up at field 0, and a segment
-walk goes from one active segment straight to the next. Every memory access passes
+two a cycle when write port 0 is free of fixed-pipe writes. A segment store sets its
+walk up at field 0, and a segment walk goes from one active segment straight to the
+next. Every memory access passes
 over the chunks of an instruction that hold no active element, a strided op steps
 straight to its next group of four with an active element, and the window takes these
 decisions from a chunk summary registered from v0. An access whose summary shows an
@@ -65,12 +66,20 @@ words without an active byte, and a word shared by two element groups is read or
 written once, inside its burst. A memory instruction whose element faults on a
 response (a double-bit error, an AXI error or a timeout) ends as soon as every
 earlier element has its outcome: through the watchdog's abort path its walk is cut,
-its later reads are dropped and its AXI transactions still out are abandoned. A held partial store word is sealed as soon as a load of that
-word heads its bank queue. A watchdog abort ends with the aborted instruction: the
-address generator's kill and the bank queues' cut never outlive it. The fault log is
-filled from the trap's result message, so every field of it belongs to the reported
-trap. Everything that is missing or short of its
-target is in the known-issues list below.
+its later reads are dropped and its AXI transactions still out are abandoned. An
+AXI access refused in quarantine ends its instruction in the same way, and no later
+read or write of that instruction reaches the bus. After an error response the
+bursts that the AXI manager has already taken are sent whole with their data, and
+the store is answered at once. A store takes CTRL.POSTED_WRITES when its first AXI
+element is released and keeps that mode to its end, and its TCM elements behind an
+AXI element wait for the store's own open AXI writes. A held partial store word is
+sealed as soon as a load of that word heads its bank queue. A watchdog abort ends
+with the aborted instruction: the address generator's kill and the bank queues' cut
+never outlive it, and the abort is counted and flagged only when it is the reported
+fault. The fault log is filled from the trap's result message, so every field of it
+belongs to the reported trap, and FLOG_WRITTEN counts only transactions that reached
+the bus. Everything that is missing or short of its target is in the known-issues
+list below.
 
 ## Release status
 
@@ -183,9 +192,9 @@ traffic rates.
 | Back-to-back TCM stores and a TCM copy loop, 16 EGs each | | eight vse64 of 16 EGs 144 cycles (1.12 cycles per EG, 1.59 before stores chained), eight vle64 and vse64 pairs 307 cycles (2.40 cycles per EG), where each store waits for the load before it to be checked | `make test-stream` |
 | Unit-stride AXI, 512 bytes, L2 latency 20, no stalls | | vle64 67 cycles, vse64 158 cycles | `make test-axi-cycles` |
 | FP sums, issue to retire, SEW 64 LMUL 8 vl 64 and SEW 32 LMUL 8 vl 128, with the harness core taking every transfer at once | | vfredusum 329 and 649, vfredosum 329 and 649, vfredmin 23 and 23, vfredmax 23 and 23, vfwredusum 649 and vfwredosum 649 (SEW 32) cycles | `make test-fred` |
-| Top-level programs | | 248 programs: 233 passed, 15 known failures (`axi_burst_pmp_word`, `seg_fault_cut_late` and the thirteen quarantine, posted-write, watchdog and segment store programs listed in the known issues), on the simulator's build (worst fault report 3 cycles by WCL_FAULT, worst watchdog abort 29 cycles over budget) | `make test-top` |
-| Generated programs against the reference model and Spike | | the 1,340 fixed-seed programs (the earlier records and those of the burst classes) ran and passed on this build, 1,210 of them compared with Spike as well and the error-injection and watchdog records with the reference model alone; the run was interrupted after 838 programs and resumed on the same harness binary. 204 programs from fresh seeds (seed base 93000000) passed, 804 s on 2 jobs. About 1 to 10 s a program | `make regress`, `make regress-fresh` |
-| Directed programs against Spike | | 235 programs run on this build: 233 passed and the 2 known failures failed on their own checks; 119 were compared with Spike commit by commit and agree, the other 116 are not run on Spike (error-injection, watchdog and AXI-error programs and classes, programs that run after a reset or read harness counters) | `make spike-check` |
+| Top-level programs | | 260 programs: 257 passed, 3 known failures (`axi_burst_pmp_word`, `seg_fault_cut_late`, `axi_posted_error_wready_hold`), on the simulator's build (worst fault report 3 cycles by WCL_FAULT, worst watchdog abort 29 cycles over budget) | `make test-top` |
+| Generated programs against the reference model and Spike | | on this build the 40 fixed-seed programs of the AXI scatter, quarantine and watchdog-sweep classes (`reg_axiscat`, `reg_quar`, `reg_quaronly`, `reg_wdogecc`) passed against the reference model; they are error-injection classes and are not run on Spike. The other 1,340 fixed-seed programs were run on the previous build, where all passed, 1,210 of them compared with Spike as well; they and `make regress-fresh` were not run on this build. About 1 to 10 s a program | `make regress`, `make regress-fresh` |
+| Directed programs against Spike | | not run on this build. On the previous build 235 programs ran: 233 passed and the 2 known failures failed on their own checks; 119 were compared with Spike commit by commit and agree, the other 116 are not run on Spike (error-injection, watchdog and AXI-error programs and classes, programs that run after a reset or read harness counters) | `make spike-check` |
 | Line and branch coverage, per unit | 90% | every unit at 90% or more of lines and branches and at its recorded floor; all units 99.1% of lines and 99.0% of branches (5,608 of 5,658 and 3,181 of 3,214) | `make coverage` |
 | Test plan cover points | every point hit | 100 of 100 hit | `make coverage` |
 | Proofs | | the AXI manager bounded at depth 20 with bursts of up to eight beats. Bank queues and store release: no loss, no duplication and the queue and hold assertions unbounded by 3-induction (111 of 111 properties each, `bank/prove` and `store/prove`), element order unbounded by 2-induction in runs without aborts or read errors (168 of 168), the sequence properties bounded at depth 10, the retire check at depth 8, and the grant bound (64 cycles at two banks) bounded at depth 68 without aborts or read errors. The window at four entries bounded at depth 9 (the flush reached at step 7 and checked at step 8) with its cover task at depth 9. All 10 tasks pass, 735 s in the CI run below | `make formal` |
@@ -285,8 +294,12 @@ Targets missed:
   `seg_axi_fields.S`, and up to 31 in the generated AXI programs of `make regress`,
   `reg_axi_0029`). A long store whose earlier elements wait in one bank queue
   drains them one a cycle and reports about 30 cycles after the failing read (design
-  review row 63). Only the two latency programs and `seg_fault_cut_late` fail on
-  their figure; the others print it.
+  review row 63). A store refused in the quarantine left by a posted store whose later
+  bursts still owe beats is reported 17 cycles after becoming oldest, 12 after its
+  refusal, because it completes only once its last EG op has reached the memory
+  pipeline (`axi_posted_error_wready_hold`). Only the two latency programs,
+  `seg_fault_cut_late` and `axi_posted_error_wready_hold` fail on their figure; the
+  others print it.
 - Gather and scatter bound, ceil(8n/7) + 20 cycles at every n. Every segment class
   meets it at every n of the CI set and the full sweep, and so does every one-field
   class but eight, listed in `dv/tests/bound_known.txt` with their recorded worst case
@@ -369,6 +382,11 @@ Verification gaps:
   store (design review row 78).
 - The window's proof ties the load unit's second write input to zero, so the rules of
   two segment fields a cycle are checked by simulation assertions alone.
+- The harness takes the posted-write mode of a store at its first AXI write address,
+  while the design takes it when the store's first AXI element is released, up to a
+  few cycles earlier and more when the manager has no room. A CTRL write that lands
+  between the two is accepted in either mode only within 4 cycles of the address.
+- `rtl/mem/aly_stu.sv` and `rtl/mem/aly_stu_axi.sv` are not in Verible's format.
 - The window's proof leaves out multiplier and FPU divides, whose writes come after its
   depth, so their write slots and the divider's hold are checked by `make test-window`
   and the cluster testbenches alone.
@@ -432,6 +450,16 @@ Weaknesses found while building:
   a 4-byte read, so only the burst shape can differ from the rule; the data is right.
 - A burst whose last word waits for its repeat stays open until the store's next
   entry arrives, bounded by the store's own progress and the watchdog.
+- A strided AXI load whose element 0 answers SLVERR while many of its later reads are
+  queued is reported 29 cycles after the error, because the queued words drain two a
+  cycle before the cut ends it (a probe program, not in the suite).
+- A fault-only-first or segment load refused in quarantine is not stalled at the
+  refusal, so with many reads queued its report can exceed 16 cycles; this was not
+  measured.
+- The beats that a store ended by an error response still owes for bursts the AXI
+  manager had taken keep their data, also when a later instruction is aborted by the
+  watchdog. A target that never takes them keeps the port in quarantine until reset,
+  as a target that never answers does.
 - Abandoned posted AXI writes may already have been performed by the target; they are
   counted in FLOG_WRITTEN, as for the watchdog.
 - A DMA write through the subordinate port to a word that a scatter holds was answered
