@@ -785,11 +785,15 @@ A unit port takes the default unless its unit's fragment names it. The fragment 
 with a path through it names the neighbour whose share shrinks: a port that feeds a path
 through another unit, or that is fed by one, is given 0.25 of the cycle instead of 0.45.
 
-Two paths cannot fit these sums, because each passes through two units in a row. The
-permutation unit's write, which its flush gates, goes through the window's write-port
-arbitration to the register file, and the register file's v0_next comes through from its
-write ports, which themselves come through the window. Each is given the sums above, so
-its layout misses until the RTL registers one of the two hops (README, Known issues).
+Some paths cannot fit these sums, because each crosses two or more units in one cycle:
+the register file's v0_next, which comes through from its write ports, whose writes come
+through the window's arbitration; the window's read requests to the register file's read
+register; the permutation unit's write from its result queue through the window's
+arbitration; the window's flush, gated by the reset, through dispatch to the issue ready at
+the chip port; and in the memory pipeline, the aborts, kills and seals that pass between
+the issue queue and the address generator, load and store units in one cycle. Each is given
+the sums above, so its unit misses until the RTL registers one of the hops (README, Known
+issues).
 
 Reset distribution
 ~~~~~~~~~~~~~~~~~~

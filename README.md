@@ -168,7 +168,7 @@ traffic rates.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Clock, whole design at the ASAP7 slow corner (synthesis estimate with wires, clock tree and port buffers, before placement) | 2.60 ns | met by the estimate with 54 ps to spare, 1,164,242 cells (135,910 registers), 182,391 um2, with aly_tcm kept as a module. By ideal clocks and fan-out wires, before any buffering, the worst paths are in the table below | `make synth` |
+| Clock, whole design at the ASAP7 slow corner (synthesis estimate with wires, clock tree and port buffers, before placement) | 2.60 ns | met by the estimate with 21 ps to spare, 1,170,496 cells (136,028 registers), 182,751 um2, with aly_tcm kept as a module and the reset timed from its arrival. By ideal clocks and fan-out wires, before any buffering, the worst paths are in the table below | `make synth` |
 | Units placed and routed alone at 2.60 ns, slow and fast corners | no negative slack, no DRC, every net routed, routed netlist equal to RTL | 12 units clean, aly_lsu not routed (table below) | `make pnr` |
 | Synthesized whole-design netlist from unknown register values | every control output known after reset | every control output known after reset and for 16 idle cycles (1,122,437 cells), on the netlist of an earlier build, before the abort completion change, the AXI write bursts and this build's memory pipeline changes | `make gate-reset` |
 | Synthesized whole-design netlist on the top-level harness | one program passes | `chain_alu.S` passes (7,225 cycles, 55 s) with the checks of an RTL run. Twelve more programs passed on the same harness build, run one at a time by `dv/tb/run_top.py` with its time limit raised: `mask_ops`, `widen_narrow`, `dbe_mid_load`, `axi_errors`, `stride_seg`, `scatter_narrow_patterns`, `fred_order`, `flush_restore`, `perm_gather` (32,721 cycles, 224 s, the longest), `smoke_unit_stride`, `ecc_resume` and `fp_edge_fma`. The netlist is that of an earlier build, before the abort completion change, the AXI write bursts and this build's memory pipeline changes | `make gate-top` |
@@ -196,14 +196,18 @@ traffic rates.
 
 Worst paths in the whole design by ideal clocks and fan-out wires, before any
 buffering (`make synth`, same run as above). The report lists the 5,010 worst
-endpoints, down to -722 ps, and these four units hold all of them:
+endpoints, down to -451 ps, and these eight units hold all of them:
 
-| Unit | Worst slack ps | Path end |
-|---|---|---|
-| aly_tcm | -1041 | SRAM write data, from a bank queue's issue pointer |
-| aly_ldu | -1015 | bank queue write pointer, from a bank queue's issue pointer |
-| aly_stu | -829 | store answer register, from a bank queue's issue pointer |
-| aly_fpu | -728 | FP result register, from the register file's read spread register |
+| Unit | Endpoints | Worst slack ps | Path end |
+|---|---|---|---|
+| aly_ldu | 4,297 | -1164 | AXI read burst count register |
+| aly_fpu | 66 | -706 | FP32 divider remainder register, from its square-root flag |
+| aly_agu | 84 | -636 | route stage 2 register, from route stage 3 |
+| aly_vrf | 204 | -633 | read register, from the window's issue candidate register |
+| aly_window | 6 | -611 | skip head jump register, from the load unit's hold register |
+| aly_lsu_iq | 50 | -597 | issue queue entry, from the address generator's route stage 3 |
+| aly_stu | 302 | -591 | store data queue, from the address generator's route stage 3 |
+| aly_lsu_fault | 1 | -472 | fault record, from the store unit's head pointer |
 
 Units placed and routed alone (`make pnr`, worst slack in ps with wires from the global routes):
 
@@ -305,10 +309,9 @@ Targets missed:
   the second attempt at these classes. The 24 narrow scatters to distinct words of one
   bank are listed as well and meet the design figure ceil(16n/7) + 20 (design review
   row 7), which `make test-bound` holds them to at every n.
-- Clock by ideal clocks: the synthesis estimate meets 2.60 ns by 54 ps, but by ideal
+- Clock by ideal clocks: the synthesis estimate meets 2.60 ns by 21 ps, but by ideal
   clocks and fan-out wires before buffering the design has negative paths, the worst
-  -1041 ps from a bank queue's issue pointer, whose fan-out reaches the SRAM write
-  data, the queue write pointers and the store answers. Units
+  -1164 ps into the load unit's AXI read burst counts. Units
   synthesized alone with no port delay (`make synth-unit PORT_DELAY=0`) also report
   negative worst slack, among them the load-store unit -669 ps, aly_ldu -680 ps (its
   bank queues), the window -210 to -243 ps (the look-ahead from the queue read
