@@ -29,6 +29,10 @@ else ifeq ($(UNIT),aly_vpu_glue)
 # a few hundred gates with some 1,600 ports, so the die is sized for its pins
 export DIE_AREA = 0 0 45 45
 export CORE_AREA = 2 2 43 43
+else ifeq ($(UNIT),aly_ldu)
+# at 50% the bank queues' held words left 35% of the die over its routing capacity in
+# global routing
+export CORE_UTILIZATION = 40
 else ifeq ($(UNIT),aly_perm)
 # the crossbar is wires more than cells: at 50% detailed routing started from 88,000
 # violations, at 35% it starts from about 32,000 and clears them
