@@ -76,9 +76,10 @@ target is in the known-issues list below.
 
 This build is not a release. A release has every feature of the architecture,
 passes `make pnr` on every unit and has no known hang or data corruption. It misses
-the second: the memory pipeline (aly_lsu), placed and routed whole, was not routed
-on this build, and on earlier builds it missed the clock at the slow corner with one
-step of its equivalence undecided. It also has gaps in the first: a unit-stride beat
+the second: under port budgets that add up to the cycle, paths that cross two or more
+units in one cycle miss 2.60 ns at the slow corner (the memory pipeline split at its
+issue queue, the register file's v0_next, the window's read requests and flush, and the
+top-level issue ready). It also has gaps in the first: a unit-stride beat
 with a word that fails its PMP check goes out element by element, and a load that
 mixes TCM and AXI elements is not ended early by a double-bit error (known issues).
 A bank queue stall under a double-bit error, found by the grant-bound proof and
@@ -94,9 +95,12 @@ outstanding and matrix-vector targets (`make test-top`, `make test-matvec`), mis
 the fault report target in the cases listed below, and the synthesis estimate meets
 2.60 ns (`make synth`). The synthesized netlist of an earlier build leaves reset with
 every control output known (`make gate-reset`) and runs thirteen top-level programs
-with the RTL's checks (`make gate-top`). Twelve units meet 2.60 ns at both corners
-when placed and routed alone, with no DRC error, every net routed and the routed
-netlist proved equal to its RTL (`make pnr`); aly_lsu was not routed (below).
+with the RTL's checks (`make gate-top`).
+Under port budgets that add up to the cycle, seven of the 15 units of `make pnr`
+meet 2.60 ns at both corners when placed and routed alone, with no DRC error, every
+net routed and the routed netlist proved equal to its RTL, and aly_vrf, aly_window,
+aly_agu, aly_ldu, aly_stu, aly_lsu_glue, aly_perm and aly_vpu_glue miss at the slow
+corner (below).
 
 ## Running
 
@@ -169,7 +173,7 @@ traffic rates.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Clock, whole design at the ASAP7 slow corner (synthesis estimate with wires, clock tree and port buffers, before placement) | 2.60 ns | met by the estimate with 21 ps to spare, 1,170,496 cells (136,028 registers), 182,751 um2, with aly_tcm kept as a module and the reset timed from its arrival. By ideal clocks and fan-out wires, before any buffering, the worst paths are in the table below | `make synth` |
-| Units placed and routed alone at 2.60 ns, slow and fast corners | no negative slack, no DRC, every net routed, routed netlist equal to RTL | 12 units clean, aly_lsu not routed (table below) | `make pnr` |
+| Units placed and routed alone at 2.60 ns, slow and fast corners, under port budgets that add up to the cycle | no negative slack, no DRC, every net routed, routed netlist equal to RTL | 7 of 15 units clean; aly_vrf, aly_window, aly_agu, aly_ldu, aly_stu, aly_lsu_glue, aly_perm, aly_vpu_glue miss the slow corner (table below, known issues) | `make pnr` |
 | Synthesized whole-design netlist from unknown register values | every control output known after reset | every control output known after reset and for 16 idle cycles (1,122,437 cells), on the netlist of an earlier build, before the abort completion change, the AXI write bursts and this build's memory pipeline changes | `make gate-reset` |
 | Synthesized whole-design netlist on the top-level harness | one program passes | `chain_alu.S` passes (7,225 cycles, 55 s) with the checks of an RTL run. Twelve more programs passed on the same harness build, run one at a time by `dv/tb/run_top.py` with its time limit raised: `mask_ops`, `widen_narrow`, `dbe_mid_load`, `axi_errors`, `stride_seg`, `scatter_narrow_patterns`, `fred_order`, `flush_restore`, `perm_gather` (32,721 cycles, 224 s, the longest), `smoke_unit_stride`, `ecc_resume` and `fp_edge_fma`. The netlist is that of an earlier build, before the abort completion change, the AXI write bursts and this build's memory pipeline changes | `make gate-top` |
 | Fault report, worst cycles after the later of becoming oldest and detection | 16 | 3 cycles by the design's own count from detection (WCL_FAULT, worst over the run), where a fault counts as detected once every element before it has its outcome. Timed at the ports from the failing read or response: an illegal instruction 5 cycles, an AXI error 11 to 14 cycles in `axi_fault_latency.S` and 19 at worst over the run (a posted store with later bursts out, a segment load's AXI fields) and 31 in `make regress`, a double-bit error 12 cycles in `tcm_fault_latency.S` and 43 at worst over the run (segment loads whose error lies past the first segment of a group, below) | `make test-top`, `make regress` |
@@ -213,50 +217,51 @@ Units placed and routed alone (`make pnr`, worst slack in ps with wires from the
 
 | Unit | Cells | Area um2 | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|
-| aly_csr | 5,538 | 665 | 1149.8 | 19.2 | 1200.4 | 17.9 | 0 | 0 | proved |
-| aly_axi | 5,156 | 635 | 125.3 | 10.8 | 300.9 | 23.0 | 0 | 0 | proved |
-| aly_mul | 20,432 | 2,314 | 229.6 | 24.7 | 872.4 | 22.4 | 0 | 0 | proved |
-| aly_dispatch | 7,205 | 865 | 335.3 | 24.2 | 404.0 | 15.6 | 0 | 0 | proved |
-| aly_tcm_bank | 7,216 | 7,294 | 66.1 | 26.4 | 282.0 | 18.0 | 0 | 0 | proved |
-| aly_alu_cluster | 29,329 | 2,713 | 794.3 | 19.3 | 1258.4 | 14.2 | 0 | 0 | proved |
-| aly_fpu | 48,091 | 5,094 | 224.1 | 42.9 | 365.2 | 17.4 | 0 | 0 | proved |
-| aly_vrf_lane | 36,280 | 3,986 | 38.0 | 24.3 | 256.3 | 22.1 | 0 | 0 | proved |
-| aly_agu | 104,454 | 11,850 | 162.7 | 23.8 | 319.3 | 11.4 | 0 | 0 | proved |
-| aly_stu | 58,968 | 6,546 | 28.4 | 20.3 | 254.6 | 15.8 | 0 | 0 | proved |
-| aly_window | 124,394 | 13,191 | 5.5 | 32.4 | 229.6 | 10.6 | 0 | 0 | proved |
-| aly_perm | 228,907 | 21,707 | 97.9 | 37.8 | 272.0 | 10.3 | 0 | 0 | proved |
-| aly_lsu | 423,245 (synthesized) | 48,649 (synthesized) | -381.7 (global route) | not run | not run | not run | not run | not run | 9 of 10 synthesis steps proved, the store unit undecided, layout step not run |
+| aly_csr | 5,701 | 677 | 156.1 | 11.8 | 196.1 | 10.3 | 0 | 0 | proved |
+| aly_axi | 5,776 | 685 | 116.2 | 10.1 | 231.2 | 12.8 | 0 | 0 | proved |
+| aly_tcm | 55,295 | 59,064 | 15.8 | 7.9 | 147.4 | 7.6 | 0 | 0 | proved |
+| aly_alu_cluster | 28,849 | 2,680 | 328.6 | 22.7 | 449.8 | 16.2 | 0 | 0 | proved |
+| aly_mul_cluster | 90,373 | 10,117 | 45.4 | 41.7 | 315.8 | 15.6 | 0 | 0 | proved |
+| aly_vrf | 179,194 | 18,650 | -922.7 | 3.2 | -621.3 | 3.5 | 0 | 0 | proved |
+| aly_dispatch | 7,681 | 913 | 12.2 | 24.4 | 47.2 | 13.2 | 0 | 0 | proved |
+| aly_window | 125,811 | 13,155 | -151.8 | 28.8 | 30.2 | 12.6 | 0 | 0 | proved |
+| aly_agu | 111,605 | 12,530 | -513.8 | 33.5 | -410.9 | 11.4 | 0 | 0 | proved |
+| aly_ldu | 523,275 | 52,408 | -1895.7 | 9.7 | -1628.0 | 2.7 | 0 | 0 | steps running |
+| aly_stu | 58,816 | 6,712 | -1293.6 | 18.1 | -1057.0 | 10.2 | 0 | 0 | proved |
+| aly_lsu_glue | 32,105 | 3,131 | -1214.0 | 17.1 | -756.6 | 16.6 | 0 | 0 | proved |
+| aly_perm | 235,707 | 22,321 | -172.4 | 49.5 | 266.3 | 10.5 | 0 | 0 | proved |
+| aly_fpu_cluster | 214,785 | 22,712 | 57.7 | 19.8 | 313.8 | 10.8 | 0 | 0 | proved |
+| aly_vpu_glue | 3,070 | 220 | -14.4 | 31.1 | 34.0 | 17.8 | 0 | 0 | proved |
 
-The whole design is about 1,120,000 cells, so it is placed and routed unit by unit
-from one flow configuration (`syn/pnr/config.mk`) and one constraint file
-(`syn/pnr/aly_unit.sdc`). The constraints leave 40% of the cycle outside a unit on
-each side of it and time the reset, whose buffer tree the layout builds. The ALU
-stage holds no registers, so it is taken as aly_alu_cluster, the four lanes with
-their operand and result registers. The memory pipeline is also taken whole as
-aly_lsu, because its units meet on paths that cross their boundaries. A unit's output
-paths carry its clock insertion delay (230 to 385 ps), because the register outside
-is taken on the ideal clock. The TCM bank's die is sized by hand around its two
-macros, and the permutation unit is placed at 35% utilization, because its crossbar
-is more wire than cells: at 50% its detailed routing started from 88,000 violations
-and ran out of memory, at 35% it starts from about 30,000 and clears them. aly_lsu is
-synthesized with its submodules kept as modules (the address generator, the load
-unit with its bank queues and AXI reads, the store unit, the issue queue, the fault
-record, the report and the watchdog), each built in place with the timing of the
-whole unit. Its equivalence is checked in steps: each kept module and the unit's own
-logic against their RTL, with the modules below them as black boxes, then the routed
-netlist against the synthesized one, register by register. Every step must end in a
-proof.
-Each row's equivalence is against the RTL it was synthesized from. The rows of aly_agu,
-aly_stu, aly_window and aly_csr were routed on this build's RTL. The other rows were
-routed on earlier builds' RTL, which this build does not change for them, except that
-the permutation unit's completion record gained the count of elements that may have
-been written, which it drives as zero (aly_lsu on an earlier build's joined RTL). The
-figures of aly_axi, aly_vrf_lane and aly_perm are from one run each on a shared,
-loaded machine. The window's slow-corner slack moved between 5.5 and 30.6 ps from
-one layout to the next on nearly the same logic, and a layout of the window with the
-fault log's per-entry fields alone missed by 52.7 ps on a port-to-port path
-(i_v0 to o_alu_op). aly_stu's worst path is the port-to-port path into the store
-seal.
+The whole design is about 1,160,000 cells, so it is placed and routed unit by unit
+from one flow configuration (`syn/pnr/config.mk`), one constraint file shared by
+every unit (`syn/pnr/aly_unit.sdc`) and a fragment per unit (`syn/pnr/units`). The
+constraints give every port the budget of the architecture document
+(Implementation): a path between two units shares the cycle between the driver, the
+wire and the receiver, a path from port to port through a unit has its own share with
+its neighbours' shares cut to match, a unit port at the chip's edge keeps what the
+chip constraints leave the VPU, and the reset is timed from the SoC's reset register
+through the top-level tree to every register. The units cover the whole design. The
+TCM is taken whole with its sixteen macros and its subordinate port, the multiplier,
+FPU and register-file clusters whole with their four lanes (the FPU's with the FP
+reduction adder), the ALU stage as aly_alu_cluster (the four lanes with their operand
+and result registers), and the memory pipeline as the address generator, the load
+unit (with its bank queues and AXI reads), the store unit and aly_lsu_glue. The two
+glue units hold the logic of a module outside its laid-out children: aly_lsu_glue is
+aly_lsu's own logic with the issue queue, fault record, report and watchdog, and
+aly_vpu_glue is the top level's own gates and registers. A glue unit is synthesized
+with the children as black boxes, `syn/pnr/glue.py` splits its own cells off as the
+unit, and the equivalence check proves a wrapper of the boxes around the routed unit
+equal to the RTL with the same boxes. The wires between units and the top-level reset
+tree are budgets, which no layout of the whole design checks. The TCM's die is sized
+by hand for its macros and its clock tree's skew is bounded to 40 ps, because
+unbounded the tree builder left 297 ps between the registers beside the macros and
+the rest, which hold repair could not pad out. The permutation unit is placed at 35%
+utilization, because its crossbar is more wire than cells. The load unit is
+synthesized with its bank queues and AXI reads kept as modules, and its equivalence is
+checked in steps: each kept module and the unit's own logic against their RTL, with
+the modules below them as black boxes, then the routed netlist against the
+synthesized one, register by register. Every step must end in a proof.
 
 ## Known issues
 
@@ -318,19 +323,58 @@ Targets missed:
   pointer), the address generator -166 ps (route stage 2 into stage 3), aly_stu -91
   ps, the issue queue -82 ps (o_check_tag) and aly_ldu_axi -12 ps. These figures vary by 100 to 500 ps from one run to the next
   on nearly the same logic, and the layouts above meet.
-- `make pnr` on aly_lsu, the memory pipeline taken whole with its submodules kept
-  (423,245 cells on the previous build), misses at the slow corner by -381.7 ps after
-  global routing, from a held-word head register of the load unit's bank queues to
-  o_tcm_req with 423 ps of clock insertion delay; register to register, the address
-  generator's group_addr_r into its stage 2 is at -226.0 ps after the clock tree. It
-  was not detailed-routed, because the run was stopped twice when the machine ran
-  short of memory, so it has no DRC, unrouted, fast-corner or routed equivalence
-  figures. Its best figure is still that of an earlier build's layout, -189.7 ps at
-  the slow corner with every net routed and no DRC error. Nine of its equivalence
-  steps end in a proof; the store unit's step is undecided (25 bits of o_finished open
-  after 1,020 s on one thread). This is the second layout attempt of aly_lsu, on an
-  earlier build's RTL. It was not run on this build, whose address generator, store
-  unit, window and registers were routed alone above.
+- `make pnr` under port budgets that add up to the cycle (architecture document,
+  Implementation): aly_vrf, aly_window, aly_agu, aly_ldu, aly_stu, aly_lsu_glue,
+  aly_perm and aly_vpu_glue miss 2.60 ns at the slow corner, each on paths that cross
+  two or more units in one cycle, which no split of the cycle fits; only a register in
+  the RTL on one of the hops mends them. Their worst paths are these.
+  - aly_vrf, -922.7 ps: o_v0_next comes through the register file from its write ports
+    (about 630 ps), whose port-1 write and the load half of port 0 come through the
+    window's arbitration in the same cycle. The read register misses by 22.6 ps from
+    i_rd, the other end of the window's read requests (below). Two runs this build.
+  - aly_window, -151.8 ps: a read request (o_rd) leaves the issue logic about 1,400 ps
+    after the clock edge, with 280 ps of it clock insertion delay, and the register
+    file's read mux needs about 1,100 ps to its read register, so the pair misses the
+    cycle by about 0.05 of it. The permutation unit's write through the window's
+    write-port arbitration misses by 36.0 ps, and i_rst_n to o_flush, whose reset gate
+    stays on that port, by 25.0 ps. Three runs this build: the first on the RTL before
+    the window's crossings were registered (-818.3 ps), the second after (-272.9 ps), the
+    third with the shares of v0, the instruction and the read requests given here.
+  - aly_perm, -172.4 ps: o_wr leaves the result queue through its read mux about
+    1,030 ps after the clock edge and then passes through the window's arbitration to
+    the register file. Two runs after the unit's outputs were registered (-221.5 ps at
+    a share of 0.25, then -172.4 ps at 0.35).
+  - aly_vpu_glue, -14.4 ps: o_cp_issue_ready. The window's flush, whose reset gate
+    leaves it 0.25 of the cycle, passes dispatch's instruction buffer and the top-level
+    trap and reset gates to the coprocessor port, where the chip constraints leave the
+    VPU 0.40 of the cycle; the gates keep 0.05 of it after three setup uncertainties.
+    The gates stay, because no port may accept a transfer while the reset is asserted.
+    Four runs this build: the first with the reset wrongly at the units' figure, the
+    fourth on this build's top level.
+  - The memory pipeline, split into the address generator, the load unit, the store
+    unit and aly_lsu's own logic (aly_lsu_glue): aly_agu misses by -513.8 ps, aly_stu
+    by -1293.6 ps, aly_lsu_glue by -1214.0 ps and aly_ldu by -1895.7 ps, while aly_axi
+    meets. Their misses are the paths between the issue queue and the three units that
+    take an abort, a kill or a seal in the same cycle: the issue queue's abort and
+    fill decisions from the load unit's fault answers and the address generator's
+    ready (aly_lsu_glue, to u_ldu_i_abort, u_stu_i_abort and o_axi_abort), the store
+    unit's seal and pushes from i_aborting, i_store_chain and i_probe (o_st_seal,
+    o_st_push, o_overlap), and the address generator's take from i_kill, whose ready
+    to the window also misses by 40.5 ps. The load unit's worst path is the TCM
+    handshake: a bank's ready comes through the TCM from the requests, and the load
+    unit's requests come through from the readies, in one cycle (i_tcm_ready to
+    o_tcm_req); register to register it misses by 70.2 ps in its AXI read former
+    (u_axi form_r). The load unit is placed at 40% utilization, because at 50% hold
+    repair added 76,041 buffers and global routing overflowed. One run each on this
+    build's RTL, the load unit's second after the first overflowed at 50%; runs on the
+    RTL before the memory pipeline's last changes missed alike (aly_agu -504.8 ps,
+    aly_stu -1226.8 ps, aly_lsu_glue -1182.8 ps, aly_ldu -1934.0 ps). The RTL of these
+    paths is not changed on this build.
+  - aly_lsu whole (423,245 cells on an earlier build) ran out of the machine's memory
+    twice on earlier builds, so it is laid out split, as above, and not whole.
+- The wires between units, the top-level gates' placement beside the chip pins and the
+  top-level reset tree are budgets of the architecture document, which no layout of the
+  whole design checks.
 
 Verification gaps:
 
