@@ -226,14 +226,14 @@ Units placed and routed alone (`make pnr`, worst slack in ps with wires from the
 | aly_dispatch | 7,681 | 913 | 12.2 | 24.4 | 47.2 | 13.2 | 0 | 0 | proved |
 | aly_window | 125,811 | 13,155 | -151.8 | 28.8 | 30.2 | 12.6 | 0 | 0 | proved |
 | aly_agu | 111,605 | 12,530 | -513.8 | 33.5 | -410.9 | 11.4 | 0 | 0 | proved |
-| aly_ldu | 523,275 | 52,408 | -1895.7 | 9.7 | -1628.0 | 2.7 | 0 | 0 | steps running |
+| aly_ldu | 523,275 | 52,408 | -1895.7 | 9.7 | -1628.0 | 2.7 | 0 | 0 | proved in 4 steps |
 | aly_stu | 58,816 | 6,712 | -1293.6 | 18.1 | -1057.0 | 10.2 | 0 | 0 | proved |
 | aly_lsu_glue | 32,105 | 3,131 | -1214.0 | 17.1 | -756.6 | 16.6 | 0 | 0 | proved |
 | aly_perm | 235,707 | 22,321 | -172.4 | 49.5 | 266.3 | 10.5 | 0 | 0 | proved |
 | aly_fpu_cluster | 214,785 | 22,712 | 57.7 | 19.8 | 313.8 | 10.8 | 0 | 0 | proved |
 | aly_vpu_glue | 3,070 | 220 | -14.4 | 31.1 | 34.0 | 17.8 | 0 | 0 | proved |
 
-The whole design is about 1,160,000 cells, so it is placed and routed unit by unit
+The whole design is about 1,170,000 cells, so it is placed and routed unit by unit
 from one flow configuration (`syn/pnr/config.mk`), one constraint file shared by
 every unit (`syn/pnr/aly_unit.sdc`) and a fragment per unit (`syn/pnr/units`). The
 constraints give every port the budget of the architecture document
