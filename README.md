@@ -199,11 +199,11 @@ traffic rates.
 | Directed programs against Spike | | not run on this build. On the previous build 235 programs ran: 233 passed and the 2 known failures failed on their own checks; 119 were compared with Spike commit by commit and agree, the other 116 are not run on Spike (error-injection, watchdog and AXI-error programs and classes, programs that run after a reset or read harness counters) | `make spike-check` |
 | Line and branch coverage, per unit | 90% | every unit at 90% or more of lines and branches and at its recorded floor; all units 99.1% of lines and 99.0% of branches (5,669 of 5,721 and 3,219 of 3,253) | `make coverage` |
 | Test plan cover points | every point hit | 100 of 100 hit | `make coverage` |
-| Proofs | | the AXI manager bounded at depth 20 with bursts of up to eight beats, including that a refused request never reaches the bus, that every request is answered at once in quarantine and that no beat without strobes follows an error response alone. Bank queues and store release: no loss, no duplication and the queue and hold assertions unbounded by 3-induction (111 of 111 properties each, `bank/prove` and `store/prove`), element order unbounded by 2-induction in runs without aborts or read errors (168 of 168), the sequence properties bounded at depth 10, the retire check at depth 8, and the grant bound (64 cycles at two banks) bounded at depth 68 without aborts or read errors. The window at four entries bounded at depth 9 (the flush reached at step 7 and checked at step 8) with its cover task at depth 9, with the multiplier's and FPU's latency taken from the op and their divides left out. All 10 tasks pass, 1,434 s in the CI run below | `make formal` |
+| Proofs | | the AXI manager bounded at depth 20 with bursts of up to eight beats, including that a refused request never reaches the bus, that every request is answered at once in quarantine and that no beat without strobes follows an error response alone. Bank queues and store release: no loss, no duplication and the queue and hold assertions unbounded by 3-induction (111 of 111 properties each, `bank/prove` and `store/prove`), element order unbounded by 2-induction in runs without aborts or read errors (168 of 168), the sequence properties bounded at depth 10, the retire check at depth 8, and the grant bound (64 cycles at two banks) bounded at depth 68 without aborts or read errors. The window at four entries bounded at depth 9 (the flush reached at step 7 and checked at step 8) with its cover task at depth 9, with the multiplier's and FPU's latency taken from the op and their divides left out. All 10 tasks pass, 824 s in the CI run below | `make formal` |
 | Unbounded proofs of the bank queues, a subordinate slot every second cycle | | on this build's logic before the seal under a load and the fault cut: `bank/prove` 111 of 111, `bank/order` 168 of 168, `store/prove` 111 of 111, `bank/retire` passing, and `bank/seq` 5 of 17 proved in its 3,600 s with 12 undecided (below). On this build the one-bank grant bound with read errors (`bank/errors`, MAX_AGE 32) passes bounded at depth 40 in 34 s | `make formal-prove` |
 | Murphi models | | memory order 193 s (6,509,858 states), bank pipeline with held store words 32 s (2,962,342 states), store commit 68 s (6,911,087 states), all passing on 2 threads | `make model` |
-| Planted faults | every row killed, proved equivalent or waived (at most two) | 79 rows, with the rows of the changed memory-pipeline, window and cluster lines following their text: 69 killed, 8 proved equivalent (rows 21, 37, 41, 42, 50, 58, 62 and 64) and 2 waived (rows 54 and 69, reasons in `dv/mutants/waived.tsv`), 1,989 s on 4 jobs in the CI run below | `make mutants` |
-| CI, `.ci/run` on 8 cores | 30 minutes | a run with an empty HOME on a clean clone of this build's RTL, every step passing in 1,989 s (33 minutes) on a machine that was also laying out units: lint 435 s, elab 11 s, the coverage harness 574 s and its programs 797 s, formal 1,434 s, the test step 1,649 s (every unit testbench, 439 model self-tests, 257 top-level programs and 3 known failures, 1,319 bound checks) and mutants 1,989 s, side by side. The harness's handling of addresses taken in a trap's cycle was merged after that run, and the top-level programs were run again on it (257 passed, 3 known failures) | `make ci` |
+| Planted faults | every row killed, proved equivalent or waived (at most two) | 79 rows, with the rows of the changed memory-pipeline, window and cluster lines following their text: 69 killed, 8 proved equivalent (rows 21, 37, 41, 42, 50, 58, 62 and 64) and 2 waived (rows 54 and 69, reasons in `dv/mutants/waived.tsv`), 1,275 s on 4 jobs in the CI run below | `make mutants` |
+| CI, `.ci/run` on 8 cores | 30 minutes | a run with an empty HOME on a clean clone of this build, every step passing in 1,275 s (21 minutes) end to end: lint 211 s, elab 6 s, the coverage harness 274 s and its programs 493 s, formal 824 s, the test step 1,025 s (every unit testbench, 439 model self-tests, 257 top-level programs and 3 known failures, 1,319 bound checks) and mutants 1,275 s, side by side | `make ci` |
 
 Worst paths in the whole design by ideal clocks and fan-out wires, before any
 buffering (`make synth`, same run as above). The report lists the 5,010 worst
