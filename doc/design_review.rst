@@ -23,7 +23,10 @@ AXI load. Rows 68 to 80 come from the review of the rules proposed for the AXI m
 and the store unit before their RTL: a refusal in quarantine ends its instruction,
 posted-write mode is held per store, an error response leaves offered bursts whole, and
 a refused write never counts as possibly written. Those cases were worked by hand
-against the rules and the RTL of that time. Sections named here are those of the
+against the rules and the RTL of that time. Rows 81 to 84 come from the review of the fault
+report count taken from fault detection and row 85 from the review of a cut load that
+completes before its queued AXI reads are answered, while the review of the per-transaction
+AXI read timeout found no failing case. Sections named here are those of the
 Alytus-VPU architecture, the Alytus-VPU interface specification and the Memory
 ordering specification. A test marked planned does not exist yet.
 
@@ -811,3 +814,70 @@ ordering specification. A test marked planned does not exist yet.
      - ``axi_posted_error_wready_hold.S``. ``axi_posted_dead_tcm.S``: SLVERR on burst 0
        with WREADY held low for the later bursts, followed by a vse64.v to the TCM, which
        completes without a fault.
+   * - 81
+     - A vle64.v on AXI is followed by a vle32.v at 0x1000_0002 that faults at its address
+       check. On the testbench the misaligned load completes in the issue queue in cycle
+       210, the cycle it becomes the queue head, becomes the oldest in the window in 211,
+       has its fault flag in the window entry in 212 and is reported in 213. The load
+       unit's fault register names it only while the older load is oldest, so the count
+       starts at the window's fault flag and WCL_FAULT reads one cycle less than the count
+       from becoming oldest.
+     - Low
+     - A memory instruction whose fault reaches the window head without a match in the load
+       unit's register is counted from becoming oldest, because its fault was found no later
+       than its completion in the issue queue. The start at the window's fault flag is kept
+       for faults found outside the memory pipeline.
+     - Planned: the same two loads, WCL_FAULT compared with the count from becoming oldest.
+   * - 82
+     - A response fault is counted from its own response while an earlier element is still
+       out. A vluxei64.v with vl = 2 whose element 0 reads AXI in 30 cycles and whose element
+       1 reads a TCM word with a double-bit error is not cut, completes after element 0's beat
+       and reports a few cycles after it, which is the detection of the interface
+       specification (Result). The count starts at the macro read about 35 cycles earlier and
+       WCL_FAULT exceeds 16. The long store whose earlier elements wait in one bank queue
+       (row 63) reads about 30 the same way.
+     - Medium
+     - The count starts once the fault has its record and every read or write of the
+       instruction issued up to the faulting element has been answered. The issue-queue entry
+       keeps the number issued up to the faulting beat, and the start waits until that many
+       answers have come, which is never after the detection.
+     - Planned: the mixed indexed load above.
+   * - 83
+     - Every program whose WCL_FAULT exceeds 16 fails, and the change names as new failures
+       only the strided AXI load cut with many reads queued and ``seg_fault_cut_late.S``.
+       Programs that pass now and report above 16 at the ports (``seg_dbe_sweep_78.S``,
+       ``seg_dbe_sweep_56.S``, ``seg_dbe_sweep_mixed.S``, ``store_dbe_abort_drain.S``,
+       ``review_idx_resume.S``, ``axi_posted_burst_shape.S``, ``seg_axi_fields.S``) fail as
+       well, and the change to the load unit mends only the last of them.
+     - Medium
+     - Each program still above 16 once row 82 is fixed is listed in the known failures and
+       the known issues with its figure, in the same change as the check.
+     - ``make test-top``.
+   * - 84
+     - The probe requires the design's count to be at least the testbench's figure at the
+       ports, which takes becoming oldest from the commit message. That moment precedes the
+       window's oldest by the buffer, decode and allocation cycles. An illegal instruction is
+       reported 5 cycles after its commit at the ports while WCL_FAULT reads at most 3, so
+       the probe fails on a correct count.
+     - Low
+     - The probe compares with the port figure only when the detection seen at the ports is
+       later than the instruction's commit, and otherwise with a count from the window's
+       oldest taken from the window trace.
+     - Planned.
+   * - 85
+     - A vle64.v at SEW 64, LMUL 8 and vl = 64 on AXI (8-beat bursts, reads answered after 30
+       cycles) gets SLVERR on its first beat with its three later bursts taken. On the
+       top-level testbench it completes after its first EG and traps in cycle 209, while the
+       manager answers the abandoned beats one a cycle. The handler skips it and the next
+       instruction, vadd.vv v1, v2, v3 at LMUL 8, traps in cycle 218. Every flush clears the issue queue's read counts and flips
+       the one-bit epoch, so after the second flush the remaining beats count as answers of
+       issue-queue entry 0. Its read count wraps below zero and holds the entry, the next TCM
+       load never gets a queue entry, and the watchdog ends it at its budget (cause 5, tval 0)
+       where the model completes it. With that trap in cycle 241 the program passes. The
+       change rests on the epoch and on the read count holding the entry, and leaves more
+       answers of a cut strided, indexed or segment load outstanding at its flush.
+     - High
+     - Stale answers are told by queue position, not by the epoch. At each flush the read
+       queue keeps its issue pointer, every word before it is answered as stale whatever the
+       number of flushes since, and the issue queue counts no stale answer.
+     - Planned: the sequence above on the top-level testbench.
