@@ -42,16 +42,19 @@ SPARSE_MASKS = [1, 2, 3, 4, 5, 6, 8, 9, 10, 11] + list(range(12, MASK_PATTERNS))
 ALL_CLASSES = [
     "int", "fixed", "mask", "mem", "vtype", "vstart", "illegal", "misalign", "pmp", "ecc",
     "mul", "fp", "perm", "stride", "idx", "seg", "fof", "axi", "axihang", "stchain", "segsp", "stecc", "wdog",
-    "burst", "burstodd", "bursterr", "axiscatter", "quarantine", "wdogecc",
+    "burst", "burstodd", "bursterr", "axiscatter", "quarantine", "wdogecc", "axicut",
 ]
 BUILT_CLASSES = ["int", "fixed", "mask", "mem", "vtype", "vstart", "illegal", "misalign", "pmp", "ecc"]
-NOT_ON_SPIKE = {"ecc", "axihang", "stecc", "wdog", "bursterr", "axiscatter", "quarantine", "wdogecc"}
+NOT_ON_SPIKE = {"ecc", "axihang", "stecc", "wdog", "bursterr", "axiscatter", "quarantine", "wdogecc", "axicut"}
 # classes that run the store and segment sequences below. A program without them draws exactly the
 # random numbers it drew before they were added, so the fixed seeds keep their programs
 SEQUENCE_CLASSES = {"stchain", "segsp", "stecc", "wdog"}
 BURST_CLASSES = {"burst", "burstodd", "bursterr"}
 # classes whose programs check the fault log, error counters and interrupt bits themselves
 STATUS_CLASSES = {"axiscatter", "quarantine", "wdogecc"}
+# load forms of the axicut class and the fault log source of each way a load is cut
+CUT_FORMS = ["stride", "stride", "ordered", "unordered", "segstride", "segindex", "segunit", "fof0", "foflater", "unit"]
+CUT_KINDS = {"slverr": 6, "decerr": 7, "timeout": 8, "refusal": 10}
 
 # OP-V function codes (funct3, funct6) that run on a unit other than the ALU; funct3 0, 3, 4 are
 # OPIVV, OPIVI, OPIVX, 2 and 6 are OPMVV and OPMVX, 1 and 5 are OPFVV and OPFVF
@@ -107,6 +110,8 @@ class Program:
         self.triggers = []
         self.quarantines = 0
         self.hung_regions = []
+        self.cut_latency = None
+        self.latency_spans = []
 
     # helpers
 
@@ -1596,6 +1601,250 @@ class Program:
         self.emit(f"li t1, {TB_CTRL + 0x10:#x}")
         self.emit("sd x0, 0(t1)")
 
+    # loads from AXI cut by a bus fault while many of their reads are queued
+
+    def cut_plan(self, form):
+        """Shape and stride of one load, weighted toward long vl."""
+        rng = self.rng
+        fields = rng.randrange(2, 9) if form.startswith("seg") else 1
+        shapes = [(sew, lmul) for sew in SEWS for lmul in (1, 2, 4, 8) if lmul * fields <= 8]
+        if rng.random() < 0.7:
+            sew, lmul = rng.choices(shapes, [512 * lmul // sew for sew, lmul in shapes])[0]
+        else:
+            sew, lmul = rng.choice(shapes)
+        size = sew // 8
+        segment = fields * size
+        vlmax = 512 * lmul // sew
+        vl = rng.choice([vlmax, vlmax, vlmax - 1, rng.randrange(vlmax // 2, vlmax + 1), rng.randrange(1, vlmax + 1)])
+        plan = {"form": form, "fields": fields, "indexed": form in ("ordered", "unordered", "segindex"), "sew": sew,
+                "lmul": lmul, "size": size, "segment": segment, "stride": segment, "index_eew": None, "step": 0,
+                "descending": False}
+        if form in ("stride", "segstride"):
+            stride = rng.choice([segment, segment, 2 * segment, segment + size, max(8, segment), 3 * segment, -segment,
+                                 -2 * segment])
+            plan["stride"] = stride
+            vl = max(1, min(vl, (0x3000 - segment) // abs(stride) + 1))
+        elif plan["indexed"]:
+            plan["index_eew"] = rng.choice([eew for eew in SEWS if 0.125 <= eew / sew * lmul <= 8])
+            plan["step"] = (1 << (segment - 1).bit_length()) * rng.choice([1, 1, 2])
+            plan["descending"] = rng.random() < 0.4
+        plan["vl"] = vl
+        return plan
+
+    @staticmethod
+    def cut_offsets(plan):
+        """Index values as vid, vsll, vrsub and vand leave them at the index EEW."""
+        modulus = 1 << plan["index_eew"]
+        limit = min(modulus, 0x2000)
+        offsets = []
+        for i in range(plan["vl"]):
+            value = i % modulus * plan["step"] % modulus
+            if plan["descending"]:
+                value = ((plan["vl"] - 1) * plan["step"] - value) % modulus
+            offsets.append(value & (limit - 1))
+        return offsets, limit
+
+    def cut_addresses(self, plan, window):
+        rng = self.rng
+        vl, size, stride, form = plan["vl"], plan["size"], plan["stride"], plan["form"]
+        if plan["indexed"]:
+            base = window + 0x800
+            firsts = [base + offset for offset in self.cut_offsets(plan)[0]]
+        elif form in ("stride", "segstride"):
+            base = window + 0x800 + (vl - 1) * max(-stride, 0)
+            firsts = [base + i * stride for i in range(vl)]
+        else:
+            span = vl * plan["segment"]
+            if rng.random() < 0.3:
+                # the run crosses a 4 KiB boundary
+                base = window + 0x1000 - rng.randrange(1, span // size + 1) * size
+            else:
+                base = window + 0x800 + self.offset(0x100, size)
+            firsts = [base + i * plan["segment"] for i in range(vl)]
+        plan["base"] = base
+        plan["addresses"] = [[first + f * size for f in range(plan["fields"])] for first in firsts]
+
+    def cut_region(self, plan, active, target, kind):
+        """The error or hung range on one transfer of the target element, and the first active element it hits."""
+        size = plan["size"]
+        addr = plan["addresses"][target][self.rng.randrange(plan["fields"])]
+        if plan["form"] in ("unit", "fof0", "foflater"):
+            region = (addr & ~15, 16, kind)
+            if kind == "timeout":
+                # a burst hangs as a whole, so the hung range starts at its address and covers its words
+                for start, _, _, first, last in self.burst_requests(plan["base"], size, active, True):
+                    if first <= addr <= last + 7:
+                        region = (start, last + 8 - start, "hang")
+        else:
+            region = (addr & ~7, 8, "hang" if kind == "timeout" else kind)
+        low, length, _ = region
+        for i, on in enumerate(active):
+            if on and any(low <= field + b < low + length for field in plan["addresses"][i] for b in range(size)):
+                return region, i
+        return region, target
+
+    def cut_fill(self, plan, active):
+        """Random words under the first KiB the load reads, stored by the core straight into the bus target."""
+        touched = [addr for i, on in enumerate(active) if on for addr in plan["addresses"][i]]
+        low = min(touched) & ~7
+        high = min(max(touched) + plan["size"], low + 0x400)
+        loop = self.new_label()
+        self.emit(f"li t1, {low:#x}")
+        self.emit(f"li t2, {high:#x}")
+        self.emit(f"li t0, {self.rng.getrandbits(64):#x}")
+        self.emit("li t3, 0x9e3779b97f4a7c15")
+        self.emit(f"{loop}:")
+        self.emit("sd t0, 0(t1)")
+        self.emit("mul t0, t0, t3")
+        self.emit("srli t4, t0, 29")
+        self.emit("xor t0, t0, t4")
+        self.emit("addi t1, t1, 8")
+        self.emit(f"bltu t1, t2, {loop}")
+
+    def cut_quarantine(self):
+        """A unit-stride load whose first burst fails at the program's latency while its later bursts wait on a
+        slow target, so the port stays in quarantine for several hundred cycles after the trap."""
+        window = self.new_window(latency=(600, 900))
+        base = window + 0x800
+        self.latency_spans.append((base, 128, self.cut_latency, self.cut_latency))
+        self.windows[-1]["region"] = (base, 16, "slverr")
+        self.emit("li t0, 64")
+        self.emit("vsetvli x0, t0, e64, m8, ta, mu")
+        self.sew, self.lmul, self.vill = 64, "m8", False
+        self.emit(f"li a5, {base:#x}")
+        self.label()
+        self.emit("vle64.v v8, (a5)")
+        self.status_check(APB_FLOG_INFO, 1 | 5 << 4 | 6 << 8)
+        self.apb_write(APB_FLOG_INFO, 1)
+        self.apb_write(APB_ERRCNT + 4 * 6, 0)
+        self.apb_write(APB_IRQ_STATUS, 0x3F)
+
+    def gen_axicut(self):
+        rng = self.rng
+        if len(self.windows) + 2 > BURST_WINDOWS:
+            return
+        if self.cut_latency is None:
+            self.cut_latency = rng.randrange(8, 31)
+        form = rng.choice(CUT_FORMS)
+        kind = rng.choice(list(CUT_KINDS))
+        plan = self.cut_plan(form)
+        vl, sew, lmul, fields = plan["vl"], plan["sew"], plan["lmul"], plan["fields"]
+        if form == "foflater" and vl < 2:
+            form = plan["form"] = "fof0"
+
+        # active elements and the one that faults
+        mask = self.burst_mask(vl) if rng.random() < 0.35 else [True] * vl
+        vstart = rng.randrange(1, vl) if vl > 1 and not form.startswith("fof") and rng.random() < 0.1 else 0
+        if form == "fof0" or not any(mask[vstart:]):
+            mask[0], vstart = True, 0
+        listed = [i for i in range(vstart, vl) if mask[i]]
+        target = listed[0] if rng.random() < 0.5 else rng.choice(listed)
+        if form == "foflater":
+            target = rng.randrange(1, vl)
+        elif form == "fof0":
+            target = 0
+        if kind == "refusal":
+            # a refusal lands on the first active element, so the elements before the target are masked off or
+            # below vstart
+            if target > listed[0] or form == "foflater":
+                if form.startswith("fof") or rng.random() < 0.5:
+                    mask = [on and i >= target for i, on in enumerate(mask)]
+                    mask[target] = True
+                else:
+                    vstart = target
+        if target >= vstart:
+            mask[target] = True
+        active = [on and i >= vstart for i, on in enumerate(mask)]
+
+        window = self.new_window(latency=(self.cut_latency, self.cut_latency))
+        self.cut_addresses(plan, window)
+        element = target
+        if kind != "refusal":
+            region, element = self.cut_region(plan, active, target, kind)
+            if form == "foflater" and element == 0:
+                mask[0] = active[0] = False
+                region, element = self.cut_region(plan, active, target, kind)
+            self.windows[-1]["region"] = region
+        trapped = not form.startswith("fof") or element == 0
+
+        # data and mask, then the load that opens the quarantine for a refusal; the mask is read from AXI
+        # space, so it is loaded before the quarantine
+        self.cut_fill(plan, active)
+        self.clear_status()
+        tail, policy = rng.choice(["ta", "tu"]), rng.choice(["ma", "mu"])
+        masked = not all(mask)
+        if masked:
+            self.masks.append(mask)
+            self.emit(f"li t0, {vl}")
+            self.emit(f"vsetvli x0, t0, e{sew}, m{lmul}, {tail}, {policy}")
+            self.emit(f"la t5, burst_mask{len(self.masks) - 1}")
+            self.emit("vlm.v v0, (t5)")
+        if kind == "refusal":
+            self.cut_quarantine()
+        elif kind == "timeout":
+            self.apb_write(APB_AXI_TIMEOUT, rng.choice([40, 64, 100, 160]))
+
+        # index register, vtype and an older instruction that may still run at detection
+        if plan["indexed"]:
+            emul = plan["index_eew"] * lmul / sew
+            name = {0.125: "mf8", 0.25: "mf4", 0.5: "mf2"}.get(emul, f"m{int(emul)}")
+            self.emit(f"li t0, {vl}")
+            self.emit(f"vsetvli x0, t0, e{plan['index_eew']}, {name}, ta, mu")
+            self.emit("vid.v v24")
+            if plan["step"] > 1:
+                self.emit(f"vsll.vi v24, v24, {plan['step'].bit_length() - 1}")
+            if plan["descending"]:
+                self.emit(f"li t0, {(vl - 1) * plan['step']}")
+                self.emit("vrsub.vx v24, v24, t0")
+            self.emit(f"li t0, {self.cut_offsets(plan)[1] - 1}")
+            self.emit("vand.vx v24, v24, t0")
+        self.emit(f"li t0, {vl}")
+        self.emit(f"vsetvli x0, t0, e{sew}, m{lmul}, {tail}, {policy}")
+        self.sew, self.lmul, self.vill = sew, f"m{lmul}", False
+        if kind == "refusal":
+            self.status_check(APB_STATUS, 1, mask=1)
+        if rng.random() < 0.3:
+            self.emit("vfredosum.vs v1, v16, v2" if sew >= 32 and rng.random() < 0.5 else "vdivu.vv v16, v16, v16")
+        self.emit(f"li a5, {plan['base']:#x}")
+        self.emit(f"li a4, {plan['stride']}")
+        if vstart:
+            self.emit(f"li t5, {vstart}")
+            self.emit("csrw vstart, t5")
+
+        # the load
+        suffix = ", v0.t" if masked else ""
+        segment = f"seg{fields}" if fields > 1 else ""
+        self.label()
+        if form in ("stride", "segstride"):
+            self.emit(f"vls{segment}e{sew}.v v8, (a5), a4{suffix}")
+        elif plan["indexed"]:
+            order = "ox" if form == "ordered" else rng.choice(["ox", "ux"]) if form == "segindex" else "ux"
+            self.emit(f"vl{order}{segment}ei{plan['index_eew']}.v v8, (a5), v24{suffix}")
+        elif form.startswith("fof"):
+            self.emit(f"vle{sew}ff.v v8, (a5){suffix}")
+            self.emit("csrr t2, vl")
+        else:
+            self.emit(f"vl{segment}e{sew}.v v8, (a5){suffix}")
+
+        # the hung target answers once the load has ended
+        if kind == "timeout":
+            self.emit(f"li t5, {self.windows[-1]['region'][0]:#x}")
+            self.emit(f"li t6, {TB_CTRL + 0x20:#x}")
+            self.emit("sd t5, 0(t6)")
+        self.wait_quarantine()
+        if kind == "timeout":
+            self.apb_write(APB_AXI_TIMEOUT, 1024)
+
+        # the fault log names the cut, and a refusal counts no error
+        source = CUT_KINDS[kind]
+        self.status_check(APB_FLOG_INFO, 1 | 5 << 4 | source << 8 if trapped else 0)
+        if kind == "refusal":
+            for cause in (6, 7, 8):
+                self.status_check(APB_ERRCNT + 4 * cause, 0)
+        else:
+            self.status_check(APB_ERRCNT + 4 * source, 0, "beq")
+        self.status_check(APB_ERRCNT + 4 * 9, 0)
+
     # program
 
     def body(self):
@@ -1604,7 +1853,7 @@ class Program:
         weights.update({c: w for c, w in {"int": 4, "mem": 3, "vtype": 1.5, "fixed": 2, "mask": 1.5, "illegal": 0.5,
                                             "misalign": 0.4, "pmp": 0.6, "ecc": 0.4, "axihang": 0.05,
                                             "stchain": 4, "segsp": 4, "stecc": 0.6, "wdog": 0.6,
-                                            "axiscatter": 4, "quarantine": 0.5, "wdogecc": 0.5}.items()
+                                            "axiscatter": 4, "quarantine": 0.5, "wdogecc": 0.5, "axicut": 4}.items()
                         if c in self.classes})
         names = list(weights)
         self.set_vtype(reserved=0)
@@ -1671,7 +1920,7 @@ class Program:
         emit("  sd t0, 0(t1)")
         emit("1:")
         emit("  j 1b")
-        if (BURST_CLASSES | STATUS_CLASSES) & set(self.classes):
+        if (BURST_CLASSES | STATUS_CLASSES | {"axicut"}) & set(self.classes):
             emit("burst_fail:")
             emit("  slli a7, a7, 1")
             emit("  ori a7, a7, 1")
@@ -1767,13 +2016,20 @@ class Program:
             # against the access under test
             emit("  .ascii \"watchdog_tcm\\n\"")
             emit("  .ascii \"core fault_dump 0\\n\"")
-        if {"axiscatter", "quarantine"} & set(self.classes) and "axi" not in self.classes:
+        if {"axiscatter", "quarantine", "axicut"} & set(self.classes) and "axi" not in self.classes:
             # a precise strided store of 512 elements to a slow target can outlast the reset budget
             emit(f"  .ascii \"wdog_budget {WDOG_BUDGET}\\n\"")
         if STATUS_CLASSES & set(self.classes):
             # every beat of a burst carries strobes unless a timeout or an abort ended its store
             emit("  .ascii \"whole_bursts\\n\"")
             emit(f"  .ascii \"stalls {self.rng.choice([0.3, 0.5, 0.7, 0.9])} {self.rng.choice([0.3, 0.6, 0.8, 1.0])}\\n\"")
+        if "axicut" in self.classes:
+            # the bus target answers every read at the program's latency, and each AXI fault's report is timed
+            emit("  .ascii \"axi_fault_latency\\n\"")
+            if not STATUS_CLASSES & set(self.classes):
+                emit("  .ascii \"stalls 1 1\\n\"")
+        for base, size, low, high in self.latency_spans:
+            emit(f"  .ascii \"latency_range {base:#x} {size:#x} {low} {high}\\n\"")
         for hung in self.hung_regions:
             emit(f"  .ascii \"region {hung:#x} 0x1000 hang\\n\"")
         for line in self.triggers:
