@@ -17,8 +17,8 @@ REGRESS_FRESH_BUILD := $(TB_BUILD)/regress-fresh/$(REGRESS_FRESH_BASE)
 REGRESS_RUN = python3 $(TB_DIR)/run_top.py --bin $(TB_TOP_BIN) --cases $(TB_CASES) --gen $(TB_GEN) \
 	--ld $(TB_LD) --cc $(RISCV_CC) --jobs $(REGRESS_JOBS) --spike $(SPIKE) --no-directed --resume
 
-# the fixed-seed records of the store sequence, segment, AXI scatter, quarantine and watchdog classes alone
-REGRESS_STORE_ONLY := ^reg_(stchain|segsp|segpmp|stmix|stecc|wdog|axiscat|quar|quaronly|wdogecc)_
+# the fixed-seed records of the store sequence, segment, AXI scatter, quarantine, watchdog and load cut classes alone
+REGRESS_STORE_ONLY := ^reg_(stchain|segsp|segpmp|stmix|stecc|wdog|axiscat|quar|quaronly|wdogecc|axicut)_
 
 .PHONY: regress regress-store regress-fresh regress-all regress-clean test-fred test-sparse
 
