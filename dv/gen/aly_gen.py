@@ -2025,7 +2025,8 @@ class Program:
             emit(f"  .ascii \"stalls {self.rng.choice([0.3, 0.5, 0.7, 0.9])} {self.rng.choice([0.3, 0.6, 0.8, 1.0])}\\n\"")
         if "axicut" in self.classes:
             # the bus target answers every read at the program's latency, and each AXI fault's report is timed
-            emit("  .ascii \"axi_fault_latency\\n\"")
+            # from its detection
+            emit("  .ascii \"fault_detection\\n\"")
             if not STATUS_CLASSES & set(self.classes):
                 emit("  .ascii \"stalls 1 1\\n\"")
         for base, size, low, high in self.latency_spans:
