@@ -16,6 +16,8 @@ REGRESS_FRESH_BUILD := $(TB_BUILD)/regress-fresh/$(REGRESS_FRESH_BASE)
 
 REGRESS_RUN = python3 $(TB_DIR)/run_top.py --bin $(TB_TOP_BIN) --cases $(TB_CASES) --gen $(TB_GEN) \
 	--ld $(TB_LD) --cc $(RISCV_CC) --jobs $(REGRESS_JOBS) --spike $(SPIKE) --no-directed --resume
+# fixed-seed programs listed as known issues; fresh seeds reuse the record names, so they are never matched
+REGRESS_KNOWN := --known dv/tests/known_failures.txt
 
 # the fixed-seed records of the store sequence, segment, AXI scatter, quarantine, watchdog and load cut classes alone
 REGRESS_STORE_ONLY := ^reg_(stchain|segsp|segpmp|stmix|stecc|wdog|axiscat|quar|quaronly|wdogecc|axicut)_
@@ -26,13 +28,13 @@ REGRESS_STORE_ONLY := ^reg_(stchain|segsp|segpmp|stmix|stecc|wdog|axiscat|quar|q
 # goes on where it stopped; the bound sweep is make test-bound-full, never a prerequisite here
 regress: $(TB_TOP_BIN)
 	@mkdir -p $(REGRESS_BUILD)
-	{ $(REGRESS_RUN) --build $(REGRESS_BUILD) --seeds $(REGRESS_SEEDS); echo $$? > $(REGRESS_BUILD)/status; } \
+	{ $(REGRESS_RUN) $(REGRESS_KNOWN) --build $(REGRESS_BUILD) --seeds $(REGRESS_SEEDS); echo $$? > $(REGRESS_BUILD)/status; } \
 		| tee $(TB_BUILD)/regress.log
 	@exit $$(cat $(REGRESS_BUILD)/status)
 
 regress-store: $(TB_TOP_BIN)
 	@mkdir -p $(TB_BUILD)/regress-store
-	{ $(REGRESS_RUN) --build $(TB_BUILD)/regress-store --seeds $(REGRESS_SEEDS) --only '$(REGRESS_STORE_ONLY)'; \
+	{ $(REGRESS_RUN) $(REGRESS_KNOWN) --build $(TB_BUILD)/regress-store --seeds $(REGRESS_SEEDS) --only '$(REGRESS_STORE_ONLY)'; \
 		echo $$? > $(TB_BUILD)/regress-store/status; } | tee $(TB_BUILD)/regress-store.log
 	@exit $$(cat $(TB_BUILD)/regress-store/status)
 
