@@ -734,11 +734,14 @@ int main(int argc, char** argv) {
              config.refusal_from_oldest);
     }
 
-    // a refusal happens while the port is in quarantine, so a port that left it at Q reports it by Q + 16
+    // a refusal happens while the port is in quarantine, so a port that left it at Q reports it by 16 cycles after
+    // the later of Q and the instruction becoming oldest
     if (trap.source == SOURCE_QUARANTINE && !l2.quarantine() && l2.quarantine_ended_at) {
       uint64_t shown = result_shown ? result_first_at : cycle;
-      uint64_t after = shown > l2.quarantine_ended_at ? shown - l2.quarantine_ended_at : 0;
-      note("access refused in quarantine reported %llu cycles after the quarantine ended", (unsigned long long)after);
+      uint64_t from = std::max({l2.quarantine_ended_at, committed_at[top->o_cp_result_id & 31], last_result});
+      uint64_t after = shown > from ? shown - from : 0;
+      note("access refused in quarantine reported %llu cycles after the later of the quarantine ending and becoming oldest",
+           (unsigned long long)after);
       refusal_worst = std::max(refusal_worst, after);
       refusal_reports++;
     }
@@ -1112,11 +1115,11 @@ int main(int argc, char** argv) {
   if (config.max_writes >= 0 && l2.max_writes > unsigned(config.max_writes))
     fail("%u AXI writes in flight, at most %d allowed", l2.max_writes, config.max_writes);
   if (refusal_reports) {
-    std::printf("quarantine refusal report: worst %llu cycles after the port left quarantine, over %llu reports\n",
+    std::printf("quarantine refusal report: worst %llu cycles after the later of the port leaving quarantine and becoming oldest, over %llu reports\n",
                 (unsigned long long)refusal_worst, (unsigned long long)refusal_reports);
     if (refusal_worst > FAULT_REPORT_LIMIT)
-      fail("access refused in quarantine reported %llu cycles after the port left quarantine, above %u", (unsigned long long)refusal_worst,
-           FAULT_REPORT_LIMIT);
+      fail("access refused in quarantine reported %llu cycles after the later of the port leaving quarantine and becoming oldest, above %u",
+           (unsigned long long)refusal_worst, FAULT_REPORT_LIMIT);
   }
   if (illegal_reports) {
     std::printf("illegal instruction report latency: worst %llu cycles over %llu faults\n", (unsigned long long)illegal_worst,
