@@ -375,8 +375,10 @@ void Core::check_program_result(Entry& entry, const aly::Result& dut) {
   if (watchdog_tcm && dut.exc && (dut.cause == 5 || dut.cause == 7) && dut.tval == 0) ref_.abort_next(dut.vstart);
 
   // a port still in quarantine refuses the instruction's AXI accesses; one that left quarantine while the
-  // instruction was held may have refused them or not, and the design's trap tells which
-  ref_.set_port_quarantine(l2_.quarantine() || (entry.saw_quarantine && dut.exc));
+  // instruction was held may have refused them or not, and the design's trap tells which, or for a
+  // fault-only-first load that trims vl, a refusal that the watcher saw after its issue
+  bool refused = std::any_of(l2_.refusals.begin(), l2_.refusals.end(), [&](uint64_t at) { return at >= entry.issued_at; });
+  ref_.set_port_quarantine(l2_.quarantine() || (entry.saw_quarantine && (dut.exc || refused)));
   aly::Issue issue{entry.insn, entry.rs1, entry.rs2, entry.frm};
   aly::Result expected = ref_.execute(issue);
   if (log) {
