@@ -43,16 +43,19 @@ ALL_CLASSES = [
     "int", "fixed", "mask", "mem", "vtype", "vstart", "illegal", "misalign", "pmp", "ecc",
     "mul", "fp", "perm", "stride", "idx", "seg", "fof", "axi", "axihang", "stchain", "segsp", "stecc", "wdog",
     "burst", "burstodd", "bursterr", "axiscatter", "quarantine", "wdogecc", "axicut",
+    "axicutchain",
 ]
 BUILT_CLASSES = ["int", "fixed", "mask", "mem", "vtype", "vstart", "illegal", "misalign", "pmp", "ecc"]
-NOT_ON_SPIKE = {"ecc", "axihang", "stecc", "wdog", "bursterr", "axiscatter", "quarantine", "wdogecc", "axicut"}
+NOT_ON_SPIKE = {"ecc", "axihang", "stecc", "wdog", "bursterr", "axiscatter", "quarantine", "wdogecc", "axicut",
+                "axicutchain"}
 # classes that run the store and segment sequences below. A program without them draws exactly the
 # random numbers it drew before they were added, so the fixed seeds keep their programs
 SEQUENCE_CLASSES = {"stchain", "segsp", "stecc", "wdog"}
 BURST_CLASSES = {"burst", "burstodd", "bursterr"}
 # classes whose programs check the fault log, error counters and interrupt bits themselves
 STATUS_CLASSES = {"axiscatter", "quarantine", "wdogecc"}
-# load forms of the axicut class and the fault log source of each way a load is cut
+# classes of loads cut by a bus fault, the load forms they draw and the fault log source of each way a load is cut
+CUT_CLASSES = {"axicut", "axicutchain"}
 CUT_FORMS = ["stride", "stride", "ordered", "unordered", "segstride", "segindex", "segunit", "fof0", "foflater", "unit"]
 CUT_KINDS = {"slverr": 6, "decerr": 7, "timeout": 8, "refusal": 10}
 
@@ -1719,9 +1722,35 @@ class Program:
         self.apb_write(APB_ERRCNT + 4 * 6, 0)
         self.apb_write(APB_IRQ_STATUS, 0x3F)
 
-    def gen_axicut(self):
+    def cut_older_access(self):
+        """A clean AXI load or store just ahead of the cut load, whose reads or write bursts may still be out when
+        the cut load's fault is detected; returns whether it set posted writes."""
         rng = self.rng
-        if len(self.windows) + 2 > BURST_WINDOWS:
+        window = self.new_window(latency=(self.cut_latency, self.cut_latency))
+        shape = rng.choice(["vle64", "vlse64", "vlse8", "vse64", "vse64"])
+        posted = shape == "vse64" and rng.random() < 0.5
+        if posted:
+            self.apb_write(APB_CTRL, CTRL_POSTED)
+        count = 256 if shape == "vlse8" else 64
+        self.emit(f"li t0, {count}")
+        self.emit(f"vsetvli x0, t0, e{shape[-2:].lstrip('e')}, m{4 if shape == 'vlse8' else 8}, ta, mu")
+        self.emit(f"li t1, {window + 0x800:#x}")
+        self.emit(f"li t3, {16 if shape == 'vlse64' else 1}")
+        if shape == "vse64":
+            self.windows[-1]["aw"] += self.burst_requests(window + 0x800, 8, [True] * 64, False)
+            self.emit("vse64.v v16, (t1)")
+        elif shape == "vle64":
+            self.emit("vle64.v v16, (t1)")
+        else:
+            self.emit(f"{shape}.v v16, (t1), t3")
+        return posted
+
+    def gen_axicutchain(self):
+        self.gen_axicut(older_access=True)
+
+    def gen_axicut(self, older_access=False):
+        rng = self.rng
+        if len(self.windows) + (3 if older_access else 2) > BURST_WINDOWS:
             return
         if self.cut_latency is None:
             self.cut_latency = rng.randrange(8, 31)
@@ -1731,6 +1760,9 @@ class Program:
         vl, sew, lmul, fields = plan["vl"], plan["sew"], plan["lmul"], plan["fields"]
         if form == "foflater" and vl < 2:
             form = plan["form"] = "fof0"
+        if older_access and kind == "refusal":
+            # the older access would be refused as well, and end before the cut load reaches the bus
+            kind = rng.choice(["slverr", "decerr", "timeout"])
 
         # active elements and the one that faults
         mask = self.burst_mask(vl) if rng.random() < 0.35 else [True] * vl
@@ -1757,6 +1789,7 @@ class Program:
         active = [on and i >= vstart for i, on in enumerate(mask)]
 
         window = self.new_window(latency=(self.cut_latency, self.cut_latency))
+        entry = self.windows[-1]
         self.cut_addresses(plan, window)
         element = target
         if kind != "refusal":
@@ -1764,7 +1797,7 @@ class Program:
             if form == "foflater" and element == 0:
                 mask[0] = active[0] = False
                 region, element = self.cut_region(plan, active, target, kind)
-            self.windows[-1]["region"] = region
+            entry["region"] = region
         trapped = not form.startswith("fof") or element == 0
 
         # data and mask, then the load that opens the quarantine for a refusal; the mask is read from AXI
@@ -1805,6 +1838,11 @@ class Program:
             self.status_check(APB_STATUS, 1, mask=1)
         if rng.random() < 0.3:
             self.emit("vfredosum.vs v1, v16, v2" if sew >= 32 and rng.random() < 0.5 else "vdivu.vv v16, v16, v16")
+        posted = False
+        if older_access:
+            posted = self.cut_older_access()
+            self.emit(f"li t0, {vl}")
+            self.emit(f"vsetvli x0, t0, e{sew}, m{lmul}, {tail}, {policy}")
         self.emit(f"li a5, {plan['base']:#x}")
         self.emit(f"li a4, {plan['stride']}")
         if vstart:
@@ -1828,12 +1866,14 @@ class Program:
 
         # the hung target answers once the load has ended
         if kind == "timeout":
-            self.emit(f"li t5, {self.windows[-1]['region'][0]:#x}")
+            self.emit(f"li t5, {entry['region'][0]:#x}")
             self.emit(f"li t6, {TB_CTRL + 0x20:#x}")
             self.emit("sd t5, 0(t6)")
         self.wait_quarantine()
         if kind == "timeout":
             self.apb_write(APB_AXI_TIMEOUT, 1024)
+        if posted:
+            self.apb_write(APB_CTRL, CTRL_PRECISE)
 
         # the fault log names the cut, and a refusal counts no error
         source = CUT_KINDS[kind]
@@ -1853,7 +1893,8 @@ class Program:
         weights.update({c: w for c, w in {"int": 4, "mem": 3, "vtype": 1.5, "fixed": 2, "mask": 1.5, "illegal": 0.5,
                                             "misalign": 0.4, "pmp": 0.6, "ecc": 0.4, "axihang": 0.05,
                                             "stchain": 4, "segsp": 4, "stecc": 0.6, "wdog": 0.6,
-                                            "axiscatter": 4, "quarantine": 0.5, "wdogecc": 0.5, "axicut": 4}.items()
+                                            "axiscatter": 4, "quarantine": 0.5, "wdogecc": 0.5, "axicut": 4,
+                                            "axicutchain": 4}.items()
                         if c in self.classes})
         names = list(weights)
         self.set_vtype(reserved=0)
@@ -1920,7 +1961,7 @@ class Program:
         emit("  sd t0, 0(t1)")
         emit("1:")
         emit("  j 1b")
-        if (BURST_CLASSES | STATUS_CLASSES | {"axicut"}) & set(self.classes):
+        if (BURST_CLASSES | STATUS_CLASSES | CUT_CLASSES) & set(self.classes):
             emit("burst_fail:")
             emit("  slli a7, a7, 1")
             emit("  ori a7, a7, 1")
@@ -2016,14 +2057,14 @@ class Program:
             # against the access under test
             emit("  .ascii \"watchdog_tcm\\n\"")
             emit("  .ascii \"core fault_dump 0\\n\"")
-        if {"axiscatter", "quarantine", "axicut"} & set(self.classes) and "axi" not in self.classes:
+        if ({"axiscatter", "quarantine"} | CUT_CLASSES) & set(self.classes) and "axi" not in self.classes:
             # a precise strided store of 512 elements to a slow target can outlast the reset budget
             emit(f"  .ascii \"wdog_budget {WDOG_BUDGET}\\n\"")
         if STATUS_CLASSES & set(self.classes):
             # every beat of a burst carries strobes unless a timeout or an abort ended its store
             emit("  .ascii \"whole_bursts\\n\"")
             emit(f"  .ascii \"stalls {self.rng.choice([0.3, 0.5, 0.7, 0.9])} {self.rng.choice([0.3, 0.6, 0.8, 1.0])}\\n\"")
-        if "axicut" in self.classes:
+        if CUT_CLASSES & set(self.classes):
             # the bus target answers every read at the program's latency, and each AXI fault's report is timed
             # from its detection
             emit("  .ascii \"fault_detection\\n\"")
