@@ -20,7 +20,7 @@ REGRESS_RUN = python3 $(TB_DIR)/run_top.py --bin $(TB_TOP_BIN) --cases $(TB_CASE
 REGRESS_KNOWN := --known dv/tests/known_failures.txt
 
 # the fixed-seed records of the store sequence, segment, AXI scatter, quarantine, watchdog and load cut classes alone
-REGRESS_STORE_ONLY := ^reg_(stchain|segsp|segpmp|stmix|stecc|wdog|axiscat|quar|quaronly|wdogecc|axicut)_
+REGRESS_STORE_ONLY := ^reg_(stchain|segsp|segpmp|stmix|stecc|wdog|axiscat|quar|quaronly|wdogecc|axicut|axicutchain)_
 
 .PHONY: regress regress-store regress-fresh regress-all regress-clean test-fred test-sparse
 

@@ -13,7 +13,8 @@ import time
 
 SPIKE_MEMORY = "-m0x3000000:0x1000,0x3010000:0x1000,0x10000000:0x20000,0x80000000:0x1000000"
 SPIKE_ISA = "--isa=rv64gcv_zvl512b"
-NOT_ON_SPIKE = {"ecc", "axihang", "axierr", "stecc", "wdog", "bursterr", "axiscatter", "quarantine", "wdogecc", "axicut"}
+NOT_ON_SPIKE = {"ecc", "axihang", "axierr", "stecc", "wdog", "bursterr", "axiscatter", "quarantine", "wdogecc", "axicut",
+                "axicutchain"}
 MARKER_CYCLES, MARKER_BUSY = 0x4D56, 0x4D57
 MARKER_REDUCTION = 0x4652
 REDUCTION_SPANS = {
