@@ -1672,7 +1672,7 @@ class Program:
         size = plan["size"]
         addr = plan["addresses"][target][self.rng.randrange(plan["fields"])]
         if plan["form"] in ("unit", "fof0", "foflater"):
-            region = (addr & ~15, 16, kind)
+            region = (addr & ~15, 16, "hang" if kind == "timeout" else kind)
             if kind == "timeout":
                 # a burst hangs as a whole, so the hung range starts at its address and covers its words
                 for start, _, _, first, last in self.burst_requests(plan["base"], size, active, True):
@@ -1731,9 +1731,9 @@ class Program:
         posted = shape == "vse64" and rng.random() < 0.5
         if posted:
             self.apb_write(APB_CTRL, CTRL_POSTED)
-        count = 256 if shape == "vlse8" else 64
-        self.emit(f"li t0, {count}")
-        self.emit(f"vsetvli x0, t0, e{shape[-2:].lstrip('e')}, m{4 if shape == 'vlse8' else 8}, ta, mu")
+        narrow = shape == "vlse8"
+        self.emit(f"li t0, {256 if narrow else 64}")
+        self.emit(f"vsetvli x0, t0, e{8 if narrow else 64}, m{4 if narrow else 8}, ta, mu")
         self.emit(f"li t1, {window + 0x800:#x}")
         self.emit(f"li t3, {16 if shape == 'vlse64' else 1}")
         if shape == "vse64":
