@@ -30,6 +30,12 @@ module aly_lsu
     input  logic  [ TAG_W-1:0] i_oldest_tag,
     input  logic               i_flush,
 
+    // the head's fault, once detected
+    output logic                   o_fault_found,
+    output logic       [TAG_W-1:0] o_fault_found_tag,
+    output fault_src_e             o_fault_found_src,
+    output logic                   o_fault_found_store,
+
     // PMP mirror
     input logic [PMP_REGIONS-1:0][           7:0] i_pmp_cfg,
     input logic [PMP_REGIONS-1:0][PMP_ADDR_W-1:0] i_pmp_addr,
@@ -585,6 +591,39 @@ module aly_lsu
       taken_field_r <= beat.field;
     end
   end
+
+  // The head's fault counts as detected once every element before it has its answer. A load's
+  // response fault is taken at its record, where an AXI fault has every earlier AXI element
+  // answered, and a store's once the cut would take it. A check fault or an abort waits until
+  // no read is out or the store has drained. The report latency counts from here.
+  logic                   found;
+  logic                   found_r;
+  logic       [TAG_W-1:0] found_tag_r;
+  fault_src_e             found_src_r;
+  logic                   found_store_r;
+
+  assign found = head_valid && head_fault.valid &&
+      ((head.store ? cut_ready : axi_fault || head_fault.src == FSRC_ECC) ||
+       (!head.store && head.agu_done && !head_reads) || head_complete);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      found_r <= 1'b0;
+    end else begin
+      found_r <= found;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    found_tag_r   <= head.tag;
+    found_src_r   <= head_fault.src;
+    found_store_r <= head.store;
+  end
+
+  assign o_fault_found       = found_r;
+  assign o_fault_found_tag   = found_tag_r;
+  assign o_fault_found_src   = found_src_r;
+  assign o_fault_found_store = found_store_r;
 
   // a cut reports its own fault, not a watchdog abort
   always_comb begin

@@ -59,6 +59,10 @@ module tb_lsu;
   logic                                          store_busy;
   logic                                          oldest_valid;
   logic       [       TAG_W-1:0]                 oldest_tag;
+  logic                                          found;
+  logic       [       TAG_W-1:0]                 found_tag;
+  fault_src_e                                    found_src;
+  logic                                          found_store;
 
   assign wr_gnt = wr.valid && gnt_en;
   assign pair_gnt = wr_gnt && wr_pair.valid && wr0_free;
@@ -79,6 +83,10 @@ module tb_lsu;
       .o_done         (done),
       .o_checked_valid(checked_valid),
       .o_checked_tag  (checked_tag),
+      .o_fault_found      (found),
+      .o_fault_found_tag  (found_tag),
+      .o_fault_found_src  (found_src),
+      .o_fault_found_store(found_store),
       .i_mem_clear    (mem_clear),
       .o_store_chainable(store_chainable),
       .i_store_chain  (store_chain),
@@ -163,6 +171,7 @@ module tb_lsu;
     int unsigned     tag;
     bit              cancelled;
     bit              checked;
+    bit              found;
     eg_op_t          ops          [$];
     int unsigned     next_wr;
     bit              exp_fault;
@@ -616,6 +625,25 @@ module tb_lsu;
           if (inflight[k].tag == checked_tag) inflight[k].checked = 1'b1;
         end
       end
+      // the detection flag names a live instruction with its own source and direction
+      if (found) begin
+        bit known;
+        known = 1'b0;
+        foreach (inflight[k]) begin
+          if (inflight[k].tag == found_tag && !inflight[k].seen_done) begin
+            known = 1'b1;
+            inflight[k].found = 1'b1;
+            checks++;
+            if (found_store != inflight[k].store)
+              fail($sformatf("tag %0d: detection flag with store %0d", found_tag, found_store));
+            if (!inflight[k].wdog && !inflight[k].cancelled && inflight[k].exp_fault &&
+                found_src == FSRC_NONE)
+              fail($sformatf("tag %0d: detection flag without a source", found_tag));
+          end
+        end
+        if (!known && flush_recent == 0)
+          fail($sformatf("detection flag for tag %0d, which is not in flight", found_tag));
+      end
       if (done.valid) begin
         insn_c x;
         bit cancelled_done;
@@ -688,6 +716,11 @@ module tb_lsu;
                  ));
           end
           if (!done.fault && !x.checked) fail("done without checked");
+          // a fault or a trim is detected by its completion at the latest, and nothing else is
+          if ((done.fault || done.trim) && !x.found && !(found && found_tag == x.tag))
+            fail($sformatf("tag %0d: done with a fault that was never flagged detected", x.tag));
+          if (!done.fault && !done.trim && x.found)
+            fail($sformatf("tag %0d: flagged detected, done without a fault", x.tag));
           if (done.fault && x.checked) fail($sformatf("tag %0d: checked, then faulted", x.tag));
           if (x.cancelled) fail($sformatf("done for cancelled tag %0d", x.tag));
           // a faulting entry stays oldest until the flush
