@@ -226,6 +226,10 @@ module aly_vpu
   vrf_wr_t                              wr0_pipes;
   logic                                 store_pending;
   logic                                 head_fault;
+  logic                                 fault_found;
+  logic     [                TAG_W-1:0] fault_found_tag;
+  fault_src_e                           fault_found_src;
+  logic                                 fault_found_store;
   logic                                 idx_valid;
   logic                                 idx_store;
   logic [                         15:0] idx_latency;
@@ -454,6 +458,10 @@ module aly_vpu
       .o_done         (mem_done),
       .o_checked_valid(mem_checked_valid),
       .o_checked_tag  (mem_checked_tag),
+      .o_fault_found      (fault_found),
+      .o_fault_found_tag  (fault_found_tag),
+      .o_fault_found_src  (fault_found_src),
+      .o_fault_found_store(fault_found_store),
       .i_mem_clear    (mem_clear),
       .o_store_chainable(store_chainable),
       .i_store_chain  (store_chain),
@@ -645,29 +653,6 @@ module aly_vpu
   assign sub_error = (o_saxi_rvalid && i_saxi_rready && o_saxi_rresp == RESP_SLVERR) ||
                      (o_saxi_bvalid && i_saxi_bready && o_saxi_bresp == RESP_SLVERR);
 
-  // fault report latency: cycles from the later of a faulted entry becoming oldest and its
-  // fault being recorded to its result message; cycles in which an older result waits for
-  // the core do not count
-  logic [15:0] fault_wait_r;
-  logic        exc_shown_r;
-  logic        fault_lat_valid;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fault_wait_r <= '0;
-      exc_shown_r  <= 1'b0;
-    end else begin
-      exc_shown_r <= result_valid && result_exc && !i_cp_result_ready;
-      if (result_valid && result_exc) begin
-        fault_wait_r <= '0;
-      end else if (head_fault && !(result_valid && !i_cp_result_ready) && fault_wait_r != '1) begin
-        fault_wait_r <= fault_wait_r + 16'd1;
-      end
-    end
-  end
-
-  assign fault_lat_valid = result_valid && result_exc && !exc_shown_r;
-
   aly_csr u_csr (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -693,8 +678,13 @@ module aly_vpu
       .i_result_tval    (o_cp_result_tval),
       .i_result_src     (result_src),
       .i_result_written (result_written),
-      .i_fault_lat_valid(fault_lat_valid),
-      .i_fault_lat      (fault_wait_r),
+      .i_result_valid   (result_valid),
+      .i_oldest_valid   (oldest_valid),
+      .i_oldest_tag     (oldest_tag),
+      .i_found          (fault_found),
+      .i_found_tag      (fault_found_tag),
+      .i_found_src      (fault_found_src),
+      .i_found_store    (fault_found_store),
       .i_fma_busy       (fma_busy),
       .i_quarantine     (axi_quarantine),
       .i_idle           (window_empty && !disp_busy && axi_idle),
@@ -704,7 +694,7 @@ module aly_vpu
   );
 
   logic unused;
-  assign unused = ^{i_apb_pprot};
+  assign unused = ^{i_apb_pprot, head_fault};
 
   // assertions
   property p_one_fixed_writer;

@@ -29,8 +29,13 @@ module aly_csr
     input logic       [         63:0] i_result_tval,
     input fault_src_e                 i_result_src,
     input logic       [       VL_W:0] i_result_written,
-    input logic                       i_fault_lat_valid,
-    input logic       [         15:0] i_fault_lat,
+    input logic                       i_result_valid,
+    input logic                       i_oldest_valid,
+    input logic       [    TAG_W-1:0] i_oldest_tag,
+    input logic                       i_found,
+    input logic       [    TAG_W-1:0] i_found_tag,
+    input fault_src_e                 i_found_src,
+    input logic                       i_found_store,
     input logic                       i_fma_busy,
 
     // status
@@ -146,8 +151,6 @@ module aly_csr
   logic       [         63:0] result_tval_r;
   fault_src_e                 result_src_r;
   logic       [       VL_W:0] result_written_r;
-  logic                       fault_lat_valid_r;
-  logic       [         15:0] fault_lat_r;
   logic                       fma_busy_r;
 
   always_ff @(posedge i_clk) begin
@@ -158,7 +161,6 @@ module aly_csr
       sub_error_r <= 1'b0;
       sub_wait_valid_r <= 1'b0;
       result_fire_r <= 1'b0;
-      fault_lat_valid_r <= 1'b0;
       fma_busy_r <= 1'b0;
     end else begin
       event_r <= i_mem_event;
@@ -167,7 +169,6 @@ module aly_csr
       sub_error_r <= i_sub_error;
       sub_wait_valid_r <= i_sub_wait_valid;
       result_fire_r <= i_result_fire;
-      fault_lat_valid_r <= i_fault_lat_valid;
       fma_busy_r <= i_fma_busy;
     end
   end
@@ -180,7 +181,100 @@ module aly_csr
     result_tval_r <= i_result_tval;
     result_src_r <= i_result_src;
     result_written_r <= i_result_written;
-    fault_lat_r <= i_fault_lat;
+  end
+
+  // fault report latency
+  // The window's oldest entry and the result handshake are registered here, which puts them in
+  // step with the memory pipeline's detection, already one cycle late from its register. The
+  // count runs from the later of the entry becoming oldest and the detection. A fault that is
+  // never flagged while its entry is oldest was known before, so it counts from becoming oldest.
+  logic             oldest_valid_r;
+  logic [TAG_W-1:0] oldest_tag_r;
+  logic             result_wait_r;
+  logic             exc_shown_r;
+  logic             exc_first_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      oldest_valid_r <= 1'b0;
+      result_wait_r <= 1'b0;
+      exc_shown_r <= 1'b0;
+      exc_first_r <= 1'b0;
+    end else begin
+      oldest_valid_r <= i_oldest_valid;
+      result_wait_r <= i_result_valid && !i_result_fire;
+      exc_shown_r <= i_result_valid && i_result_exc && !i_result_fire;
+      exc_first_r <= i_result_valid && i_result_exc && !exc_shown_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    oldest_tag_r <= i_oldest_tag;
+  end
+
+  // port event to detection flag, per source
+  function automatic logic [15:0] found_lag(fault_src_e src, logic store);
+    case (src)
+      FSRC_ECC: return store ? 16'd4 : 16'd3;
+      FSRC_QUARANTINE: return store ? 16'd2 : 16'd3;
+      default: return 16'd3;
+    endcase
+  endfunction
+
+  logic             track_valid_r;
+  logic [TAG_W-1:0] track_tag_r;
+  logic             found_r;
+  logic [     15:0] since_oldest_r;
+  logic [     15:0] since_found_r;
+  logic             fresh;
+  logic             found_now;
+  logic [     15:0] found_start;
+  logic             fault_lat_valid_r;
+  logic [     15:0] fault_lat_r;
+
+  assign fresh = oldest_valid_r && (!track_valid_r || oldest_tag_r != track_tag_r);
+  assign found_now = oldest_valid_r && i_found && i_found_tag == oldest_tag_r;
+  assign found_start = found_lag(i_found_src, i_found_store) + 16'd1;
+
+  // Cycles in which a result waits for the core do not count as oldest. Detection is a moment
+  // in time, so the cycles since it always count.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || exc_first_r) begin
+      track_valid_r  <= 1'b0;
+      track_tag_r    <= '0;
+      found_r        <= 1'b0;
+      since_oldest_r <= '0;
+      since_found_r  <= '0;
+    end else if (fresh) begin
+      track_valid_r  <= 1'b1;
+      track_tag_r    <= oldest_tag_r;
+      found_r        <= found_now;
+      since_oldest_r <= result_wait_r ? 16'd0 : 16'd1;
+      since_found_r  <= found_start;
+    end else begin
+      if (oldest_valid_r && !result_wait_r && since_oldest_r != '1) begin
+        since_oldest_r <= since_oldest_r + 16'd1;
+      end
+      if (found_r) begin
+        if (since_found_r != '1) since_found_r <= since_found_r + 16'd1;
+      end else if (found_now) begin
+        found_r       <= 1'b1;
+        since_found_r <= found_start;
+      end
+    end
+  end
+
+  // the sample is registered ahead of the maximum
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_lat_valid_r <= 1'b0;
+    end else begin
+      fault_lat_valid_r <= exc_first_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fault_lat_r <= found_r && since_found_r < since_oldest_r ? since_found_r : since_oldest_r;
   end
 
   // control registers
@@ -532,5 +626,17 @@ module aly_csr
   endproperty
   a_irq_level :
   assert property (p_irq_level);
+
+  property p_found_tracked;
+    @(posedge i_clk) disable iff (!i_rst_n) found_r |-> track_valid_r;
+  endproperty
+  a_found_tracked :
+  assert property (p_found_tracked);
+
+  property p_fault_sampled;
+    @(posedge i_clk) disable iff (!i_rst_n) exc_first_r |=> fault_lat_valid_r;
+  endproperty
+  a_fault_sampled :
+  assert property (p_fault_sampled);
 
 endmodule

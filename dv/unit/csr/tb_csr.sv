@@ -91,8 +91,13 @@ module tb_csr;
   logic [63:0] result_tval;
   fault_src_e result_src;
   logic [VL_W:0] result_written;
-  logic fault_lat_valid;
-  logic [15:0] fault_lat;
+  logic result_valid;
+  logic oldest_valid;
+  logic [TAG_W-1:0] oldest_tag;
+  logic found;
+  logic [TAG_W-1:0] found_tag;
+  fault_src_e found_src;
+  logic found_store;
   logic fma_busy;
   logic quarantine;
   logic idle;
@@ -153,8 +158,13 @@ module tb_csr;
       .i_result_tval    (result_tval),
       .i_result_src     (result_src),
       .i_result_written (result_written),
-      .i_fault_lat_valid(fault_lat_valid),
-      .i_fault_lat      (fault_lat),
+      .i_result_valid   (result_valid),
+      .i_oldest_valid   (oldest_valid),
+      .i_oldest_tag     (oldest_tag),
+      .i_found          (found),
+      .i_found_tag      (found_tag),
+      .i_found_src      (found_src),
+      .i_found_store    (found_store),
       .i_fma_busy       (fma_busy),
       .i_quarantine     (quarantine),
       .i_idle           (idle),
@@ -182,6 +192,21 @@ module tb_csr;
   logic [63:0] fault_addr;
   fault_src_e fault_src;
   logic [VL_W:0] fault_written;
+
+  // fault report latency: the entry that is oldest, the cycles it has been oldest with no result
+  // waiting, and the cycle its fault was detected
+  bit latency_track;
+  logic [TAG_W-1:0] latency_tag;
+  int oldest_cycles;
+  bit detected;
+  longint detected_at;
+  bit exc_shown;
+  bit last_result_valid;
+  bit last_result_exc;
+  bit last_result_fire;
+  bit last_oldest_valid;
+  logic [TAG_W-1:0] last_oldest_tag;
+  bit window_random;
 
   model_t model;
   model_t setup_model;
@@ -246,6 +271,66 @@ module tb_csr;
     model.cycle_capture = '0;
     model.fma_capture = '0;
     model.retired_capture = '0;
+    latency_track = 0;
+    oldest_cycles = 0;
+    detected = 0;
+    exc_shown = 0;
+    last_result_valid = 0;
+    last_result_exc = 0;
+    last_result_fire = 0;
+    last_oldest_valid = 0;
+    last_oldest_tag = '0;
+  endfunction
+
+  // cycles from the port event of a fault to the memory pipeline's detection flag
+  function automatic int detection_lag(fault_src_e source, logic store);
+    if (source == FSRC_ECC) return store ? 4 : 3;
+    if (source == FSRC_QUARANTINE) return store ? 2 : 3;
+    return 3;
+  endfunction
+
+  // The count runs from the later of the entry becoming oldest and its fault being detected to
+  // the first cycle of its exception message, and the register keeps the worst. The detection
+  // flag leaves a register in the memory pipeline, so it pairs with the window of the cycle before.
+  function automatic void apply_fault_latency();
+    bit first;
+    bit waits;
+    bit seen;
+    longint now;
+    longint seen_at;
+    first = last_result_valid && last_result_exc && !exc_shown;
+    exc_shown = last_result_valid && last_result_exc && !last_result_fire;
+    waits = last_result_valid && !last_result_fire;
+    now = longint'(cycle) - 1;
+    seen = last_oldest_valid && found && found_tag == last_oldest_tag;
+    seen_at = now - longint'(detection_lag(found_src, found_store));
+    if (first) begin
+      longint since;
+      since = detected ? now - detected_at : longint'(oldest_cycles);
+      if (since > longint'(oldest_cycles)) since = longint'(oldest_cycles);
+      if (since > 65535) since = 65535;
+      if (since > longint'(model.wcl[3])) model.wcl[3] = 32'(since);
+      latency_track = 0;
+      oldest_cycles = 0;
+      detected = 0;
+    end else if (last_oldest_valid && (!latency_track || last_oldest_tag != latency_tag)) begin
+      latency_track = 1;
+      latency_tag = last_oldest_tag;
+      oldest_cycles = waits ? 0 : 1;
+      detected = seen;
+      detected_at = seen_at;
+    end else begin
+      if (last_oldest_valid && !waits) oldest_cycles++;
+      if (!detected && seen) begin
+        detected = 1;
+        detected_at = seen_at;
+      end
+    end
+    last_result_valid = result_valid;
+    last_result_exc   = result_exc;
+    last_result_fire  = result_fire;
+    last_oldest_valid = oldest_valid;
+    last_oldest_tag   = oldest_tag;
   endfunction
 
   function automatic bit is_mapped(logic [APB_ADDR_W-1:0] addr);
@@ -383,7 +468,7 @@ module tb_csr;
     if (mem_event.scatter_done && 32'(mem_event.idx_latency) > model.wcl[1])
       model.wcl[1] = 32'(mem_event.idx_latency);
     if (sub_wait_valid && 32'(sub_wait) > model.wcl[2]) model.wcl[2] = 32'(sub_wait);
-    if (fault_lat_valid && 32'(fault_lat) > model.wcl[3]) model.wcl[3] = 32'(fault_lat);
+    apply_fault_latency();
 
     // every field of the log comes from the result message, never from a fault report
     if (result_fire && result_exc && !model.flog_valid) begin
@@ -551,8 +636,11 @@ module tb_csr;
     result_tval = '0;
     result_src = FSRC_NONE;
     result_written = '0;
-    fault_lat_valid = 0;
-    fault_lat = '0;
+    result_valid = 0;
+    found = 0;
+    found_tag = '0;
+    found_src = FSRC_NONE;
+    found_store = 0;
     fma_busy = 0;
   endfunction
 
@@ -640,6 +728,9 @@ module tb_csr;
     quarantine = 0;
     idle = 1;
     store_drained = 1;
+    window_random = 0;
+    oldest_valid = 0;
+    oldest_tag = '0;
     reset_dut(3);
   endtask
 
@@ -701,8 +792,8 @@ module tb_csr;
         sub_wait = 16'(value);
       end
       "fault_lat": begin
-        fault_lat_valid = 1;
-        fault_lat = 16'(value);
+        fault_after(value);
+        return;
       end
       "retire": result_fire = 1;
       default: $fatal(1, "unknown event %0s", which);
@@ -710,6 +801,35 @@ module tb_csr;
     next_cycle();
     quiet_inputs();
   endtask
+
+  // an entry whose fault was known before it became oldest is oldest for the given cycles,
+  // then traps
+  task automatic fault_after(int cycles);
+    oldest_valid = 1;
+    oldest_tag   = TAG_W'(random_below(WINDOW));
+    idle_cycles(cycles);
+    oldest_valid = 0;
+    result_valid = 1;
+    result_exc   = 1;
+    result_fire  = 1;
+    next_cycle();
+    quiet_inputs();
+  endtask
+
+  // the window's oldest entry and the memory pipeline's detection flag wander at random
+  always @(negedge clk) begin
+    #0.5;
+    if (window_random) begin
+      if (chance(10)) begin
+        oldest_valid = chance(80);
+        oldest_tag   = chance(70) ? oldest_tag + TAG_W'(1) : TAG_W'(random_below(WINDOW));
+      end
+      found = chance(10);
+      found_tag = chance(70) ? oldest_tag : TAG_W'(random_below(WINDOW));
+      found_src = fault_src_e'(random_range_src());
+      found_store = chance(50);
+    end
+  end
 
   function automatic logic [APB_ADDR_W-1:0] errcnt_addr(int index);
     return REG_ERRCNT_BASE + APB_ADDR_W'(4 * index);
@@ -1110,9 +1230,134 @@ module tb_csr;
     // a latency value without its valid bit is no sample
     mem_event.idx_latency = 16'd900;
     sub_wait = 16'd900;
-    fault_lat = 16'd900;
+    oldest_valid = 1;
+    oldest_tag = TAG_W'(3);
+    found = 1;
+    found_tag = TAG_W'(3);
+    found_src = FSRC_SLVERR;
     idle_cycles(3);
     quiet_inputs();
+    oldest_valid = 0;
+    read_all();
+    end_test();
+  endtask
+
+  // an exception message presented for one cycle and taken at once
+  task automatic trap_message();
+    oldest_valid = 0;
+    result_valid = 1;
+    result_exc   = 1;
+    result_fire  = 1;
+    next_cycle();
+    quiet_inputs();
+  endtask
+
+  task automatic detect(logic [TAG_W-1:0] tag, fault_src_e source, logic store);
+    found = 1;
+    found_tag = tag;
+    found_src = source;
+    found_store = store;
+    next_cycle();
+    quiet_inputs();
+  endtask
+
+  task automatic expect_fault_latency(int value, string what);
+    idle_cycles(2);
+    expect_reg(REG_WCL_FAULT, 32'(value), what);
+    write_reg(REG_WCL_FAULT, 0);
+  endtask
+
+  task automatic test_fault_latency();
+    begin_test("fault_latency", 12);
+
+    // a fault that is never flagged while its entry is oldest counts from becoming oldest
+    oldest_valid = 1;
+    oldest_tag   = 4'd5;
+    idle_cycles(6);
+    trap_message();
+    expect_fault_latency(6, "fault known at dispatch");
+
+    // Detection while oldest counts back to the port event by its lag. The flag leaves a
+    // register, so the detection itself lies a cycle before the flag is seen here.
+    oldest_valid = 1;
+    oldest_tag   = 4'd6;
+    idle_cycles(20);
+    detect(4'd6, FSRC_SLVERR, 0);
+    idle_cycles(10);
+    trap_message();
+    expect_fault_latency(3 + 12, "SLVERR detected while oldest");
+
+    // the lag of each source and direction
+    oldest_valid = 1;
+    oldest_tag   = 4'd7;
+    idle_cycles(30);
+    detect(4'd7, FSRC_ECC, 1);
+    idle_cycles(4);
+    trap_message();
+    expect_fault_latency(4 + 6, "store double-bit error");
+    oldest_valid = 1;
+    oldest_tag   = 4'd8;
+    idle_cycles(30);
+    detect(4'd8, FSRC_QUARANTINE, 1);
+    trap_message();
+    expect_fault_latency(2 + 2, "store refused in quarantine");
+
+    // an entry detected before it became oldest counts from becoming oldest, and a younger
+    // entry's detection leaves the oldest to its own fault
+    oldest_valid = 1;
+    oldest_tag   = 4'd9;
+    detect(4'd10, FSRC_DECERR, 0);
+    idle_cycles(10);
+    oldest_tag = 4'd10;
+    idle_cycles(25);
+    trap_message();
+    expect_fault_latency(25, "detected while younger");
+    oldest_valid = 1;
+    oldest_tag   = 4'd11;
+    detect(4'd12, FSRC_DECERR, 0);
+    idle_cycles(32);
+    trap_message();
+    expect_fault_latency(33, "younger detection ignored");
+
+    // cycles in which an older result waits do not count, the one it is taken in does
+    oldest_valid = 1;
+    oldest_tag   = 4'd13;
+    result_valid = 1;
+    idle_cycles(10);
+    result_fire = 1;
+    next_cycle();
+    result_valid = 0;
+    result_fire  = 0;
+    idle_cycles(4);
+    trap_message();
+    expect_fault_latency(5, "older result waiting");
+
+    // a message held by the core is sampled in its first cycle
+    oldest_valid = 1;
+    oldest_tag   = 4'd14;
+    idle_cycles(5);
+    oldest_valid = 0;
+    result_valid = 1;
+    result_exc   = 1;
+    idle_cycles(7);
+    result_fire = 1;
+    next_cycle();
+    quiet_inputs();
+    expect_fault_latency(5, "message held by the core");
+
+    // an entry that retires without a trap leaves nothing behind
+    oldest_valid = 1;
+    oldest_tag   = 4'd15;
+    detect(4'd15, FSRC_SLVERR, 0);
+    idle_cycles(40);
+    oldest_tag = 4'd0;
+    idle_cycles(2);
+    trap_message();
+    expect_fault_latency(2, "detection of a trimmed load");
+
+    // the count saturates
+    fault_after(70000);
+    expect_fault_latency(65535, "saturated");
     read_all();
     end_test();
   endtask
@@ -1285,6 +1530,7 @@ module tb_csr;
         14
     ))
       0: begin
+        result_valid = 1;
         result_fire = 1;
         result_exc = chance(50);
         result_cause = CAUSE_ILLEGAL;
@@ -1329,10 +1575,13 @@ module tb_csr;
         sub_wait = 16'(random_below(65536));
       end
       11: begin
-        fault_lat_valid = 1;
-        fault_lat = 16'(random_below(65536));
+        result_valid = 1;
+        result_exc   = chance(30);
       end
-      12: result_fire = 1;
+      12: begin
+        result_valid = 1;
+        result_fire  = 1;
+      end
       default: fma_busy = 1;
     endcase
   endtask
@@ -1359,6 +1608,7 @@ module tb_csr;
     reads_checked = 0;
     accesses = 0;
     fault_reported = 0;
+    window_random = 1;
     repeat (3000) begin
       logic [APB_ADDR_W-1:0] addr;
       logic [31:0] data;
@@ -1421,6 +1671,7 @@ module tb_csr;
       accesses++;
     end
     $display("  %0d accesses, %0d reads checked", accesses, reads_checked);
+    window_random = 0;
     end_test();
   endtask
 
@@ -1517,6 +1768,7 @@ module tb_csr;
     if (wanted("interrupts")) test_irq();
     if (wanted("fault_log")) test_fault_log();
     if (wanted("worst_case_latency")) test_wcl();
+    if (wanted("fault_latency")) test_fault_latency();
     if (wanted("performance_counters")) test_perf();
     if (wanted("counter_carry")) test_carry();
     if (wanted("back_to_back")) test_back_to_back();

@@ -5,7 +5,7 @@ CSR_SOURCES := \
   dv/unit/csr/tb_csr.vlt \
   dv/unit/csr/tb_csr.sv
 CSR_TESTS := reset_values access_types unmapped error_events interrupts fault_log \
-  worst_case_latency performance_counters counter_carry back_to_back reset_first_cycle random
+  worst_case_latency fault_latency performance_counters counter_carry back_to_back reset_first_cycle random
 CSR_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j 0 -O2 \
   --x-assign unique --x-initial unique --top-module tb_csr
 
