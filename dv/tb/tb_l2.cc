@@ -1,5 +1,7 @@
 #include "tb_l2.h"
 
+#include <algorithm>
+
 #include "Valy_vpu__Dpi.h"
 
 namespace tb {
@@ -67,6 +69,13 @@ L2Model* L2Model::current = nullptr;
 void L2Model::refused(bool write) {
   note("axi %s refused in quarantine", write ? "write" : "read");
   if (!first_refusal_at) first_refusal_at = cycle;
+  refusals.push_back(cycle);
+}
+
+void L2Model::clear_detections() {
+  error_responses.clear();
+  refusals.clear();
+  silent_reads.clear();
 }
 
 unsigned L2Model::latency_at(uint64_t addr) {
@@ -136,6 +145,7 @@ void L2Model::reset() {
   abandoning_ = abandon_ar_ = abandon_aw_ = abandon_keeps_data_ = false;
   first_error_at = 0;
   first_refusal_at = 0;
+  clear_detections();
   ar_pending_ = aw_pending_ = w_pending_ = false;
   r_valid_ = b_valid_ = false;
 }
@@ -294,6 +304,9 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     if (kind_at(burst.addr) == L2Kind::kHang || kind_at(burst.addr) == L2Kind::kHangData) {
       hung_issued.push_back(burst.addr);
       burst.hung = true;
+      uint64_t bytes = 1ull << burst.size;
+      uint64_t last = (burst.addr & ~(bytes - 1)) + uint64_t(burst.len) * bytes + bytes - 1;
+      silent_reads.push_back({burst.addr, last, cycle, cycle});
     }
     reads_.push_back(burst);
     since_result.push_back({'R', burst.addr, 0});
@@ -401,6 +414,15 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     beats_read++;
     if (resp_of(beat_addr(burst, burst.beat)) != RESP_OKAY && !burst.hung && !burst.abandoned && !first_error_at)
       first_error_at = cycle;
+    if (resp_of(beat_addr(burst, burst.beat)) != RESP_OKAY && !burst.hung && !burst.abandoned) {
+      uint64_t bytes = 1ull << burst.size;
+      uint64_t first = beat_addr(burst, burst.beat) & ~(bytes - 1);
+      error_responses.push_back({cycle, first, first + bytes - 1});
+    }
+
+    // reads ahead of a silent one answer first, so its silence starts at the last of their beats
+    if (!burst.hung)
+      for (auto& silent : silent_reads) silent.silent_since = std::max(silent.silent_since, cycle);
     if (burst.beat == burst.len) {
       bool abandoned = burst.abandoned;
       reads_.pop_front();
@@ -420,6 +442,11 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     if (failed.resp != RESP_OKAY) failed_bursts.push_back(failed.serial);
     // the late response of an abandoned write belongs to an instruction that has trapped already
     if (failed.resp != RESP_OKAY && !failed.hung && !failed.abandoned && !first_error_at) first_error_at = cycle;
+    if (failed.resp != RESP_OKAY && !failed.hung && !failed.abandoned) {
+      uint64_t bytes = 1ull << failed.size;
+      uint64_t first = failed.addr & ~(bytes - 1);
+      error_responses.push_back({cycle, first, first + uint64_t(failed.len + 1) * bytes - 1});
+    }
     if (failed.resp != RESP_OKAY && posted && !failed.abandoned) {
       error_open_ = true;
       for (auto& burst : writes_)

@@ -124,6 +124,21 @@ class L2Model {
   bool check_whole = false;
   void require_whole();
 
+  // error responses, refusals and reads sent to a silent target since the last trap message was taken, from which
+  // the harness places a fault's detection; an error's byte range is that of its R beat or of its whole write burst
+  struct ErrorResponse {
+    uint64_t cycle, first, last;
+  };
+  std::vector<ErrorResponse> error_responses;
+  std::vector<uint64_t> refusals;
+  struct SilentRead {
+    uint64_t first, last;
+    uint64_t address_at;
+    uint64_t silent_since;   // the later of its address handshake and the target's last read beat before it
+  };
+  std::vector<SilentRead> silent_reads;
+  void clear_detections();
+
   uint64_t beats_read = 0;
   uint64_t beats_written = 0;
   uint64_t first_error_at = 0;   // first SLVERR or DECERR handshake since the harness last cleared it

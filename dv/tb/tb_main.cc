@@ -71,6 +71,7 @@ struct ProgramConfig {
   int max_writes = -1;                    // AXI writes the program may have in flight at most
   bool whole_bursts = false;              // write bursts of stores that end without a timeout or an abort have strobes on every beat
   int refusal_from_oldest = -1;           // cycles from becoming oldest within which a refusal must be reported
+  bool fault_detection = false;           // AXI faults timed from their detection, and WCL_FAULT at least that figure
   std::vector<L2Model::LatencyRange> latency_ranges;
 };
 
@@ -207,6 +208,8 @@ ProgramConfig parse_config(const ElfImage& image) {
       config.latency_ranges.push_back(range);
     } else if (key == "whole_bursts") {
       config.whole_bursts = true;
+    } else if (key == "fault_detection") {
+      config.fault_detection = true;
     } else if (key == "refusal_from_oldest") {
       words >> config.refusal_from_oldest;
     } else if (key == "max_writes") {
@@ -373,6 +376,7 @@ constexpr uint32_t VLMAX_MAX = 512;
 constexpr uint8_t SOURCE_RANGE = 4;
 constexpr uint8_t SOURCE_SLVERR = 6;
 constexpr uint8_t SOURCE_DECERR = 7;
+constexpr uint8_t SOURCE_TIMEOUT = 8;
 constexpr uint8_t SOURCE_QUARANTINE = 10;
 
 // The fault log as the first program trap since the last clear or reset leaves it, from the model's
@@ -635,9 +639,64 @@ int main(int argc, char** argv) {
   FaultLogModel flog;
   uint64_t result_first_at = 0, refusal_reports = 0, refusal_worst = 0;
   bool result_shown = false;
+  uint64_t detection_reports = 0, detection_worst = 0, detection_since_clear = 0, detection_left_out = 0;
+  auto time_from_detection = [&](const aly::Result& trap) {
+    bool axi_source = trap.source == SOURCE_SLVERR || trap.source == SOURCE_DECERR || trap.source == SOURCE_TIMEOUT ||
+                      trap.source == SOURCE_QUARANTINE;
+    if (!axi_source || (trap.cause != 5 && trap.cause != 7)) return;
+    uint64_t shown = result_shown ? result_first_at : cycle;
+    uint64_t committed = committed_at[top->o_cp_result_id & 31];
+    uint64_t oldest = std::max(committed, last_result);
+
+    // responses return in order on the single ID, so the failing beat comes after the beats of every earlier element
+    uint64_t detected = 0;
+    const char* what = trap.source == SOURCE_TIMEOUT ? "timeout" : trap.source == SOURCE_QUARANTINE ? "refusal" : "error response";
+    if (trap.source == SOURCE_SLVERR || trap.source == SOURCE_DECERR) {
+      for (auto& response : l2.error_responses)
+        if (response.cycle >= committed && response.cycle <= shown && trap.tval >= response.first && trap.tval <= response.last) {
+          detected = response.cycle;
+          break;
+        }
+    } else if (trap.source == SOURCE_TIMEOUT) {
+      for (auto& silent : l2.silent_reads)
+        if (silent.address_at >= committed && trap.tval >= silent.first && trap.tval <= silent.last) {
+          detected = silent.silent_since + apb.axi_timeout;
+          break;
+        }
+    } else {
+      for (uint64_t refused_at : l2.refusals)
+        if (refused_at >= committed && refused_at <= shown) {
+          detected = refused_at;
+          break;
+        }
+    }
+    if (!detected || detected > shown) {
+      fail("fault at element %u tval %#llx (source %u): no %s of its own on the bus before its result message", trap.vstart,
+           (unsigned long long)trap.tval, trap.source, what);
+      return;
+    }
+
+    uint64_t latency = shown - std::max(oldest, detected);
+    std::printf("fault detection: element %u tval %#llx source %u, %s at %llu, oldest at %llu, result message at %llu: %llu cycles\n",
+                trap.vstart, (unsigned long long)trap.tval, trap.source, what, (unsigned long long)detected,
+                (unsigned long long)oldest, (unsigned long long)shown, (unsigned long long)latency);
+    detection_worst = std::max(detection_worst, latency);
+    detection_reports++;
+    if (latency > FAULT_REPORT_LIMIT)
+      fail("fault at element %u reported %llu cycles after the later of its %s and becoming oldest, above %u", trap.vstart,
+           (unsigned long long)latency, what, FAULT_REPORT_LIMIT);
+
+    // the design's own moment of becoming oldest may lag the ports by its decode, so WCL_FAULT is held to the figure
+    // only where the detection is the later moment
+    if (detected >= oldest)
+      detection_since_clear = std::max(detection_since_clear, latency);
+    else
+      detection_left_out++;
+  };
   core.on_trap = [&](const aly::Result& trap, bool store) {
     bool first_trap = !flog.valid;
     flog.trap(trap, store);
+    if (config.fault_detection) time_from_detection(trap);
 
     // a refusal ends its instruction, so none of its reads or writes reaches the bus, also when the quarantine
     // ends before the instruction does
@@ -741,6 +800,7 @@ int main(int argc, char** argv) {
     if (addr == APB_ERRCNT + 4 * ERRCNT_SUBORDINATE) sub.slverr_responses = 0;
     if (addr == APB_WDOG_BUDGET) core.wdog_budget = apb.wdog_budget;
     if (addr == APB_AXI_TIMEOUT) core.axi_timeout = apb.axi_timeout;
+    if (addr == APB_WCL + 12) detection_since_clear = 0;
   };
 
   while (true) {
@@ -867,7 +927,10 @@ int main(int argc, char** argv) {
       if (top->o_cp_result_valid && top->i_cp_result_ready) l2.first_error_at = l2.first_refusal_at = 0;
       if (top->o_cp_result_valid && !result_shown) result_first_at = cycle;
       result_shown = top->o_cp_result_valid && !top->i_cp_result_ready;
-      if (top->o_cp_result_valid && top->i_cp_result_ready && top->o_cp_result_exc) l2.close_error();
+      if (top->o_cp_result_valid && top->i_cp_result_ready && top->o_cp_result_exc) {
+        l2.close_error();
+        l2.clear_detections();
+      }
       if (top->o_cp_result_valid && top->i_cp_result_ready) last_result = cycle;
     } else {
       result_shown = false;
@@ -945,6 +1008,7 @@ int main(int argc, char** argv) {
       core.axi_timeout = AXI_TIMEOUT_RESET;
       store_watch.reset();
       reference.reset();
+      detection_since_clear = 0;
       ecc_clear();
       reference.clear_ecc_errors();
       for (uint64_t page : memory.page_numbers())
@@ -1038,6 +1102,11 @@ int main(int argc, char** argv) {
       fail("AXI fault reported %llu cycles after the later of its error response or refusal and becoming oldest, above %u",
            (unsigned long long)axi_fault_worst, FAULT_REPORT_LIMIT);
   }
+  if (config.fault_detection) {
+    std::printf("fault detection: worst %llu cycles over %llu faults, %llu left out of the WCL_FAULT comparison\n",
+                (unsigned long long)detection_worst, (unsigned long long)detection_reports, (unsigned long long)detection_left_out);
+    if (!detection_reports) fail("no AXI fault timed from its detection");
+  }
   for (auto& trigger : config.apb_triggers)
     if (!trigger.fired) fail("apb_on trigger at %c %#llx count %u never fired", trigger.channel, (unsigned long long)trigger.addr, trigger.count);
   if (config.max_writes >= 0 && l2.max_writes > unsigned(config.max_writes))
@@ -1076,6 +1145,9 @@ int main(int argc, char** argv) {
     std::printf("worst fault report latency: %u cycles\n", worst[3]);
     if (worst[3] > FAULT_REPORT_LIMIT)
       fail("worst fault report latency %u cycles, above %u", worst[3], FAULT_REPORT_LIMIT);
+    if (config.fault_detection && worst[3] < detection_since_clear)
+      fail("WCL_FAULT %u, below the %llu cycles from detection to result message seen since it was last cleared", worst[3],
+           (unsigned long long)detection_since_clear);
     std::printf("error counters:");
     for (unsigned k = 0; k < ERRCNT_CAUSES; k++) std::printf(" %s %u", ERRCNT_NAMES[k], errcnt[k]);
     std::printf("\n");
