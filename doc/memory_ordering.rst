@@ -300,8 +300,9 @@ of the plan.
    * - M4
      - The read response of a flushed load never reaches a hold-buffer slot. The
        slot stays reserved until the response has returned and been discarded, or
-       the response carries an epoch bit that the flush toggles, which is enough
-       only while no response can be in flight across two flushes.
+       the response is known as stale by its place in the read queue: each flush
+       marks every word the AXI manager has taken, whatever number of flushes
+       follow, and a stale answer is counted nowhere.
      - An older load is aborted while a younger load's read is in flight. The
        flush frees the slot, and the late response arrives for a slot that is
        free or already given to another element.

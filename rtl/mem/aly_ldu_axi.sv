@@ -45,7 +45,6 @@ module aly_ldu_axi
   // a queued word and its place in its burst, fixed when it is queued
   typedef struct packed {
     logic [TAG_W-1:0] tag;
-    logic             epoch;
     logic             start;  // first word of a transfer
     logic             joins;  // shares the beat of the word before it
     logic [POS_W-1:0] pos;    // beat of the word in its burst
@@ -60,7 +59,7 @@ module aly_ldu_axi
   logic   [ QPTR_W-1:0]             issue_r;
   logic   [ QPTR_W-1:0]             form_r;
   logic   [ QPTR_W-1:0]             tail_r;
-  logic                             epoch_r;
+  logic   [ QPTR_W-1:0]             stale_r;
   logic   [  TXN_W-1:0]             txn_r;
 
   // the word queued last, which the next word may continue
@@ -174,7 +173,6 @@ module aly_ldu_axi
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
       waddr = i_alq_meta[k].addr[PA_WIDTH-1:3];
       push_entry[k].tag = i_alq_tag;
-      push_entry[k].epoch = epoch_r;
       push_entry[k].meta = i_alq_meta[k];
       alone = i_alq_meta[k].word && i_alq_meta[k].size < 3'd3;
       // slot 0 holds word 0 of a group (shift at most 8) or its tail word (shift above 32)
@@ -399,13 +397,18 @@ module aly_ldu_axi
     if (i_r.err == AXR_DECERR) o_rsp_src = FSRC_DECERR;
     if (i_r.refused) o_rsp_src = FSRC_QUARANTINE;
     for (int unsigned p = 0; p < 2; p++) begin
-      o_rsp[p].valid = answered > 2'(p) && head_entry[p].epoch == epoch_r;
+      o_rsp[p].valid = answered > 2'(p) && QPTR_W'(p) >= stale_r;
       o_rsp[p].err = head_dead || i_r.err != AXR_OKAY;
       o_rsp[p].data = head_entry[p].meta.addr[3] ? i_r.data[127:64] : i_r.data[63:0];
       o_rsp[p].dropped = head_dead;
     end
     if (head_dead) o_rsp_src = FSRC_WATCHDOG;
   end
+
+  // stale words answered at the head
+  logic [QPTR_W-1:0] stale_taken;
+
+  assign stale_taken = QPTR_W'(answered) > stale_r ? stale_r : QPTR_W'(answered);
 
   // unissued words of an aborted instruction are marked at the form pointer, two a cycle
   always_comb begin
@@ -484,6 +487,7 @@ module aly_ldu_axi
       last_full_r  <= 1'b0;
       pend_r       <= 1'b0;
       undo_valid_r <= 1'b0;
+      stale_r      <= '0;
     end else begin
       logic [QPTR_W-1:0] issue;
       logic [QPTR_W-1:0] form;
@@ -493,6 +497,7 @@ module aly_ldu_axi
       form  = form_r + (ar_load ? form_count : '0) + QPTR_W'(drop_count);
       txn   = txn_r + TXN_W'(ar_load) - TXN_W'(beat_taken && i_r.last) - TXN_W'(ar_withdraw);
       head_r <= head_r + QPTR_W'(answered);
+      stale_r <= stale_r - stale_taken;
       if (ar_load) begin
         ar_valid_r <= 1'b1;
       end else if (ar_fire || ar_withdraw) begin
@@ -510,9 +515,11 @@ module aly_ldu_axi
       if (push_count != '0) pend_r <= chain_pend;
       else if (pend_resolve) pend_r <= 1'b0;
       tail_r       <= tail_r + push_count;
-      // a flush drops every word the manager has not taken, taken reads return unmatched
+      // A flush drops every word the manager has not taken. The words it took stay between the
+      // head and the issue pointer, and are answered as stale whatever number of flushes follow.
       if (i_flush) begin
         ar_valid_r <= 1'b0;
+        stale_r    <= issue - head_r - QPTR_W'(answered);
         form = issue;
         tail_r      <= issue;
         last_open_r <= 1'b0;
@@ -545,15 +552,6 @@ module aly_ldu_axi
     end
   end
 
-  // responses of flushed reads still return, and the epoch tells them apart
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      epoch_r <= 1'b0;
-    end else if (i_flush) begin
-      epoch_r <= !epoch_r;
-    end
-  end
-
   axi_barrier_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ar_valid |-> i_mem_clear[ar_tag_r]);
   queue_bounded_a :
@@ -562,6 +560,8 @@ module aly_ldu_axi
       txn_r <= TXN_W'(MAXI_OUTSTANDING));
   queue_room_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push_count <= QPTR_W'(o_alq_free));
+  stale_bounded_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_r <= flight);
   rsp_expected_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_valid |-> flight != '0);
   burst_end_a :
