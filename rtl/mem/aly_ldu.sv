@@ -46,6 +46,8 @@ module aly_ldu
     input logic [  IQ_IDX_W-1:0] i_abort_iq,
     input logic                  i_abort_close,
     input logic [HOLD_IDX_W-1:0] i_abort_hold,
+    input logic                  i_cut,
+    input logic [  IQ_IDX_W-1:0] i_cut_iq,
 
     // abort freeze or cut in the bank queues
     output logic o_abort_busy,
@@ -92,7 +94,8 @@ module aly_ldu
   typedef struct packed {
     logic                    closed;
     logic                    last;
-    logic [CNT_W-1:0]        pending;
+    logic [CNT_W-1:0]        tcm_pending;
+    logic [CNT_W-1:0]        axi_pending;
     logic [TAG_W-1:0]        tag;
     vrf_dst_t                dst;
     sew_e                    eew;
@@ -162,6 +165,7 @@ module aly_ldu
 
   // AXI reads
   load_rsp_t  [1:0] axi_rsp;
+  logic       [1:0] axi_lapsed;
   fault_src_e       axi_src;
 
   aly_ldu_axi u_axi (
@@ -170,6 +174,8 @@ module aly_ldu
       .i_flush    (i_flush),
       .i_aborting (i_aborting),
       .i_abort_iq (i_abort_iq),
+      .i_cut      (i_cut),
+      .i_cut_iq   (i_cut_iq),
       .i_mem_clear(i_mem_clear),
       .i_alq_push (i_alq_push),
       .i_alq_tag  (i_alq_tag),
@@ -187,19 +193,23 @@ module aly_ldu
       .o_r_ready  (o_r_ready),
       .i_r        (i_r),
       .o_rsp      (axi_rsp),
+      .o_rsp_lapsed(axi_lapsed),
       .o_rsp_src  (axi_src)
   );
 
   // registered responses
   load_rsp_t  [RSP_PORTS-1:0] rsp_r;
   fault_src_e [RSP_PORTS-1:0] rsp_src_r;
+  logic       [          1:0] rsp_lapsed_r;
+  logic       [RSP_PORTS-1:0] rsp_held;
 
   // write responses are registered in the store unit, at its boundary
   assign o_store_rsp = bank_store_rsp;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      rsp_r <= '0;
+      rsp_r        <= '0;
+      rsp_lapsed_r <= '0;
     end else begin
       for (int unsigned b = 0; b < TCM_BANKS; b++) begin
         rsp_r[b]     <= bank_load_rsp[b];
@@ -209,6 +219,15 @@ module aly_ldu
       rsp_src_r[TCM_BANKS]   <= axi_src;
       rsp_r[TCM_BANKS+1]     <= axi_rsp[1];
       rsp_src_r[TCM_BANKS+1] <= axi_src;
+      rsp_lapsed_r           <= axi_lapsed;
+    end
+  end
+
+  // responses that reach the hold buffer
+  always_comb begin
+    for (int unsigned p = 0; p < RSP_PORTS; p++) rsp_held[p] = rsp_r[p].valid;
+    for (int unsigned p = 0; p < 2; p++) begin
+      rsp_held[TCM_BANKS+p] = rsp_r[TCM_BANKS+p].valid && !rsp_lapsed_r[p];
     end
   end
 
@@ -233,7 +252,8 @@ module aly_ldu
   logic  [    HPTR_W-1:0]            hold_head_r;
   logic  [HOLD_IDX_W-1:0]            hold_second_r;
   logic  [    HPTR_W-1:0]            hold_tail_r;
-  logic  [HOLD_DEPTH-1:0][CNT_W-1:0] returned;
+  logic  [HOLD_DEPTH-1:0][CNT_W-1:0] tcm_returned;
+  logic  [HOLD_DEPTH-1:0][CNT_W-1:0] axi_returned;
   logic  [HOLD_DEPTH-1:0][ EG_W-1:0] merged;
 
   // a segment load's walk needs the entries of its later fields free as well
@@ -274,7 +294,7 @@ module aly_ldu
       for (int unsigned p = 0; p < RSP_PORTS; p++) begin
         logic [HOLD_IDX_W-1:0] d;
         d = HOLD_IDX_W'(h) - rsp_r[p].meta.hold;
-        seg_hit[h][p] = rsp_r[p].valid && rsp_r[p].meta.seg &&
+        seg_hit[h][p] = rsp_held[p] && rsp_r[p].meta.seg &&
             d >= HOLD_IDX_W'(rsp_r[p].meta.field) && d <= HOLD_IDX_W'(rsp_r[p].meta.field_last) &&
             (!hold_valid_r[h] || hold_r[h].iq == rsp_r[p].meta.iq);
         for (int unsigned i = 0; i < 8; i++) begin
@@ -296,14 +316,16 @@ module aly_ldu
     for (int unsigned h = 0; h < HOLD_DEPTH; h++) begin
       logic [EG_W-1:0] take;
       logic [EG_W-1:0] fill;
-      returned[h]      = '0;
+      tcm_returned[h]  = '0;
+      axi_returned[h]  = '0;
       take             = '0;
       fill             = '0;
       merge_overlap[h] = 1'b0;
       for (int unsigned p = 0; p < RSP_PORTS; p++) begin
         logic word_hit;
-        word_hit = rsp_r[p].valid && rsp_r[p].meta.hold == HOLD_IDX_W'(h);
-        if (word_hit) returned[h] = returned[h] + CNT_W'(1'b1);
+        word_hit = rsp_held[p] && rsp_r[p].meta.hold == HOLD_IDX_W'(h);
+        if (word_hit && p < TCM_BANKS) tcm_returned[h] = tcm_returned[h] + CNT_W'(1'b1);
+        if (word_hit && p >= TCM_BANKS) axi_returned[h] = axi_returned[h] + CNT_W'(1'b1);
         if ((word_hit && !rsp_r[p].meta.seg) || seg_hit[h][p]) begin
           merge_overlap[h] = merge_overlap[h] || (take & placed_mask[p]) != '0;
           take             = take | placed_mask[p];
@@ -352,7 +374,8 @@ module aly_ldu
   // the group's last field op, so once it has been written the group's words are all back, any
   // fault among them is recorded and every field has its entry. The later fields then go as
   // soon as their entries are closed.
-  assign chunk_ready = hold_valid_r[head_idx] && head.closed && head.pending == '0;
+  assign chunk_ready = hold_valid_r[head_idx] && head.closed && head.tcm_pending == '0 &&
+      head.axi_pending == '0;
 
   // Only a later field follows its group's earlier fields in the next entry, so an entry with a
   // nonzero field after the head is the head's next field, of the same load, chunk and fault
@@ -362,7 +385,8 @@ module aly_ldu
     for (int unsigned h = 0; h < HOLD_DEPTH; h++) begin
       logic [HOLD_IDX_W-1:0] n;
       n               = HOLD_IDX_W'(h + 1);
-      follows[h]      = hold_valid_r[n] && hold_r[n].closed && hold_r[n].pending == '0 &&
+      follows[h]      = hold_valid_r[n] && hold_r[n].closed && hold_r[n].tcm_pending == '0 &&
+          hold_r[n].axi_pending == '0 &&
           hold_r[n].field != '0;
       follows_last[h] = hold_r[n].last;
     end
@@ -441,6 +465,14 @@ module aly_ldu
     end
   end
 
+  // words of a beat read over AXI
+  logic [2:0] add_axi;
+
+  always_comb begin
+    add_axi = '0;
+    for (int unsigned k = 0; k < AGU_SLOTS; k++) add_axi = add_axi + 3'(i_alq_push[k]);
+  end
+
   always_ff @(posedge i_clk) begin
     hold_data_r <= merged;
     // the entries a segment walk reserves take its width now, their words can come first
@@ -460,20 +492,31 @@ module aly_ldu
       hold_r[hold_tail_r[HOLD_IDX_W-1:0]].iq        <= i_hold_iq;
     end
     for (int unsigned h = 0; h < HOLD_DEPTH; h++) begin
-      logic [CNT_W-1:0] pending;
+      logic [CNT_W-1:0] tcm_pending;
+      logic [CNT_W-1:0] axi_pending;
       logic             closed;
       logic             last;
-      pending = hold_r[h].pending;
-      closed  = hold_r[h].closed;
-      last    = hold_r[h].last;
+      tcm_pending = hold_r[h].tcm_pending;
+      axi_pending = hold_r[h].axi_pending;
+      closed      = hold_r[h].closed;
+      last        = hold_r[h].last;
       if (i_hold_alloc && hold_tail_r[HOLD_IDX_W-1:0] == HOLD_IDX_W'(h)) begin
-        pending = '0;
-        closed  = 1'b0;
-        last    = 1'b0;
+        tcm_pending = '0;
+        axi_pending = '0;
+        closed      = 1'b0;
+        last        = 1'b0;
       end
       if (i_hold_add && i_hold_add_idx == HOLD_IDX_W'(h)) begin
-        pending = pending + CNT_W'(i_hold_add_count);
+        tcm_pending = tcm_pending + CNT_W'(i_hold_add_count - add_axi);
+        axi_pending = axi_pending + CNT_W'(add_axi);
       end
+      tcm_pending = tcm_pending - tcm_returned[h];
+      axi_pending = axi_pending - axi_returned[h];
+      // A load cut at its fault needs none of its AXI words still queued, because AXI answers in
+      // order and a load queues its words in element order. From the cut on they leave the
+      // counts, so its entries wait for TCM words alone and can be taken again before those reads
+      // are back. The clear comes after the answers of the cut's own cycle, which are not marked.
+      if (i_cut && hold_valid_r[h] && hold_r[h].iq == i_cut_iq) axi_pending = '0;
       if (i_hold_close && i_hold_close_idx == HOLD_IDX_W'(h)) begin
         closed = 1'b1;
         last   = i_hold_close_last;
@@ -485,9 +528,10 @@ module aly_ldu
         closed = 1'b1;
         last   = 1'b1;
       end
-      hold_r[h].pending <= pending - returned[h];
-      hold_r[h].closed  <= closed;
-      hold_r[h].last    <= last;
+      hold_r[h].tcm_pending <= tcm_pending;
+      hold_r[h].axi_pending <= axi_pending;
+      hold_r[h].closed      <= closed;
+      hold_r[h].last        <= last;
     end
   end
 
@@ -532,9 +576,30 @@ module aly_ldu
   hold_credit_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_hold_add |-> hold_valid_r[i_hold_add_idx] || (i_hold_alloc && i_hold_add_idx == o_hold_tail));
-  hold_pending_a :
+  for (genvar h = 0; h < HOLD_DEPTH; h++) begin : g_hold_pending_a
+    hold_pending_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      hold_valid_r[h] |-> hold_r[h].tcm_pending >= tcm_returned[h] &&
+        hold_r[h].axi_pending >= axi_returned[h]);
+    cut_clear_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_cut && hold_valid_r[h] && hold_r[h].iq == i_cut_iq |=> hold_r[h].axi_pending == '0);
+  end
+  hold_add_split_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    hold_valid_r[hold_head_r[HOLD_IDX_W-1:0]] |-> head.pending >= returned[hold_head_r[HOLD_IDX_W-1:0]]);
+    i_hold_add |-> add_axi <= i_hold_add_count);
+  // an answer the hold buffer counts finds the entry of its own load, so an entry freed at a cut
+  // is never counted down by a read of the cut load
+  for (genvar p = 0; p < RSP_PORTS; p++) begin : g_held_owner_a
+    held_owner_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      rsp_held[p] |-> hold_valid_r[rsp_r[p].meta.hold] &&
+        hold_r[rsp_r[p].meta.hold].iq == rsp_r[p].meta.iq);
+  end
+  cut_no_add_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_cut && i_hold_add |->
+      !(hold_valid_r[i_hold_add_idx] && hold_r[i_hold_add_idx].iq == i_cut_iq));
   store_push_predicted_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) store_any |-> i_st_maybe);
   abort_no_store_a :

@@ -8,6 +8,8 @@ module aly_ldu_axi
 
     input logic                i_aborting,
     input logic [IQ_IDX_W-1:0] i_abort_iq,
+    input logic                i_cut,
+    input logic [IQ_IDX_W-1:0] i_cut_iq,
     input logic [  WINDOW-1:0] i_mem_clear,
     input logic                i_done_valid,
     input logic [IQ_IDX_W-1:0] i_done_iq,
@@ -31,6 +33,7 @@ module aly_ldu_axi
 
     // word responses, registered by the load unit
     output load_rsp_t  [1:0] o_rsp,
+    output logic       [1:0] o_rsp_lapsed,
     output fault_src_e       o_rsp_src
 );
 
@@ -54,6 +57,7 @@ module aly_ldu_axi
 
   entry_t [ QDEPTH-1:0]             queue_r;
   logic   [ QDEPTH-1:0]             dead_r;
+  logic   [ QDEPTH-1:0]             lapsed_r;
   logic   [ QDEPTH-1:0]             burst_last_r;
   logic   [ QPTR_W-1:0]             head_r;
   logic   [ QPTR_W-1:0]             issue_r;
@@ -405,6 +409,14 @@ module aly_ldu_axi
     if (head_dead) o_rsp_src = FSRC_WATCHDOG;
   end
 
+  // words of a cut load answer for its queue entry alone, marked in the cycle of the cut as well
+  always_comb begin
+    for (int unsigned p = 0; p < 2; p++) begin
+      o_rsp_lapsed[p] = lapsed_r[QIDX_W'(head_r+QPTR_W'(p))] ||
+          (i_cut && head_entry[p].meta.iq == i_cut_iq);
+    end
+  end
+
   // stale words answered at the head
   logic [QPTR_W-1:0] stale_taken;
 
@@ -452,6 +464,19 @@ module aly_ldu_axi
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
       if (i_alq_push[k] && !i_flush) begin
         burst_last_r[push_index[k]] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lapsed_r <= '0;
+    end else begin
+      for (int unsigned i = 0; i < QDEPTH; i++) begin
+        if (i_cut && queue_r[i].meta.iq == i_cut_iq) lapsed_r[i] <= 1'b1;
+      end
+      for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+        if (i_alq_push[k] && !i_flush) lapsed_r[push_index[k]] <= 1'b0;
       end
     end
   end
@@ -618,5 +643,14 @@ module aly_ldu_axi
   refused_drop_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     ar_load |-> !refused_r[form_first.meta.iq]);
+  // a cut load queues nothing more, and none of its words goes to the bus after the cut
+  for (genvar k = 0; k < AGU_SLOTS; k++) begin : g_cut_push_a
+    cut_no_push_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_cut && i_alq_push[k] |-> i_alq_meta[k].iq != i_cut_iq);
+  end
+  cut_no_read_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    ar_load |-> !lapsed_r[form_r[QIDX_W-1:0]]);
 
 endmodule

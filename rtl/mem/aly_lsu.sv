@@ -289,6 +289,20 @@ module aly_lsu
     end
   end
 
+  // the cut reaches the load unit from registers, off the abort's path to the units
+  logic                cut_r;
+  logic [IQ_IDX_W-1:0] cut_iq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      cut_r    <= 1'b0;
+      cut_iq_r <= '0;
+    end else begin
+      cut_r    <= abort_go && abort_cut;
+      cut_iq_r <= iq_head;
+    end
+  end
+
   aly_ldu u_ldu (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -328,6 +342,8 @@ module aly_lsu
       .i_abort_iq       (iq_head),
       .i_abort_close    (abort_close),
       .i_abort_hold     (cur_hold),
+      .i_cut            (cut_r),
+      .i_cut_iq         (cut_iq_r),
       .o_abort_busy     (abort_busy),
       .i_alq_push       (fire && !beat.store ? check.go_axi : '0),
       .i_alq_tag        (beat.tag),
