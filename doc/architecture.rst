@@ -661,10 +661,13 @@ known to be final as follows:
   comes after the answers of every earlier AXI element of the instruction.
 - A load is cut while its walk or its reads are still going. A load that sent an
   element to AXI is cut on an AXI fault only, and after a double-bit error it runs
-  to the end of its walk and its reads. Its TCM reads are never dropped. The hold
-  buffer writes every EG below k before the load completes. Reads still out at the
-  completion return to hold entries that are skipped, and the load's queue entry is
-  not taken again until they are back.
+  to the end of its walk and its reads. Its TCM reads are never dropped. Every AXI
+  word of the load still in the read queue at the cut, sent or not, holds only
+  elements from k on. From the cut on, the answers of these words count toward the
+  load's queue entry alone and no hold-buffer entry waits for them, so the hold
+  buffer writes every EG below k once its TCM reads are back and the load completes
+  at its first skipped EG. The load's queue entry is not taken again until the
+  answers are back.
 - A segment load is cut once the fields below the fault have their hold entries:
   every field of the segments before the faulting one, and the fields below the
   faulting field. In the first segment of a group that can be at once, and otherwise
