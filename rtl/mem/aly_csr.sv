@@ -214,11 +214,11 @@ module aly_csr
 
   // port event to detection flag, per source
   function automatic logic [15:0] found_lag(fault_src_e src, logic store);
-    case (src)
-      FSRC_ECC: return store ? 16'd4 : 16'd3;
-      FSRC_QUARANTINE: return store ? 16'd2 : 16'd3;
-      default: return 16'd3;
-    endcase
+    logic [15:0] lag;
+    lag = 16'd3;
+    if (src == FSRC_ECC && store) lag = 16'd4;
+    if (src == FSRC_QUARANTINE && store) lag = 16'd2;
+    return lag;
   endfunction
 
   logic             track_valid_r;
