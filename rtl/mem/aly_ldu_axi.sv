@@ -58,12 +58,12 @@ module aly_ldu_axi
   entry_t [ QDEPTH-1:0]             queue_r;
   logic   [ QDEPTH-1:0]             dead_r;
   logic   [ QDEPTH-1:0]             lapsed_r;
+  logic   [ QDEPTH-1:0]             stale_r;
   logic   [ QDEPTH-1:0]             burst_last_r;
   logic   [ QPTR_W-1:0]             head_r;
   logic   [ QPTR_W-1:0]             issue_r;
   logic   [ QPTR_W-1:0]             form_r;
   logic   [ QPTR_W-1:0]             tail_r;
-  logic   [ QPTR_W-1:0]             stale_r;
   logic   [  TXN_W-1:0]             txn_r;
 
   // the word queued last, which the next word may continue
@@ -401,7 +401,7 @@ module aly_ldu_axi
     if (i_r.err == AXR_DECERR) o_rsp_src = FSRC_DECERR;
     if (i_r.refused) o_rsp_src = FSRC_QUARANTINE;
     for (int unsigned p = 0; p < 2; p++) begin
-      o_rsp[p].valid = answered > 2'(p) && QPTR_W'(p) >= stale_r;
+      o_rsp[p].valid = answered > 2'(p) && !stale_r[QIDX_W'(head_r+QPTR_W'(p))];
       o_rsp[p].err = head_dead || i_r.err != AXR_OKAY;
       o_rsp[p].data = head_entry[p].meta.addr[3] ? i_r.data[127:64] : i_r.data[63:0];
       o_rsp[p].dropped = head_dead;
@@ -416,11 +416,6 @@ module aly_ldu_axi
           (i_cut && head_entry[p].meta.iq == i_cut_iq);
     end
   end
-
-  // stale words answered at the head
-  logic [QPTR_W-1:0] stale_taken;
-
-  assign stale_taken = QPTR_W'(answered) > stale_r ? stale_r : QPTR_W'(answered);
 
   // unissued words of an aborted instruction are marked at the form pointer, two a cycle
   always_comb begin
@@ -464,6 +459,19 @@ module aly_ldu_axi
     for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
       if (i_alq_push[k] && !i_flush) begin
         burst_last_r[push_index[k]] <= 1'b0;
+      end
+    end
+  end
+
+  // Every word queued before a flush is stale, whatever number of flushes follow, and its answer
+  // counts nowhere. The words the manager took are still answered at the head, and a flush can
+  // come while they are owed.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      stale_r <= '1;
+    end else begin
+      for (int unsigned k = 0; k < AGU_SLOTS; k++) begin
+        if (i_alq_push[k]) stale_r[push_index[k]] <= 1'b0;
       end
     end
   end
@@ -512,7 +520,6 @@ module aly_ldu_axi
       last_full_r  <= 1'b0;
       pend_r       <= 1'b0;
       undo_valid_r <= 1'b0;
-      stale_r      <= '0;
     end else begin
       logic [QPTR_W-1:0] issue;
       logic [QPTR_W-1:0] form;
@@ -522,7 +529,6 @@ module aly_ldu_axi
       form  = form_r + (ar_load ? form_count : '0) + QPTR_W'(drop_count);
       txn   = txn_r + TXN_W'(ar_load) - TXN_W'(beat_taken && i_r.last) - TXN_W'(ar_withdraw);
       head_r <= head_r + QPTR_W'(answered);
-      stale_r <= stale_r - stale_taken;
       if (ar_load) begin
         ar_valid_r <= 1'b1;
       end else if (ar_fire || ar_withdraw) begin
@@ -540,11 +546,9 @@ module aly_ldu_axi
       if (push_count != '0) pend_r <= chain_pend;
       else if (pend_resolve) pend_r <= 1'b0;
       tail_r       <= tail_r + push_count;
-      // A flush drops every word the manager has not taken. The words it took stay between the
-      // head and the issue pointer, and are answered as stale whatever number of flushes follow.
+      // a flush drops every word the manager has not taken, taken reads return as stale
       if (i_flush) begin
         ar_valid_r <= 1'b0;
-        stale_r    <= issue - head_r - QPTR_W'(answered);
         form = issue;
         tail_r      <= issue;
         last_open_r <= 1'b0;
@@ -585,8 +589,9 @@ module aly_ldu_axi
       txn_r <= TXN_W'(MAXI_OUTSTANDING));
   queue_room_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push_count <= QPTR_W'(o_alq_free));
-  stale_bounded_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_r <= flight);
+  stale_unsent_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    ar_load |-> !stale_r[form_r[QIDX_W-1:0]]);
   rsp_expected_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_valid |-> flight != '0);
   burst_end_a :
