@@ -592,10 +592,10 @@ module aly_lsu
     end
   end
 
-  // The head's fault counts as detected once every element before it has its answer. A load's
-  // response fault is taken at its record, where an AXI fault has every earlier AXI element
-  // answered, and a store's once the cut would take it. A check fault or an abort waits until
-  // no read is out or the store has drained. The report latency counts from here.
+  // The head's fault counts as detected once every element before it has its answer, which is
+  // what the cut waits for. A double-bit error of a load with AXI elements is never cut and is
+  // taken at its record, which can be early. A check fault or an abort waits until no read is
+  // out or the store has drained. The report latency counts from here.
   logic                   found;
   logic                   found_r;
   logic       [TAG_W-1:0] found_tag_r;
@@ -603,7 +603,7 @@ module aly_lsu
   logic                   found_store_r;
 
   assign found = head_valid && head_fault.valid &&
-      ((head.store ? cut_ready : axi_fault || head_fault.src == FSRC_ECC) ||
+      (cut_ready || (!head.store && head.axi && head_fault.src == FSRC_ECC) ||
        (!head.store && head.agu_done && !head_reads) || head_complete);
 
   always_ff @(posedge i_clk) begin
