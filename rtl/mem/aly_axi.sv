@@ -492,7 +492,10 @@ module aly_axi
 
   assign rd_open = rd_out_r != '0 && !quarantine_r;
   assign wr_open = wr_out_r != '0 && !quarantine_r;
-  assign rd_progress = ar_fire_bus || r_fire_bus;
+  // The read timer belongs to the oldest open read. An address handshake restarts it only when
+  // that read is the only one open, because a younger read's handshake says nothing of the older
+  // one's response.
+  assign rd_progress = r_fire_bus || (ar_fire_bus && rd_out_r == OUT_W'(1));
   assign wr_progress = aw_fire_bus || w_fire_bus || b_fire_bus;
 
   always_ff @(posedge i_clk) begin
