@@ -1058,8 +1058,9 @@ module tb_axi;
       ar_pending.accepted = 1;
       ar_pending.ready_cycle = cycle + random_range(r_latency_min, r_latency_max);
       ar_pending = null;
+      // the timeout runs for the oldest open read, so a younger read's handshake does not count
+      if (reads_in_flight == 0) read_idle_since = cycle;
       reads_in_flight++;
-      read_idle_since = cycle;
       if (reads_in_flight > IN_FLIGHT)
         fail($sformatf("%0d reads in flight on the bus, limit %0d", reads_in_flight, IN_FLIGHT));
       if (reads_in_flight > max_reads_in_flight) max_reads_in_flight = reads_in_flight;
@@ -1737,6 +1738,29 @@ module tb_axi;
     end_test();
   endtask
 
+  // a silent read followed by younger reads whose addresses are taken times out from its own
+  // address handshake
+  task automatic test_read_timeout_behind();
+    begin_test("read_timeout_behind", 43);
+    set_timeout(64);
+    normal_traffic(4);
+    r_hang = 1;
+    repeat (5) begin
+      read_queue.push_back(make_request(4'h2, 1, 4));
+      step(12);
+    end
+    wait_timeout(400);
+    step(10);
+    check_timeout_delay("read", last_read_gap);
+    if (!o_quarantine) fail("no quarantine after a read timeout");
+    quarantine_requests();
+    step(100);
+    r_hang = 0;
+    wait_quarantine_exit(60);
+    normal_traffic(8);
+    end_test();
+  endtask
+
   task automatic test_write_b_timeout();
     begin_test("write_timeout_b", 51);
     set_timeout(64);
@@ -2087,6 +2111,7 @@ module tb_axi;
     if (wanted("coincident_errors")) test_coincident_errors();
     if (wanted("eight_in_flight")) test_in_flight();
     if (wanted("read_timeout")) test_read_timeout(0);
+    if (wanted("read_timeout_behind")) test_read_timeout_behind();
     if (wanted("read_timeout_mid_burst")) test_read_timeout(1);
     if (wanted("write_timeout_b")) test_write_b_timeout();
     if (wanted("write_stuck_wready")) test_wready_stuck("write_stuck_wready", 52, 3, 2, 0);
