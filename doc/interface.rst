@@ -386,7 +386,10 @@ of the same store has been answered OKAY, so a store that faults on an AXI write
 written none of its later TCM elements. A store without AXI elements never waits for
 AXI writes.
 
-Every transaction has a response timeout (AXI_TIMEOUT cycles). On a timeout the
+Every transaction has a response timeout (AXI_TIMEOUT cycles). A read's count starts
+at the latest of its ARVALID rising, its address handshake and the last R beat
+before it, and each R beat of its own starts it again. The address handshake of a
+younger read does not, because read responses return in order. On a timeout the
 transaction ends as an access fault and the port enters quarantine. The port also
 enters quarantine when an instruction ends through a fault or a watchdog abort with
 transactions still open, which are then abandoned. In quarantine the manager
