@@ -386,7 +386,10 @@ of the same store has been answered OKAY, so a store that faults on an AXI write
 written none of its later TCM elements. A store without AXI elements never waits for
 AXI writes.
 
-Every transaction has a response timeout (AXI_TIMEOUT cycles). On a timeout the
+Every transaction has a response timeout (AXI_TIMEOUT cycles). A read's count starts
+at the latest of its ARVALID rising, its address handshake and the last R beat
+before it, and each R beat of its own starts it again. The address handshake of a
+younger read does not, because read responses return in order. On a timeout the
 transaction ends as an access fault and the port enters quarantine. The port also
 enters quarantine when an instruction ends through a fault or a watchdog abort with
 transactions still open, which are then abandoned. In quarantine the manager
@@ -614,7 +617,7 @@ to read-only registers are ignored without error. Byte strobes apply to RW field
      - WCL_FAULT
      - RO, write clears
      - 0
-     - Worst cycles from the later of becoming oldest and fault detection to the first cycle of the fault's result message. A load's fault that arrives in a response (SLVERR, DECERR, an AXI timeout, a refusal in quarantine or a double-bit error) is counted from that response, also while an earlier element still waits for its outcome, so the figure is never below the one Result bounds. An entry becomes oldest once every older result message has been taken.
+     - Worst cycles from the later of becoming oldest and fault detection to the first cycle of the fault's result message. A double-bit error of a load with elements on AXI is counted from its read, also while an earlier element still waits for its outcome, so the figure is never below the one Result bounds. An entry becomes oldest once every older result message has been taken.
    * - 0x0C0
      - CYCLE_LO
      - RO, write clears all
