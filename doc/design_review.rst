@@ -827,7 +827,9 @@ ordering specification. A test marked planned does not exist yet.
        unit's register is counted from becoming oldest, because its fault was found no later
        than its completion in the issue queue. The start at the window's fault flag is kept
        for faults found outside the memory pipeline.
-     - Planned: the same two loads, WCL_FAULT compared with the count from becoming oldest.
+     - ``make test-csr`` (``fault_latency``: an entry detected before it became oldest, and
+       one never flagged while oldest, count from becoming oldest). The two loads on the
+       top-level testbench are planned.
    * - 82
      - A response fault is counted from its own response while an earlier element is still
        out. A vluxei64.v with vl = 2 whose element 0 reads AXI in 30 cycles and whose element
@@ -841,7 +843,12 @@ ordering specification. A test marked planned does not exist yet.
        instruction issued up to the faulting element has been answered. The issue-queue entry
        keeps the number issued up to the faulting beat, and the start waits until that many
        answers have come, which is never after the detection.
-     - Planned: the mixed indexed load above.
+     - Built as the cut's own test instead of a count of answers: a fault counts as
+       detected once the cut could take it, which for a segment load is after the walk has
+       passed the group. A double-bit error of a load with AXI elements is never cut and is
+       counted from its record, which can read high (known issues). ``seg_dbe_sweep_78.S``,
+       ``seg_dbe_sweep_56.S`` and ``seg_dbe_two_groups.S`` read 10 to 12. The mixed indexed
+       load is planned.
    * - 83
      - Every program whose WCL_FAULT exceeds 16 fails, and the change names as new failures
        only the strided AXI load cut with many reads queued and ``seg_fault_cut_late.S``.
@@ -852,7 +859,7 @@ ordering specification. A test marked planned does not exist yet.
      - Medium
      - Each program still above 16 once row 82 is fixed is listed in the known failures and
        the known issues with its figure, in the same change as the check.
-     - ``make test-top``.
+     - ``make test-top``. The store programs still above 16 are in the known failures.
    * - 84
      - The probe requires the design's count to be at least the testbench's figure at the
        ports, which takes becoming oldest from the commit message. That moment precedes the
@@ -863,7 +870,9 @@ ordering specification. A test marked planned does not exist yet.
      - The probe compares with the port figure only when the detection seen at the ports is
        later than the instruction's commit, and otherwise with a count from the window's
        oldest taken from the window trace.
-     - Planned.
+     - The testbench's ``fault_detection`` check of the ``axi_load_cut_*.S`` programs,
+       which compares WCL_FAULT with the port figure only where detection is the later
+       moment.
    * - 85
      - A vle64.v at SEW 64, LMUL 8 and vl = 64 on AXI (8-beat bursts, reads answered after 30
        cycles) gets SLVERR on its first beat with its three later bursts taken. On the
@@ -877,7 +886,10 @@ ordering specification. A test marked planned does not exist yet.
        change rests on the epoch and on the read count holding the entry, and leaves more
        answers of a cut strided, indexed or segment load outstanding at its flush.
      - High
-     - Stale answers are told by queue position, not by the epoch. At each flush the read
-       queue keeps its issue pointer, every word before it is answered as stale whatever the
-       number of flushes since, and the issue queue counts no stale answer.
-     - Planned: the sequence above on the top-level testbench.
+     - Stale answers are told by queue position, not by the epoch. A flush flags every place
+       of the read queue as stale, whatever the number of flushes since, and a flag is
+       cleared only when its place is pushed again. The issue queue
+       and the hold buffer count no stale answer.
+     - ``axi_flush_twice_owed.S``: the second trap 9 to 41 cycles after the first at read
+       latencies 8, 20 and 30, then TCM and AXI accesses that must complete. It hung at the
+       watchdog for gaps of 9 to 21 cycles before the change.
