@@ -609,9 +609,11 @@ module aly_lsu
   end
 
   // The head's fault counts as detected once every element before it has its answer, which is
-  // what the cut waits for. A double-bit error of a load with AXI elements is never cut and is
-  // taken at its record, which can be early. A check fault or an abort waits until no read is
-  // out or the store has drained. The report latency counts from here.
+  // what the cut waits for. A load's AXI fault is taken at its record, because AXI answers in
+  // order and a masked segment walk can hold the cut past that moment. A double-bit error of a
+  // load with AXI elements is never cut and is taken at its record as well. Both can be early.
+  // A check fault or an abort waits until no read is out or the store has drained. The report
+  // latency counts from here.
   logic                   found;
   logic                   found_r;
   logic       [TAG_W-1:0] found_tag_r;
@@ -619,7 +621,7 @@ module aly_lsu
   logic                   found_store_r;
 
   assign found = head_valid && head_fault.valid &&
-      (cut_ready || (!head.store && head.axi && head_fault.src == FSRC_ECC) ||
+      (cut_ready || (!head.store && (axi_fault || (head.axi && head_fault.src == FSRC_ECC))) ||
        (!head.store && head.agu_done && !head_reads) || head_complete);
 
   always_ff @(posedge i_clk) begin
