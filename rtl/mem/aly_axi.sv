@@ -494,8 +494,9 @@ module aly_axi
   assign wr_open = wr_out_r != '0 && !quarantine_r;
   // The read timer belongs to the oldest open read. An address handshake restarts it only when
   // that read is the only one open, because a younger read's handshake says nothing of the older
-  // one's response.
-  assign rd_progress = r_fire_bus || (ar_fire_bus && rd_out_r == OUT_W'(1));
+  // one's response. A beat restarts it on the bus, so a beat held in the response slot never
+  // counts against the target.
+  assign rd_progress = rslot_push || (ar_fire_bus && rd_out_r == OUT_W'(1));
   assign wr_progress = aw_fire_bus || w_fire_bus || b_fire_bus;
 
   always_ff @(posedge i_clk) begin

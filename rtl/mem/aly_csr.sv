@@ -218,9 +218,8 @@ module aly_csr
     lag = 16'd3;
     if (src == FSRC_ECC && store) lag = 16'd4;
     if (src == FSRC_QUARANTINE && store) lag = 16'd2;
-    // The manager declares a timeout in the cycle after the read's count reaches AXI_TIMEOUT,
-    // and its count restarts when the load unit takes a beat, which can be a cycle after the bus.
-    if (src == FSRC_TIMEOUT) lag = 16'd5;
+    // the manager declares a timeout in the cycle after the read's count reaches AXI_TIMEOUT
+    if (src == FSRC_TIMEOUT) lag = 16'd4;
     return lag;
   endfunction
 

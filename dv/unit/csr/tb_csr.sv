@@ -286,7 +286,7 @@ module tb_csr;
   function automatic int detection_lag(fault_src_e source, logic store);
     if (source == FSRC_ECC) return store ? 4 : 3;
     if (source == FSRC_QUARANTINE) return store ? 2 : 3;
-    if (source == FSRC_TIMEOUT) return 5;
+    if (source == FSRC_TIMEOUT) return 4;
     return 3;
   endfunction
 
