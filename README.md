@@ -66,9 +66,14 @@ words without an active byte, and a word shared by two element groups is read or
 written once, inside its burst. A memory instruction whose element faults on a
 response (a double-bit error, an AXI error or a timeout) ends as soon as every
 earlier element has its outcome: through the watchdog's abort path its walk is cut,
-its later reads are dropped and its AXI transactions still out are abandoned. An
-AXI access refused in quarantine ends its instruction in the same way, and no later
-read or write of that instruction reaches the bus. After an error response the
+its later reads are dropped and its AXI transactions still out are abandoned. A load
+ended this way waits only for its TCM reads, because the AXI reads it still has queued
+are all for later elements: their answers count for its issue-queue entry alone. The
+answers of reads taken before a flush are told by their place in the read queue,
+however many flushes follow. An AXI access refused in quarantine ends its instruction
+in the same way, and no later read or write of that instruction reaches the bus. A
+read times out AXI_TIMEOUT cycles after the later of its own address handshake and
+the last R beat before it. After an error response the
 bursts that the AXI manager has already taken are sent whole with their data, and
 the store is answered at once. A store takes CTRL.POSTED_WRITES when its first AXI
 element is released and keeps that mode to its end, and its TCM elements behind an
@@ -78,7 +83,8 @@ with the aborted instruction: the address generator's kill and the bank queues' 
 never outlive it, and the abort is counted and flagged only when it is the reported
 fault. The fault log is filled from the trap's result message, so every field of it
 belongs to the reported trap, and FLOG_WRITTEN counts only transactions that reached
-the bus. Everything that is missing or short of its target is in the known-issues
+the bus. WCL_FAULT counts each fault report from the later of its instruction becoming
+oldest and the fault's detection. Everything that is missing or short of its target is in the known-issues
 list below.
 
 ## Release status
@@ -286,27 +292,25 @@ Features not built yet:
 Targets missed:
 
 - Fault report within 16 cycles. A fault counts as detected once every element before
-  it has its outcome (interface specification, Result), and from there the design
-  reports within 3 cycles (WCL_FAULT). Timed at the ports from the failing read or
-  response, as the customer's figure from the instruction becoming oldest reads,
-  `tcm_fault_latency.S` (12 cycles) and `axi_fault_latency.S` (11 to 14) meet 16, and
-  these programs do not: segment loads whose double-bit error lies past the first
-  segment of their group, which end only when every field op of the group has its
-  hold entry (43 cycles for an eight-field load at EEW 8 in `seg_fault_cut_late`, a
-  known failure, and in `seg_dbe_sweep_78`, 39 in `seg_dbe_sweep_56`, 24 in
-  `seg_dbe_sweep_mixed`), a store aborted while the later words of its failed word are
-  dropped (28 in `store_dbe_abort_drain.S`), an indexed load resumed from vstart (22
-  in `review_idx_resume.S`), and the AXI errors of a posted store with later bursts
-  out and of a segment load's AXI fields (19 in `axi_posted_burst_shape.S` and
-  `seg_axi_fields.S`, and up to 31 in the generated AXI programs of `make regress`,
-  `reg_axi_0029`). A long store whose earlier elements wait in one bank queue
-  drains them one a cycle and reports about 30 cycles after the failing read (design
-  review row 63). A store refused in the quarantine left by a posted store whose later
-  bursts still owe beats is reported 17 cycles after becoming oldest, 12 after its
-  refusal, because it completes only once its last EG op has reached the memory
-  pipeline (`axi_posted_error_wready_hold`). Only the two latency programs,
-  `seg_fault_cut_late` and `axi_posted_error_wready_hold` fail on their figure; the
-  others print it.
+  it has its outcome (interface specification, Result), and WCL_FAULT counts each
+  report from the later of that moment and the instruction becoming oldest. A load
+  ended by an AXI error, a read timeout or a refusal in quarantine is reported 7 to 11
+  cycles after detection in the `axi_load_cut_*.S` programs at read latencies of 8, 20
+  and 30 cycles, and `tcm_fault_latency.S` (12 cycles) and `axi_fault_latency.S` (12)
+  meet 16 at the ports. These miss it, each a known failure. A store cut at a
+  double-bit error completes only once the words its cut drops have left their bank
+  queues, one every two cycles in each bank, and a watchdog abort that lands in that
+  drain adds its three-cycle freeze: 27 cycles in `store_hold_load_dbe.S`, 23 in
+  `wdog_dbe_drain_store.S`, 22 in `store_dbe_abort_drain.S`, 19 in
+  `review_idx_resume.S` and 19 to 25 in six `reg_stecc` programs of `make regress`. A
+  segment load refused in quarantine at its first active element past element 0 waits
+  until its walk has passed the segment group (20 cycles in `reg_axicut_0021`). A store
+  refused in the quarantine left by a posted store whose later bursts still owe beats
+  is reported 17 cycles after becoming oldest, because it completes only once its last
+  EG op has reached the memory pipeline (`axi_posted_error_wready_hold`).
+  `seg_fault_cut_late` fails on its own check, which times a segment load's double-bit
+  error from the failing read (43 cycles), while the fault is detected only once the
+  walk has read the later fields of the earlier segments. WCL_FAULT reads 11 there.
 - Gather and scatter bound, ceil(8n/7) + 20 cycles at every n. Every segment class
   meets it at every n of the CI set and the full sweep, and so does every one-field
   class but eight, listed in `dv/tests/bound_known.txt` with their recorded worst case
@@ -420,6 +424,11 @@ Verification gaps:
   makes with whole-register stores at every fault.
 - The store checker binds to the bank queues, which the synthesized netlist does not
   keep, so on `make gate-top` stores are still matched by address and value.
+- The harness times an AXI fault at the ports from its detection (the error's R beat
+  or B response, a read's timeout moment, the manager's refusal) and holds WCL_FAULT
+  to at least that figure, but it times a double-bit error only from its read and only
+  for reads later than the previous result message. A store whose failing read ran
+  ahead of an older result is timed by WCL_FAULT alone (`reg_stecc_0019`).
 - The harness checks FLOG_WRITTEN only against its bounds (zero but for a store fault
   of a bus error, a double-bit error or a watchdog abort). The directed AXI programs
   check the exact count: the active elements of a failing burst and of the later
@@ -449,6 +458,13 @@ Known failing tests (they stay in the suite and do not fail CI):
   store whose later bursts owe beats to a target that holds WREADY low is reported 17
   cycles after becoming oldest, 12 after its refusal, because it completes only once
   its last EG op has reached the memory pipeline (design review row 69).
+- `store_hold_load_dbe`, `wdog_dbe_drain_store`, `store_dbe_abort_drain`,
+  `review_idx_resume` and, in `make regress`, `reg_stecc_0005`, `reg_stecc_0006`,
+  `reg_stecc_0008`, `reg_stecc_0013`, `reg_stecc_0019` and `reg_stecc_0028`: stores cut
+  at a double-bit error, reported 19 to 27 cycles after detection (above). They passed
+  while WCL_FAULT counted from the instruction's completion; their cycles are unchanged.
+- `reg_axicut_0021` in `make regress`: a segment load refused in quarantine at its
+  first active element, element 2, is reported 20 cycles after the refusal (above).
 - 32 classes of the bound, listed with their figures in `dv/tests/bound_known.txt`
   (above): 24 narrow scatters to one bank at their design figure and 8 one-field
   classes at their recorded worst case. `make test-bound` reports a listed class
@@ -486,21 +502,19 @@ Weaknesses found while building:
 - `store_hold_load_dbe.S` reaches the seal of a held word under a load at budget 69
   of its sweep on this build; a timing change could move it out of the sweep. The bank
   queue testbench (`make test-bankq`) reaches the case directly.
-- The AXI read timer restarts only when the load unit takes a beat, so a beat held
-  inside the unit for a cycle counts against the target. Every shared word of a load
-  whose base lies 1 to 4 bytes past a word puts three queue entries on one beat, which
-  is held, so a response in the last cycle that AXI_TIMEOUT allows times out (design
-  review row 66).
 - A drop of any instruction settles a younger load's pending copy of a shared word as
   a 4-byte read, so only the burst shape can differ from the rule; the data is right.
 - A burst whose last word waits for its repeat stays open until the store's next
   entry arrives, bounded by the store's own progress and the watchdog.
-- A strided AXI load whose element 0 answers SLVERR while many of its later reads are
-  queued is reported 29 cycles after the error, because the queued words drain two a
-  cycle before the cut ends it (a probe program, not in the suite).
-- A fault-only-first or segment load refused in quarantine is not stalled at the
-  refusal, so with many reads queued its report can exceed 16 cycles; this was not
-  measured.
+- WCL_FAULT can read above the cycles from detection. A double-bit error of a load with
+  AXI elements and an AXI fault of a segment load past its first segment are counted
+  from the fault's record, before the answers of the earlier elements.
+- The AXI write timer still restarts on every AW, W and B handshake, so the traffic of
+  a younger write keeps an older write's response from timing out.
+- A cut load's queued AXI words are still dropped two a cycle at the read queue's form
+  pointer, which delays only the reuse of its issue-queue entry.
+- The window's head fault output is no longer used at the top level. It stays, because
+  the window is laid out as a unit of its own.
 - The beats that a store ended by an error response still owes for bursts the AXI
   manager had taken keep their data, also when a later instruction is aborted by the
   watchdog. A target that never takes them keeps the port in quarantine until reset,
