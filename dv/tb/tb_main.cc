@@ -72,6 +72,7 @@ struct ProgramConfig {
   bool whole_bursts = false;              // write bursts of stores that end without a timeout or an abort have strobes on every beat
   int refusal_from_oldest = -1;           // cycles from becoming oldest within which a refusal must be reported
   bool fault_detection = false;           // AXI faults timed from their detection, and WCL_FAULT at least that figure
+  bool check_fault_from_oldest = false;   // address check faults, found while an older instruction runs, timed alike
   std::vector<L2Model::LatencyRange> latency_ranges;
 };
 
@@ -210,6 +211,8 @@ ProgramConfig parse_config(const ElfImage& image) {
       config.whole_bursts = true;
     } else if (key == "fault_detection") {
       config.fault_detection = true;
+    } else if (key == "check_fault_from_oldest") {
+      config.check_fault_from_oldest = true;
     } else if (key == "refusal_from_oldest") {
       words >> config.refusal_from_oldest;
     } else if (key == "max_writes") {
@@ -373,6 +376,7 @@ constexpr uint32_t APB_FLOG_ADDR_LO = 0x028;
 constexpr uint32_t APB_FLOG_ADDR_HI = 0x02C;
 constexpr uint32_t APB_FLOG_WRITTEN = 0x030;
 constexpr uint32_t VLMAX_MAX = 512;
+constexpr uint8_t SOURCE_MISALIGNED = 2;
 constexpr uint8_t SOURCE_RANGE = 4;
 constexpr uint8_t SOURCE_SLVERR = 6;
 constexpr uint8_t SOURCE_DECERR = 7;
@@ -639,14 +643,34 @@ int main(int argc, char** argv) {
   FaultLogModel flog;
   uint64_t result_first_at = 0, refusal_reports = 0, refusal_worst = 0;
   bool result_shown = false;
-  uint64_t detection_reports = 0, detection_worst = 0, detection_since_clear = 0, detection_left_out = 0;
+  uint64_t detection_reports = 0, detection_worst = 0, detection_since_clear = 0;
+  auto record_detection = [&](const aly::Result& trap, const char* what, uint64_t detected, uint64_t oldest, uint64_t shown) {
+    uint64_t latency = shown - std::max(oldest, detected);
+    std::printf("fault detection: element %u tval %#llx source %u, %s at %llu, oldest at %llu, result message at %llu: %llu cycles\n",
+                trap.vstart, (unsigned long long)trap.tval, trap.source, what, (unsigned long long)detected,
+                (unsigned long long)oldest, (unsigned long long)shown, (unsigned long long)latency);
+    detection_worst = std::max(detection_worst, latency);
+    detection_since_clear = std::max(detection_since_clear, latency);
+    detection_reports++;
+    if (latency > FAULT_REPORT_LIMIT)
+      fail("fault at element %u reported %llu cycles after the later of its %s and becoming oldest, above %u", trap.vstart,
+           (unsigned long long)latency, what, FAULT_REPORT_LIMIT);
+  };
   auto time_from_detection = [&](const aly::Result& trap) {
-    bool axi_source = trap.source == SOURCE_SLVERR || trap.source == SOURCE_DECERR || trap.source == SOURCE_TIMEOUT ||
-                      trap.source == SOURCE_QUARANTINE;
-    if (!axi_source || (trap.cause != 5 && trap.cause != 7)) return;
     uint64_t shown = result_shown ? result_first_at : cycle;
     uint64_t committed = committed_at[top->o_cp_result_id & 31];
     uint64_t oldest = std::max(committed, last_result);
+
+    // the program puts each address check fault behind an older instruction that runs longer, so the fault is
+    // found before its instruction becomes oldest
+    bool check_source = trap.source >= SOURCE_MISALIGNED && trap.source <= SOURCE_RANGE;
+    if (check_source && config.check_fault_from_oldest) {
+      record_detection(trap, "commit, with the address check before becoming oldest,", committed, oldest, shown);
+      return;
+    }
+    bool axi_source = trap.source == SOURCE_SLVERR || trap.source == SOURCE_DECERR || trap.source == SOURCE_TIMEOUT ||
+                      trap.source == SOURCE_QUARANTINE;
+    if (!config.fault_detection || !axi_source || (trap.cause != 5 && trap.cause != 7)) return;
 
     // responses return in order on the single ID, so the failing beat comes after the beats of every earlier element
     uint64_t detected = 0;
@@ -675,28 +699,12 @@ int main(int argc, char** argv) {
            (unsigned long long)trap.tval, trap.source, what);
       return;
     }
-
-    uint64_t latency = shown - std::max(oldest, detected);
-    std::printf("fault detection: element %u tval %#llx source %u, %s at %llu, oldest at %llu, result message at %llu: %llu cycles\n",
-                trap.vstart, (unsigned long long)trap.tval, trap.source, what, (unsigned long long)detected,
-                (unsigned long long)oldest, (unsigned long long)shown, (unsigned long long)latency);
-    detection_worst = std::max(detection_worst, latency);
-    detection_reports++;
-    if (latency > FAULT_REPORT_LIMIT)
-      fail("fault at element %u reported %llu cycles after the later of its %s and becoming oldest, above %u", trap.vstart,
-           (unsigned long long)latency, what, FAULT_REPORT_LIMIT);
-
-    // the design's own moment of becoming oldest may lag the ports by its decode, so WCL_FAULT is held to the figure
-    // only where the detection is the later moment
-    if (detected >= oldest)
-      detection_since_clear = std::max(detection_since_clear, latency);
-    else
-      detection_left_out++;
+    record_detection(trap, what, detected, oldest, shown);
   };
   core.on_trap = [&](const aly::Result& trap, bool store) {
     bool first_trap = !flog.valid;
     flog.trap(trap, store);
-    if (config.fault_detection) time_from_detection(trap);
+    if (config.fault_detection || config.check_fault_from_oldest) time_from_detection(trap);
 
     // a refusal ends its instruction, so none of its reads or writes reaches the bus, also when the quarantine
     // ends before the instruction does
@@ -1105,10 +1113,10 @@ int main(int argc, char** argv) {
       fail("AXI fault reported %llu cycles after the later of its error response or refusal and becoming oldest, above %u",
            (unsigned long long)axi_fault_worst, FAULT_REPORT_LIMIT);
   }
-  if (config.fault_detection) {
-    std::printf("fault detection: worst %llu cycles over %llu faults, %llu left out of the WCL_FAULT comparison\n",
-                (unsigned long long)detection_worst, (unsigned long long)detection_reports, (unsigned long long)detection_left_out);
-    if (!detection_reports) fail("no AXI fault timed from its detection");
+  if (config.fault_detection || config.check_fault_from_oldest) {
+    std::printf("fault detection: worst %llu cycles over %llu faults\n", (unsigned long long)detection_worst,
+                (unsigned long long)detection_reports);
+    if (!detection_reports) fail("no fault timed from its detection");
   }
   for (auto& trigger : config.apb_triggers)
     if (!trigger.fired) fail("apb_on trigger at %c %#llx count %u never fired", trigger.channel, (unsigned long long)trigger.addr, trigger.count);
@@ -1148,7 +1156,7 @@ int main(int argc, char** argv) {
     std::printf("worst fault report latency: %u cycles\n", worst[3]);
     if (worst[3] > FAULT_REPORT_LIMIT)
       fail("worst fault report latency %u cycles, above %u", worst[3], FAULT_REPORT_LIMIT);
-    if (config.fault_detection && worst[3] < detection_since_clear)
+    if ((config.fault_detection || config.check_fault_from_oldest) && worst[3] < detection_since_clear)
       fail("WCL_FAULT %u, below the %llu cycles from detection to result message seen since it was last cleared", worst[3],
            (unsigned long long)detection_since_clear);
     std::printf("error counters:");
