@@ -828,8 +828,10 @@ ordering specification. A test marked planned does not exist yet.
        than its completion in the issue queue. The start at the window's fault flag is kept
        for faults found outside the memory pipeline.
      - ``make test-csr`` (``fault_latency``: an entry detected before it became oldest, and
-       one never flagged while oldest, count from becoming oldest). The two loads on the
-       top-level testbench are planned.
+       one never flagged while oldest, count from becoming oldest).
+       ``misalign_behind_axi.S`` runs the two loads on the top-level testbench and holds
+       WCL_FAULT to the count from becoming oldest, but its timing does not reach the
+       one-cycle case, on the build before the fix either.
    * - 82
      - A response fault is counted from its own response while an earlier element is still
        out. A vluxei64.v with vl = 2 whose element 0 reads AXI in 30 cycles and whose element
