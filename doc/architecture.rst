@@ -640,18 +640,23 @@ younger fault that the flush drops never retires, so it leaves nothing in the lo
 The register block measures the fault report latency itself (WCL_FAULT). The
 load-store unit flags the fault of the oldest instruction in its queue as detected,
 from a register that carries the tag, the fault's source and whether it is a store.
-A fault that came in a response (an AXI error or timeout, a refusal in quarantine or
-a double-bit error) is flagged once the fault cut could take it, because the cut
-waits until every element before the fault has its outcome. A double-bit error of a
-load with AXI elements is never cut, so it is flagged at its record, which can be
-before the earlier AXI elements are answered. A check fault or a watchdog abort is
+A store's response fault and a load's double-bit error are flagged once the fault
+cut could take it, because the cut waits until every element before the fault has
+its outcome. A load's AXI fault (an error response, a timeout or a refusal in
+quarantine) is flagged at its record, because AXI answers in order and a masked
+segment walk can hold the cut past that moment. A double-bit error of a load with
+AXI elements is never cut and is flagged at its record as well. Both can come before
+the answers of the earlier elements, of the earlier segments' later fields or of an
+earlier AXI element. A check fault or a watchdog abort is
 flagged once no read of the load is out or the store has drained, and every fault is
 flagged by its completion at the latest. The register block follows the window's
 oldest entry and keeps two counts: the cycles since the entry became oldest, leaving
 out those in which an older result waits for the core, and the cycles since the
 flag. The second starts at the delay between the fault's response at the ports and
 the flag when nothing before the fault is outstanding, which is three cycles, four
-for a double-bit error under a store and two for a store refused in quarantine. At
+for a double-bit error under a store and for a read timeout, which the AXI manager
+declares in the cycle after the read's count reaches AXI_TIMEOUT, and two for a
+store refused in quarantine. At
 the first cycle of the trap's result message the smaller count is the sample. A
 fault that is not flagged while its entry is oldest, such as an illegal instruction
 or a load that completed before, counts from the cycle its entry became oldest.

@@ -617,7 +617,7 @@ to read-only registers are ignored without error. Byte strobes apply to RW field
      - WCL_FAULT
      - RO, write clears
      - 0
-     - Worst cycles from the later of becoming oldest and fault detection to the first cycle of the fault's result message. A double-bit error of a load with elements on AXI is counted from its read, also while an earlier element still waits for its outcome, so the figure is never below the one Result bounds. An entry becomes oldest once every older result message has been taken.
+     - Worst cycles from the later of becoming oldest and fault detection to the first cycle of the fault's result message. A double-bit error of a load with elements on AXI and an AXI fault of a segment load past its first segment are counted from their response, also while an earlier element still waits for its outcome, so the figure is never below the one Result bounds. An entry becomes oldest once every older result message has been taken.
    * - 0x0C0
      - CYCLE_LO
      - RO, write clears all
