@@ -11,6 +11,10 @@ PNR_EFFORT ?= 2
 PNR_KEEP_aly_lsu ?= aly_agu aly_ldu aly_stu aly_lsu_wdog aly_lsu_iq aly_lsu_fault aly_lsu_report \
 	aly_bank_queue aly_ldu_axi
 PNR_KEEP_aly_ldu ?= aly_bank_queue aly_ldu_axi
+# the price of a percent of the period in percent of area (set_opt_config -area_per_period), raised for
+# one unit with PNR_AREA_PER_PERIOD_<unit>. The load unit's setup repair stopped at the default price of
+# 1.2 with room left in the core, on paths that miss by 70 % of the period, so it pays 10
+PNR_AREA_PER_PERIOD_aly_ldu ?= 10
 PNR_UNITS ?= aly_csr aly_axi aly_tcm aly_alu_cluster aly_mul_cluster aly_vrf aly_dispatch aly_window \
 	aly_agu aly_ldu aly_stu aly_lsu_glue aly_perm aly_fpu_cluster aly_vpu_glue
 # a unit named MODULE_glue is the logic of MODULE outside the children of PNR_BOXES_<unit>: MODULE is
@@ -39,7 +43,8 @@ $(PNR_UNITS:%=pnr-%): pnr-%:
 	  "$(PNR_BOXES_$*)" > synth.log 2>&1 || { tail -20 synth.log; exit 1; }
 	$(if $(PNR_BOXES_$*),cd $(PNR_DIR)/$* && mv net.v boxed.v && python3 $(REPO)/syn/pnr/glue.py boxed.v \
 	  $(patsubst %_glue,%,$*) $(ASAP7_LIB_DIR) net.v wrap.v > glue.log 2>&1 || { cat glue.log; exit 1; })
-	cd $(PNR_DIR)/$* && TMPDIR=/tmp $(MAKE) -j 1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(REPO)/syn/pnr/config.mk \
+	cd $(PNR_DIR)/$* && TMPDIR=/tmp $(if $(PNR_AREA_PER_PERIOD_$*),PNR_AREA_PER_PERIOD=$(PNR_AREA_PER_PERIOD_$*) \
+	  POST_FLOORPLAN_TCL=$(REPO)/tools/layout_price.tcl) $(MAKE) -j 1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(REPO)/syn/pnr/config.mk \
 	  UNIT=$* UNIT_NETLIST=$(PNR_DIR)/$*/net.v UNIT_SDC=$(PNR_DIR)/$*/unit.sdc WORK_HOME=$(PNR_DIR)/$*/flow \
 	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
 	cd $(PNR_DIR)/$* && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(REPO)/syn/pnr/config.mk \
