@@ -15,9 +15,11 @@ PNR_KEEP_aly_ldu ?= aly_bank_queue aly_ldu_axi
 # one unit with PNR_AREA_PER_PERIOD_<unit>. The load unit's setup repair stopped at the default price of
 # 1.2 with room left in the core, on paths that miss by 70 % of the period, so it pays 10. The top
 # level's own gates left o_cp_issue_ready 18 ps short at the near-miss price of 3 in a core that is
-# nearly empty, and at 10 the repair rebuilds its gate
+# nearly empty, and at 10 the repair rebuilds its gate. aly_lsu's own logic came out 33 ps worse than
+# its earlier layout on the abort paths at 1.2, with room left, and at 10 it is 49 ps better
 PNR_AREA_PER_PERIOD_aly_ldu ?= 10
 PNR_AREA_PER_PERIOD_aly_vpu_glue ?= 10
+PNR_AREA_PER_PERIOD_aly_lsu_glue ?= 10
 PNR_UNITS ?= aly_csr aly_axi aly_tcm aly_alu_cluster aly_mul_cluster aly_vrf aly_dispatch aly_window \
 	aly_agu aly_ldu aly_stu aly_lsu_glue aly_perm aly_fpu_cluster aly_vpu_glue
 # a unit named MODULE_glue is the logic of MODULE outside the children of PNR_BOXES_<unit>: MODULE is
