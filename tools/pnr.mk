@@ -12,12 +12,9 @@ PNR_KEEP_aly_lsu ?= aly_agu aly_ldu aly_stu aly_lsu_wdog aly_lsu_iq aly_lsu_faul
 	aly_bank_queue aly_ldu_axi
 PNR_KEEP_aly_ldu ?= aly_bank_queue aly_ldu_axi
 # the price of a percent of the period in percent of area (set_opt_config -area_per_period), raised for
-# one unit with PNR_AREA_PER_PERIOD_<unit>. The load unit's setup repair stopped at the default price of
-# 1.2 with room left in the core, on paths that miss by 70 % of the period, so it pays 10. The top
-# level's own gates left o_cp_issue_ready 18 ps short at the near-miss price of 3 in a core that is
-# nearly empty, and at 10 the repair rebuilds its gate. aly_lsu's own logic came out 33 ps worse than
-# its earlier layout on the abort paths at 1.2, with room left, and at 10 it is 49 ps better
-PNR_AREA_PER_PERIOD_aly_ldu ?= 10
+# one unit with PNR_AREA_PER_PERIOD_<unit>. At the default of 1.2, and 3 near the target, the setup
+# repair of these two stops with room left in their cores: at 10 it rebuilds the gate of
+# o_cp_issue_ready, and shortens the abort paths of aly_lsu's own logic by about 50 ps
 PNR_AREA_PER_PERIOD_aly_vpu_glue ?= 10
 PNR_AREA_PER_PERIOD_aly_lsu_glue ?= 10
 PNR_UNITS ?= aly_csr aly_axi aly_tcm aly_alu_cluster aly_mul_cluster aly_vrf aly_dispatch aly_window \
