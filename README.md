@@ -84,8 +84,8 @@ never outlive it, and the abort is counted and flagged only when it is the repor
 fault. The fault log is filled from the trap's result message, so every field of it
 belongs to the reported trap, and FLOG_WRITTEN counts only transactions that reached
 the bus. WCL_FAULT counts each fault report from the later of its instruction becoming
-oldest and the fault's detection. Everything that is missing or short of its target is in the known-issues
-list below.
+oldest and the fault's detection. Everything that is missing or short of its target is
+in the known-issues list below.
 
 ## Release status
 
@@ -93,8 +93,8 @@ This build is not a release. A release has every feature of the architecture,
 passes `make pnr` on every unit and has no known hang or data corruption. It misses
 the second: under port budgets that add up to the cycle, paths that cross two or more
 units in one cycle miss 2.60 ns at the slow corner (the memory pipeline split at its
-issue queue, the register file's v0_next, the window's read requests and flush, and the
-top-level issue ready). It also has gaps in the first: a unit-stride beat
+issue queue, the register file's v0_next, and the window's read requests and flush).
+It also has gaps in the first: a unit-stride beat
 with a word that fails its PMP check goes out element by element, and a load that
 mixes TCM and AXI elements is not ended early by a double-bit error (known issues).
 No hang or data corruption is known on this build.
@@ -109,10 +109,10 @@ the fault report target in the cases listed below, and the synthesis estimate me
 2.60 ns (`make synth`). The synthesized netlist of an earlier build leaves reset with
 every control output known (`make gate-reset`) and runs thirteen top-level programs
 with the RTL's checks (`make gate-top`).
-Under port budgets that add up to the cycle, seven of the 15 units of `make pnr`
+Under port budgets that add up to the cycle, eight of the 15 units of `make pnr`
 meet 2.60 ns at both corners when placed and routed alone, with no DRC error, every
 net routed and the routed netlist proved equal to its RTL, and aly_vrf, aly_window,
-aly_agu, aly_ldu, aly_stu, aly_lsu_glue, aly_perm and aly_vpu_glue miss at the slow
+aly_agu, aly_ldu, aly_stu, aly_lsu_glue and aly_perm miss at the slow
 corner (below).
 
 ## Running
@@ -186,10 +186,10 @@ traffic rates.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Clock, whole design at the ASAP7 slow corner (synthesis estimate with wires, clock tree and port buffers, before placement) | 2.60 ns | met by the estimate with 21 ps to spare, 1,170,496 cells (136,028 registers), 182,751 um2, with aly_tcm kept as a module and the reset timed from its arrival. By ideal clocks and fan-out wires, before any buffering, the worst paths are in the table below | `make synth` |
-| Units placed and routed alone at 2.60 ns, slow and fast corners, under port budgets that add up to the cycle | no negative slack, no DRC, every net routed, routed netlist equal to RTL | 7 of 15 units clean; aly_vrf, aly_window, aly_agu, aly_ldu, aly_stu, aly_lsu_glue, aly_perm, aly_vpu_glue miss the slow corner (table below, known issues) | `make pnr` |
+| Units placed and routed alone at 2.60 ns, slow and fast corners, under port budgets that add up to the cycle | no negative slack, no DRC, every net routed, routed netlist equal to RTL | 8 of 15 units clean; aly_vrf, aly_window, aly_agu, aly_ldu, aly_stu, aly_lsu_glue, aly_perm miss the slow corner (table below, known issues) | `make pnr` |
 | Synthesized whole-design netlist from unknown register values | every control output known after reset | every control output known after reset and for 16 idle cycles (1,122,437 cells), on the netlist of an earlier build, before the abort completion change, the AXI write bursts and this build's memory pipeline changes | `make gate-reset` |
 | Synthesized whole-design netlist on the top-level harness | one program passes | `chain_alu.S` passes (7,225 cycles, 55 s) with the checks of an RTL run. Twelve more programs passed on the same harness build, run one at a time by `dv/tb/run_top.py` with its time limit raised: `mask_ops`, `widen_narrow`, `dbe_mid_load`, `axi_errors`, `stride_seg`, `scatter_narrow_patterns`, `fred_order`, `flush_restore`, `perm_gather` (32,721 cycles, 224 s, the longest), `smoke_unit_stride`, `ecc_resume` and `fp_edge_fma`. The netlist is that of an earlier build, before the abort completion change, the AXI write bursts and this build's memory pipeline changes | `make gate-top` |
-| Fault report, worst cycles after the later of becoming oldest and detection | 16 | 3 cycles by the design's own count from detection (WCL_FAULT, worst over the run), where a fault counts as detected once every element before it has its outcome. Timed at the ports from the failing read or response: an illegal instruction 5 cycles, an AXI error 11 to 14 cycles in `axi_fault_latency.S` and 19 at worst over the run (a posted store with later bursts out, a segment load's AXI fields) and 31 in `make regress`, a double-bit error 12 cycles in `tcm_fault_latency.S` and 43 at worst over the run (segment loads whose error lies past the first segment of a group, below) | `make test-top`, `make regress` |
+| Fault report, worst cycles after the later of becoming oldest and detection | 16 | by the design's own count from detection (WCL_FAULT, the interface's Result definition): 27 at worst over `make test-top` and 25 over `make regress`, both stores cut at a double-bit error (`store_hold_load_dbe`, `reg_stecc_0005`, known failures). Loads ended by an AXI error, a read timeout or a refusal in quarantine 7 to 11 cycles in the `axi_load_cut_*.S` programs at read latencies of 8, 20 and 30 (the 440-byte strided load cut at element 0 10 cycles, 28 to 29 on the build before), and 20 at worst in the generated load cut programs (`reg_axicut_0021`, a known failure). Timed at the ports from the failing read or response: an illegal instruction 5 cycles, an AXI error 12 in `axi_fault_latency.S` and 13 at worst over `make test-top`, a double-bit error 12 in `tcm_fault_latency.S` and 43 at worst (`seg_fault_cut_late`, timed from its read, below) | `make test-top`, `make regress` |
 | Watchdog abort, worst cycles over the budget, hung AXI target | 32 | 29 cycles (worst over the run) | `make test-top` |
 | AXI transactions in flight | 8 reads, 8 writes | 8 reads, 8 writes (`axi_backpressure.S`) | `make test-top` |
 | Matrix-vector product, FMA lanes busy from first load to last commit | 85% | 94.4% (FMA_BUSY 1024 of 1085 cycles, in the top-level run of `matvec_fp64.S`) | `make test-matvec` |
@@ -230,8 +230,8 @@ Units placed and routed alone (`make pnr`, worst slack in ps with wires from the
 
 | Unit | Cells | Area um2 | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|
-| aly_csr | 5,701 | 677 | 156.1 | 11.8 | 196.1 | 10.3 | 0 | 0 | proved |
-| aly_axi | 5,776 | 685 | 116.2 | 10.1 | 231.2 | 12.8 | 0 | 0 | proved |
+| aly_csr | 5,980 | 708 | 151.2 | 13.7 | 194.1 | 10.7 | 0 | 0 | proved |
+| aly_axi | 5,864 | 689 | 124.0 | 11.2 | 235.2 | 10.1 | 0 | 0 | proved |
 | aly_tcm | 55,295 | 59,064 | 15.8 | 7.9 | 147.4 | 7.6 | 0 | 0 | proved |
 | aly_alu_cluster | 28,849 | 2,680 | 328.6 | 22.7 | 449.8 | 16.2 | 0 | 0 | proved |
 | aly_mul_cluster | 90,373 | 10,117 | 45.4 | 41.7 | 315.8 | 15.6 | 0 | 0 | proved |
@@ -241,10 +241,10 @@ Units placed and routed alone (`make pnr`, worst slack in ps with wires from the
 | aly_agu | 111,605 | 12,530 | -513.8 | 33.5 | -410.9 | 11.4 | 0 | 0 | proved |
 | aly_ldu | 523,275 | 52,408 | -1895.7 | 9.7 | -1628.0 | 2.7 | 0 | 0 | proved in 4 steps |
 | aly_stu | 58,816 | 6,712 | -1293.6 | 18.1 | -1057.0 | 10.2 | 0 | 0 | proved |
-| aly_lsu_glue | 32,105 | 3,131 | -1214.0 | 17.1 | -756.6 | 16.6 | 0 | 0 | proved |
+| aly_lsu_glue | 34,165 | 3,376 | -1197.6 | 2.8 | -749.7 | 12.1 | 0 | 0 | proved |
 | aly_perm | 235,707 | 22,321 | -172.4 | 49.5 | 266.3 | 10.5 | 0 | 0 | proved |
 | aly_fpu_cluster | 214,785 | 22,712 | 57.7 | 19.8 | 313.8 | 10.8 | 0 | 0 | proved |
-| aly_vpu_glue | 3,070 | 220 | -14.4 | 31.1 | 34.0 | 17.8 | 0 | 0 | proved |
+| aly_vpu_glue | 2,971 | 210 | 0.5 | 58.0 | 43.0 | 29.1 | 0 | 0 | proved |
 
 The whole design is about 1,170,000 cells, so it is placed and routed unit by unit
 from one flow configuration (`syn/pnr/config.mk`), one constraint file shared by
@@ -270,7 +270,10 @@ tree are budgets, which no layout of the whole design checks. The TCM's die is s
 by hand for its macros and its clock tree's skew is bounded to 40 ps, because
 unbounded the tree builder left 297 ps between the registers beside the macros and
 the rest, which hold repair could not pad out. The permutation unit is placed at 35%
-utilization, because its crossbar is more wire than cells. The load unit is
+utilization, because its crossbar is more wire than cells. The two glue units are repaired at a
+price of 10% of area for 1% of the period instead of the flow's 1.2%, because at that
+price the repairs stopped short of their port-to-port paths (aly_vpu_glue missed by
+18.2 ps at the flow's settings and meets by 0.5 ps at the higher price). The load unit is
 synthesized with its bank queues and AXI reads kept as modules, and its equivalence is
 checked in steps: each kept module and the unit's own logic against their RTL, with
 the modules below them as black boxes, then the routed netlist against the
@@ -339,8 +342,8 @@ Targets missed:
   ps, the issue queue -82 ps (o_check_tag) and aly_ldu_axi -12 ps. These figures vary by 100 to 500 ps from one run to the next
   on nearly the same logic, and the layouts above meet.
 - `make pnr` under port budgets that add up to the cycle (architecture document,
-  Implementation): aly_vrf, aly_window, aly_agu, aly_ldu, aly_stu, aly_lsu_glue,
-  aly_perm and aly_vpu_glue miss 2.60 ns at the slow corner, each on paths that cross
+  Implementation): aly_vrf, aly_window, aly_agu, aly_ldu, aly_stu, aly_lsu_glue and
+  aly_perm miss 2.60 ns at the slow corner, each on paths that cross
   two or more units in one cycle, which no split of the cycle fits; only a register in
   the RTL on one of the hops mends them. Their worst paths are these.
   - aly_vrf, -922.7 ps: o_v0_next comes through the register file from its write ports
@@ -359,32 +362,37 @@ Targets missed:
     1,030 ps after the clock edge and then passes through the window's arbitration to
     the register file. Two runs after the unit's outputs were registered (-221.5 ps at
     a share of 0.25, then -172.4 ps at 0.35).
-  - aly_vpu_glue, -14.4 ps: o_cp_issue_ready. The window's flush, whose reset gate
-    leaves it 0.25 of the cycle, passes dispatch's instruction buffer and the top-level
-    trap and reset gates to the coprocessor port, where the chip constraints leave the
-    VPU 0.40 of the cycle; the gates keep 0.05 of it after three setup uncertainties.
-    The gates stay, because no port may accept a transfer while the reset is asserted.
-    Four runs this build: the first with the reset wrongly at the units' figure, the
-    fourth on this build's top level.
   - The memory pipeline, split into the address generator, the load unit, the store
     unit and aly_lsu's own logic (aly_lsu_glue): aly_agu misses by -513.8 ps, aly_stu
-    by -1293.6 ps, aly_lsu_glue by -1214.0 ps and aly_ldu by -1895.7 ps, while aly_axi
+    by -1293.6 ps, aly_lsu_glue by -1197.6 ps and aly_ldu by -1926.4 ps, while aly_axi
     meets. Their misses are the paths between the issue queue and the three units that
     take an abort, a kill or a seal in the same cycle: the issue queue's abort and
     fill decisions from the load unit's fault answers and the address generator's
-    ready (aly_lsu_glue, to u_ldu_i_abort, u_stu_i_abort and o_axi_abort), the store
-    unit's seal and pushes from i_aborting, i_store_chain and i_probe (o_st_seal,
-    o_st_push, o_overlap), and the address generator's take from i_kill, whose ready
-    to the window also misses by 40.5 ps. The load unit's worst path is the TCM
-    handshake: a bank's ready comes through the TCM from the requests, and the load
-    unit's requests come through from the readies, in one cycle (i_tcm_ready to
-    o_tcm_req); register to register it misses by 70.2 ps in its AXI read former
-    (u_axi form_r). The load unit is placed at 40% utilization, because at 50% hold
-    repair added 76,041 buffers and global routing overflowed. One run each on this
-    build's RTL, the load unit's second after the first overflowed at 50%; runs on the
-    RTL before the memory pipeline's last changes missed alike (aly_agu -504.8 ps,
-    aly_stu -1226.8 ps, aly_lsu_glue -1182.8 ps, aly_ldu -1934.0 ps). The RTL of these
-    paths is not changed on this build.
+    ready (aly_lsu_glue, to u_ldu_i_abort, u_ldu_i_abort_close, u_stu_i_abort and
+    o_axi_abort), the store unit's seal and pushes from i_aborting, i_store_chain and
+    i_probe (o_st_seal, o_st_push, o_overlap), and the address generator's take from
+    i_kill, whose ready to the window also misses by 40.5 ps. The load unit's worst
+    path is the TCM handshake: a bank's ready comes through the TCM from the requests,
+    and the load unit's requests come through from the readies, in one cycle
+    (i_tcm_ready to o_tcm_req, about 13 cells of the bank queues between two port
+    buffers). Register to register it misses by 235.3 ps inside the bank queues
+    (cut_seq_r to next_write_r), and from i_ar_ready into its AXI read former by
+    698.9 ps, about 770 ps of which are hold buffers, because the input's minimum delay
+    of 80 ps stands against a clock insertion of about 400 ps. The load unit is placed
+    at 40% utilization, because at 50% hold repair added 76,041 buffers and global
+    routing overflowed; about 110,000 of its cells are hold buffers, and one run of
+    nearly this netlist failed global routing at 40%. aly_agu and aly_stu were not laid
+    out again on this build, whose RTL of theirs is that of the build before. The load
+    unit's -1926.4 ps is 30.7 ps worse than the -1895.7 ps of the build before (5.2 ps
+    at the fast corner), on the same bank-queue path, whose RTL this build does not
+    change. The layouts of the new netlist landed 8 to 33 ps worse than that figure:
+    -1926.4 ps at the flow's settings, which `make pnr` keeps, and -1929.0 ps with
+    the repairs at the higher area price. An incremental layout from the routed load
+    unit of the build before was refused by the router before detailed routing,
+    because the changed cells and their hold buffers left 48% of the die over its
+    routing capacity, so no ECO script is kept. aly_lsu_glue's figure comes from its
+    second run, at the higher price; its first, at the flow's settings, missed by
+    -1247.1 ps.
   - aly_lsu whole (423,245 cells on an earlier build) ran out of the machine's memory
     twice on earlier builds, so it is laid out split, as above, and not whole.
 - The wires between units, the top-level gates' placement beside the chip pins and the
