@@ -1333,6 +1333,14 @@ module tb_csr;
     trap_message();
     expect_fault_latency(5, "older result waiting");
 
+    // both counts stop at their largest value
+    oldest_valid = 1;
+    oldest_tag   = 4'd15;
+    detect(4'd15, FSRC_SLVERR, 0);
+    idle_cycles(70000);
+    trap_message();
+    expect_fault_latency(65535, "counts saturated");
+
     // a message held by the core is sampled in its first cycle
     oldest_valid = 1;
     oldest_tag   = 4'd14;
