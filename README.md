@@ -185,7 +185,7 @@ traffic rates.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Clock, whole design at the ASAP7 slow corner (synthesis estimate with wires, clock tree and port buffers, before placement) | 2.60 ns | met by the estimate with 21 ps to spare, 1,170,496 cells (136,028 registers), 182,751 um2, with aly_tcm kept as a module and the reset timed from its arrival. By ideal clocks and fan-out wires, before any buffering, the worst paths are in the table below | `make synth` |
+| Clock, whole design at the ASAP7 slow corner (synthesis estimate with wires, clock tree and port buffers, before placement) | 2.60 ns | met by the estimate with 22 ps to spare, 1,165,801 cells (136,274 registers), 182,600 um2, with aly_tcm kept as a module and the reset timed from its arrival. By ideal clocks and fan-out wires, before any buffering, the worst path is -775.5 ps into the load unit's bank queues; the per-unit table below is of the build before | `make synth` |
 | Units placed and routed alone at 2.60 ns, slow and fast corners, under port budgets that add up to the cycle | no negative slack, no DRC, every net routed, routed netlist equal to RTL | 8 of 15 units clean; aly_vrf, aly_window, aly_agu, aly_ldu, aly_stu, aly_lsu_glue, aly_perm miss the slow corner (table below, known issues) | `make pnr` |
 | Synthesized whole-design netlist from unknown register values | every control output known after reset | every control output known after reset and for 16 idle cycles (1,122,437 cells), on the netlist of an earlier build, before the abort completion change, the AXI write bursts and this build's memory pipeline changes | `make gate-reset` |
 | Synthesized whole-design netlist on the top-level harness | one program passes | `chain_alu.S` passes (7,225 cycles, 55 s) with the checks of an RTL run. Twelve more programs passed on the same harness build, run one at a time by `dv/tb/run_top.py` with its time limit raised: `mask_ops`, `widen_narrow`, `dbe_mid_load`, `axi_errors`, `stride_seg`, `scatter_narrow_patterns`, `fred_order`, `flush_restore`, `perm_gather` (32,721 cycles, 224 s, the longest), `smoke_unit_stride`, `ecc_resume` and `fp_edge_fma`. The netlist is that of an earlier build, before the abort completion change, the AXI write bursts and this build's memory pipeline changes | `make gate-top` |
@@ -212,8 +212,9 @@ traffic rates.
 | CI, `.ci/run` on 8 cores | 30 minutes | a run with an empty HOME on a clean clone of this build, every step passing in 1,275 s (21 minutes) end to end: lint 211 s, elab 6 s, the coverage harness 274 s and its programs 493 s, formal 824 s, the test step 1,025 s (every unit testbench, 439 model self-tests, 257 top-level programs and 3 known failures, 1,319 bound checks) and mutants 1,275 s, side by side | `make ci` |
 
 Worst paths in the whole design by ideal clocks and fan-out wires, before any
-buffering (`make synth`, same run as above). The report lists the 5,010 worst
-endpoints, down to -451 ps, and these eight units hold all of them:
+buffering (`make synth` on the build before, whose estimate met 2.60 ns by 21 ps with
+1,170,496 cells). The report lists the 5,010 worst endpoints, down to -451 ps, and
+these eight units hold all of them:
 
 | Unit | Endpoints | Worst slack ps | Path end |
 |---|---|---|---|
@@ -332,9 +333,10 @@ Targets missed:
   the second attempt at these classes. The 24 narrow scatters to distinct words of one
   bank are listed as well and meet the design figure ceil(16n/7) + 20 (design review
   row 7), which `make test-bound` holds them to at every n.
-- Clock by ideal clocks: the synthesis estimate meets 2.60 ns by 21 ps, but by ideal
+- Clock by ideal clocks: the synthesis estimate meets 2.60 ns by 22 ps, but by ideal
   clocks and fan-out wires before buffering the design has negative paths, the worst
-  -1164 ps into the load unit's AXI read burst counts. Units
+  -775.5 ps into the load unit's bank queues and -726.9 ps into its AXI read burst
+  counts. Units
   synthesized alone with no port delay (`make synth-unit PORT_DELAY=0`) also report
   negative worst slack, among them the load-store unit -669 ps, aly_ldu -680 ps (its
   bank queues), the window -210 to -243 ps (the look-ahead from the queue read
