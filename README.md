@@ -201,7 +201,7 @@ traffic rates.
 | Unit-stride AXI, 512 bytes, L2 latency 20, no stalls | | vle64 67 cycles, vse64 158 cycles | `make test-axi-cycles` |
 | FP sums, issue to retire, SEW 64 LMUL 8 vl 64 and SEW 32 LMUL 8 vl 128, with the harness core taking every transfer at once | | vfredusum 329 and 649, vfredosum 329 and 649, vfredmin 23 and 23, vfredmax 23 and 23, vfwredusum 649 and vfwredosum 649 (SEW 32) cycles | `make test-fred` |
 | Top-level programs | | 260 programs: 257 passed, 3 known failures (`axi_burst_pmp_word`, `seg_fault_cut_late`, `axi_posted_error_wready_hold`), on the simulator's build (worst fault report 3 cycles by WCL_FAULT, worst watchdog abort 29 cycles over budget) | `make test-top` |
-| Generated programs against the reference model and Spike | | on this build the 40 fixed-seed programs of the AXI scatter, quarantine and watchdog-sweep classes (`reg_axiscat`, `reg_quar`, `reg_quaronly`, `reg_wdogecc`) passed against the reference model; they are error-injection classes and are not run on Spike. The other 1,340 fixed-seed programs were run on the previous build, where all passed, 1,210 of them compared with Spike as well; they and `make regress-fresh` were not run on this build. About 1 to 10 s a program | `make regress`, `make regress-fresh` |
+| Generated programs against the reference model and Spike | | 1,412 fixed-seed programs: 1,405 passed and 7 failed, each a known failure (`reg_stecc_0005`, `0006`, `0008`, `0013`, `0019`, `0028` and `reg_axicut_0021`), 1,210 of them compared with Spike as well with no mismatch, on this build's RTL with the harness before its last WCL_FAULT comparison. The 32 programs of the load cut classes (`reg_axicut`, `reg_axicutchain`) are new; all 1,380 others passed on the build before. `make regress-fresh` with seed base 100842300: 217 programs, 215 passed, and `reg_stecc_0004` (seed 101022304, strided and segment stores cut at a double-bit error, 17 cycles) and `reg_axicut_0002` (seed 101102302, below) failed on the fault report bound. About 1 to 10 s a program | `make regress`, `make regress-fresh` |
 | Directed programs against Spike | | not run on this build. On the previous build 235 programs ran: 233 passed and the 2 known failures failed on their own checks; 119 were compared with Spike commit by commit and agree, the other 116 are not run on Spike (error-injection, watchdog and AXI-error programs and classes, programs that run after a reset or read harness counters) | `make spike-check` |
 | Line and branch coverage, per unit | 90% | every unit at 90% or more of lines and branches and at its recorded floor; all units 99.1% of lines and 99.0% of branches (5,669 of 5,721 and 3,219 of 3,253) | `make coverage` |
 | Test plan cover points | every point hit | 100 of 100 hit | `make coverage` |
@@ -307,8 +307,11 @@ Targets missed:
   drain adds its three-cycle freeze: 27 cycles in `store_hold_load_dbe.S`, 23 in
   `wdog_dbe_drain_store.S`, 22 in `store_dbe_abort_drain.S`, 19 in
   `review_idx_resume.S` and 19 to 25 in six `reg_stecc` programs of `make regress`. A
-  segment load refused in quarantine at its first active element past element 0 waits
-  until its walk has passed the segment group (20 cycles in `reg_axicut_0021`). A store
+  segment load whose fault lies in its first active segment can wait until its walk
+  has passed the segment group: 20 cycles in `reg_axicut_0021`, refused in quarantine
+  at element 2 with the elements before it masked off, and 21 cycles for a vlseg4e8.v
+  cut by SLVERR at element 0 in `make regress-fresh` (seed 101102302). The strided and
+  indexed segment loads of `axi_load_cut_segment.S` are reported in 10. A store
   refused in the quarantine left by a posted store whose later bursts still owe beats
   is reported 17 cycles after becoming oldest, because it completes only once its last
   EG op has reached the memory pipeline (`axi_posted_error_wready_hold`).
