@@ -189,7 +189,7 @@ traffic rates.
 | Units placed and routed alone at 2.60 ns, slow and fast corners, under port budgets that add up to the cycle | no negative slack, no DRC, every net routed, routed netlist equal to RTL | 8 of 15 units clean; aly_vrf, aly_window, aly_agu, aly_ldu, aly_stu, aly_lsu_glue, aly_perm miss the slow corner (table below, known issues) | `make pnr` |
 | Synthesized whole-design netlist from unknown register values | every control output known after reset | every control output known after reset and for 16 idle cycles (1,122,437 cells), on the netlist of an earlier build, before the abort completion change, the AXI write bursts and this build's memory pipeline changes | `make gate-reset` |
 | Synthesized whole-design netlist on the top-level harness | one program passes | `chain_alu.S` passes (7,225 cycles, 55 s) with the checks of an RTL run. Twelve more programs passed on the same harness build, run one at a time by `dv/tb/run_top.py` with its time limit raised: `mask_ops`, `widen_narrow`, `dbe_mid_load`, `axi_errors`, `stride_seg`, `scatter_narrow_patterns`, `fred_order`, `flush_restore`, `perm_gather` (32,721 cycles, 224 s, the longest), `smoke_unit_stride`, `ecc_resume` and `fp_edge_fma`. The netlist is that of an earlier build, before the abort completion change, the AXI write bursts and this build's memory pipeline changes | `make gate-top` |
-| Fault report, worst cycles after the later of becoming oldest and detection | 16 | by the design's own count from detection (WCL_FAULT, the interface's Result definition): 27 at worst over `make test-top` and 25 over `make regress`, both stores cut at a double-bit error (`store_hold_load_dbe`, `reg_stecc_0005`, known failures). Loads ended by an AXI error, a read timeout or a refusal in quarantine 7 to 11 cycles in the `axi_load_cut_*.S` programs at read latencies of 8, 20 and 30 (the 440-byte strided load cut at element 0 10 cycles, 28 to 29 on the build before), and 20 at worst in the generated load cut programs (`reg_axicut_0021`, a known failure). Timed at the ports from the failing read or response: an illegal instruction 5 cycles, an AXI error 12 in `axi_fault_latency.S` and 13 at worst over `make test-top`, a double-bit error 12 in `tcm_fault_latency.S` and 43 at worst (`seg_fault_cut_late`, timed from its read, below) | `make test-top`, `make regress` |
+| Fault report, worst cycles after the later of becoming oldest and detection | 16 | by the design's own count from detection (WCL_FAULT, the interface's Result definition): 27 at worst over `make test-top` and 25 over `make regress`, both stores cut at a double-bit error (`store_hold_load_dbe`, `reg_stecc_0005`, known failures). Loads ended by an AXI error, a read timeout or a refusal in quarantine 7 to 11 cycles in the `axi_load_cut_*.S` programs at read latencies of 8, 20 and 30 (a 440-element strided load cut at element 0 in 10), and 20 at worst in the generated load cut programs (`reg_axicut_0021`, a known failure). Timed at the ports from the failing read or response: an illegal instruction 5 cycles, an AXI error 12 in `axi_fault_latency.S` and 13 at worst over `make test-top`, a double-bit error 12 in `tcm_fault_latency.S` and 43 at worst (`seg_fault_cut_late`, timed from its read, below) | `make test-top`, `make regress` |
 | Watchdog abort, worst cycles over the budget, hung AXI target | 32 | 29 cycles (worst over the run) | `make test-top` |
 | AXI transactions in flight | 8 reads, 8 writes | 8 reads, 8 writes (`axi_backpressure.S`) | `make test-top` |
 | Matrix-vector product, FMA lanes busy from first load to last commit | 85% | 94.4% (FMA_BUSY 1024 of 1085 cycles, in the top-level run of `matvec_fp64.S`) | `make test-matvec` |
@@ -387,17 +387,15 @@ Targets missed:
     at 40% utilization, because at 50% hold repair added 76,041 buffers and global
     routing overflowed; about 110,000 of its cells are hold buffers, and one run of
     nearly this netlist failed global routing at 40%. aly_agu and aly_stu were not laid
-    out again on this build, whose RTL of theirs is that of the build before. The load
-    unit's -1926.4 ps is 30.7 ps worse than the -1895.7 ps of the build before (5.2 ps
-    at the fast corner), on the same bank-queue path, whose RTL this build does not
-    change. The layouts of the new netlist landed 8 to 33 ps worse than that figure:
-    -1926.4 ps at the flow's settings, which `make pnr` keeps, and -1929.0 ps with
-    the repairs at the higher area price. An incremental layout from the routed load
-    unit of the build before was refused by the router before detailed routing,
-    because the changed cells and their hold buffers left 48% of the die over its
-    routing capacity, so no ECO script is kept. aly_lsu_glue's figure comes from its
-    second run, at the higher price; its first, at the flow's settings, missed by
-    -1247.1 ps.
+    out again, because their RTL did not change. The load unit misses by 30.7 ps more
+    than it did before its read queue's cut and stale-answer changes (-1895.7 ps, and
+    5.2 ps more at the fast corner), on the same bank-queue path, whose RTL did not
+    change: -1926.4 ps at the flow's settings, which `make pnr` keeps, and -1929.0 ps
+    with the repairs at the higher area price. An incremental layout from the earlier
+    routed load unit was refused by the router before detailed routing, because the
+    changed cells and their hold buffers left 48% of the die over its routing
+    capacity, so no ECO script is kept. aly_lsu_glue's figure comes from its run at the
+    higher area price; at the flow's settings it missed by -1247.1 ps.
   - aly_lsu whole (423,245 cells on an earlier build) ran out of the machine's memory
     twice on earlier builds, so it is laid out split, as above, and not whole.
 - The wires between units, the top-level gates' placement beside the chip pins and the
@@ -474,8 +472,7 @@ Known failing tests (they stay in the suite and do not fail CI):
 - `store_hold_load_dbe`, `wdog_dbe_drain_store`, `store_dbe_abort_drain`,
   `review_idx_resume` and, in `make regress`, `reg_stecc_0005`, `reg_stecc_0006`,
   `reg_stecc_0008`, `reg_stecc_0013`, `reg_stecc_0019` and `reg_stecc_0028`: stores cut
-  at a double-bit error, reported 19 to 27 cycles after detection (above). They passed
-  while WCL_FAULT counted from the instruction's completion; their cycles are unchanged.
+  at a double-bit error, reported 19 to 27 cycles after detection (above).
 - `reg_axicut_0021` in `make regress`: a segment load refused in quarantine at its
   first active element, element 2, is reported 20 cycles after the refusal (above).
 - 32 classes of the bound, listed with their figures in `dv/tests/bound_known.txt`
