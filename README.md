@@ -202,7 +202,7 @@ traffic rates.
 | FP sums, issue to retire, SEW 64 LMUL 8 vl 64 and SEW 32 LMUL 8 vl 128, with the harness core taking every transfer at once | | vfredusum 329 and 649, vfredosum 329 and 649, vfredmin 23 and 23, vfredmax 23 and 23, vfwredusum 649 and vfwredosum 649 (SEW 32) cycles | `make test-fred` |
 | Top-level programs | | 260 programs: 257 passed, 3 known failures (`axi_burst_pmp_word`, `seg_fault_cut_late`, `axi_posted_error_wready_hold`), on the simulator's build (worst fault report 3 cycles by WCL_FAULT, worst watchdog abort 29 cycles over budget) | `make test-top` |
 | Generated programs against the reference model and Spike | | 1,412 fixed-seed programs: 1,405 passed and 7 failed, each a known failure (`reg_stecc_0005`, `0006`, `0008`, `0013`, `0019`, `0028` and `reg_axicut_0021`), 1,210 of them compared with Spike as well with no mismatch, on this build's RTL with the harness before its last WCL_FAULT comparison. The 32 programs of the load cut classes (`reg_axicut`, `reg_axicutchain`) are new; all 1,380 others passed on the build before. `make regress-fresh` with seed base 100842300: 217 programs, 215 passed, and `reg_stecc_0004` (seed 101022304, strided and segment stores cut at a double-bit error, 17 cycles) and `reg_axicut_0002` (seed 101102302, below) failed on the fault report bound. About 1 to 10 s a program | `make regress`, `make regress-fresh` |
-| Directed programs against Spike | | not run on this build. On the previous build 235 programs ran: 233 passed and the 2 known failures failed on their own checks; 119 were compared with Spike commit by commit and agree, the other 116 are not run on Spike (error-injection, watchdog and AXI-error programs and classes, programs that run after a reset or read harness counters) | `make spike-check` |
+| Directed programs against Spike | | 271 programs ran on this build's RTL before the last two were added: 264 passed, the 7 known failures failed on their own checks and 2 were skipped (`rand_hang_01` and `rand_hang_0000`, whose class is not run on Spike). 120 were compared with Spike commit by commit and agree, the other 151 are not run on Spike (error-injection, watchdog and AXI-error programs and classes, programs that run after a reset or read harness counters) | `make spike-check` |
 | Line and branch coverage, per unit | 90% | every unit at 90% or more of lines and branches and at its recorded floor; all units 99.1% of lines and 99.0% of branches (5,669 of 5,721 and 3,219 of 3,253) | `make coverage` |
 | Test plan cover points | every point hit | 100 of 100 hit | `make coverage` |
 | Proofs | | the AXI manager bounded at depth 20 with bursts of up to eight beats, including that a refused request never reaches the bus, that every request is answered at once in quarantine and that no beat without strobes follows an error response alone. Bank queues and store release: no loss, no duplication and the queue and hold assertions unbounded by 3-induction (111 of 111 properties each, `bank/prove` and `store/prove`), element order unbounded by 2-induction in runs without aborts or read errors (168 of 168), the sequence properties bounded at depth 10, the retire check at depth 8, and the grant bound (64 cycles at two banks) bounded at depth 68 without aborts or read errors. The window at four entries bounded at depth 9 (the flush reached at step 7 and checked at step 8) with its cover task at depth 9, with the multiplier's and FPU's latency taken from the op and their divides left out. All 10 tasks pass, 824 s in the CI run below | `make formal` |
