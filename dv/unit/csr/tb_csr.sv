@@ -1336,6 +1336,7 @@ module tb_csr;
     // both counts stop at their largest value
     oldest_valid = 1;
     oldest_tag   = 4'd15;
+    idle_cycles(4);
     detect(4'd15, FSRC_SLVERR, 0);
     idle_cycles(70000);
     trap_message();
