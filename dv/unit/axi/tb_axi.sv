@@ -65,11 +65,13 @@ module tb_axi;
     int beats;
     int b_ready_cycle;
     bit b_done;
+    int own_cycle;
   endclass
 
   typedef struct {
     axi_wreq_t beat;
     int first_cycle;
+    int taken_cycle;
     bit in_quarantine;
   } bus_beat_t;
 
@@ -278,6 +280,9 @@ module tb_axi;
   bit b_hang;
   int w_stuck_after;
   int r_hang_after;
+  int b_hang_after;
+  int w_ready_every;
+  int w_slow_after_last;
 
   // pipe driver controls
   int pipe_ar_pct;
@@ -286,6 +291,7 @@ module tb_axi;
   int pipe_r_ready_pct;
   int pipe_b_ready_pct;
   bit pipe_w_hold;
+  bit pipe_serial_writes;
 
   // pipe side
   axi_areq_t read_queue[$];
@@ -329,6 +335,7 @@ module tb_axi;
   int max_writes_in_flight;
   int read_idle_since;
   int write_idle_since;
+  int last_b_cycle;
   int timeout_events;
   int last_timeout_cycle;
   int last_read_gap;
@@ -336,6 +343,7 @@ module tb_axi;
   bit timeout_prev;
   int quarantine_check_cycle;
   bit quarantine_prev;
+  int quarantine_enter_cycle;
   int quiet_quarantine_cycles;
   bit open_prev;
   bit missing_timeout_reported;
@@ -530,6 +538,7 @@ module tb_axi;
     writes_in_flight = 0;
     read_idle_since = cycle;
     write_idle_since = cycle;
+    last_b_cycle = -1;
     timeout_prev = 0;
     quarantine_check_cycle = -1;
     quarantine_prev = 0;
@@ -551,7 +560,8 @@ module tb_axi;
       pipe_ar_valid = 1;
       pipe_ar = read_queue.pop_front();
     end
-    if (!pipe_aw_valid && write_queue.size() > 0 && chance(pipe_aw_pct)) begin
+    if (!pipe_aw_valid && write_queue.size() > 0 && (!pipe_serial_writes || !writes_open()) &&
+        chance(pipe_aw_pct)) begin
       pipe_aw_valid = 1;
       pipe_aw = write_queue.pop_front();
     end
@@ -594,7 +604,8 @@ module tb_axi;
 
     arready = !ar_stuck && chance(ar_ready_pct);
     awready = !aw_stuck && chance(aw_ready_pct);
-    wready  = !w_stuck && chance(w_ready_pct);
+    if (w_ready_every > 0) wready = !w_stuck && cycle % w_ready_every == 0;
+    else wready = !w_stuck && chance(w_ready_pct);
 
     if (!model_r_valid && !r_hang && r_index < bus_reads.size()) begin
       bus_read head;
@@ -753,6 +764,7 @@ module tb_axi;
       end
       seen = w_beats.pop_front();
       check_w_beat(burst, burst.beats, seen);
+      burst.own_cycle = seen.taken_cycle;
       burst.beats++;
       if (burst.beats == int'(burst.request.len) + 1) w_match_index++;
     end
@@ -1103,6 +1115,7 @@ module tb_axi;
         record.request = request;
         record.txn = match_write(request);
         record.b_ready_cycle = -1;
+        record.own_cycle = cycle;
         bus_writes.push_back(record);
         aw_pending = record;
       end else if (aw_pending.request != request) begin
@@ -1125,9 +1138,9 @@ module tb_axi;
     aw_hs = awvalid && awready;
     if (aw_hs) begin
       aw_pending.accepted = 1;
+      aw_pending.own_cycle = cycle;
       aw_pending = null;
       writes_in_flight++;
-      write_idle_since = cycle;
       if (writes_in_flight > IN_FLIGHT)
         fail($sformatf("%0d writes in flight on the bus, limit %0d", writes_in_flight, IN_FLIGHT));
       if (writes_in_flight > max_writes_in_flight) max_writes_in_flight = writes_in_flight;
@@ -1163,10 +1176,14 @@ module tb_axi;
       bus_beat_t seen;
       seen.beat = w_held;
       seen.first_cycle = w_first_cycle;
+      seen.taken_cycle = cycle;
       seen.in_quarantine = w_first_in_quarantine;
       w_beats.push_back(seen);
       w_pending = 0;
-      write_idle_since = cycle;
+      if (wlast && w_slow_after_last > 0) begin
+        w_ready_every = w_slow_after_last;
+        w_slow_after_last = 0;
+      end
       if (w_stuck_after >= 0 && w_match_index < bus_writes.size() &&
           bus_writes[w_match_index].beats + 1 == w_stuck_after && !wlast)
         w_stuck = 1;
@@ -1188,7 +1205,18 @@ module tb_axi;
       while (b_index < bus_writes.size() && bus_writes[b_index].withdrawn) b_index++;
       writes_in_flight--;
       model_b_valid = 0;
-      write_idle_since = cycle;
+      last_b_cycle = cycle;
+      if (b_hang_after > 0) begin
+        b_hang_after--;
+        if (b_hang_after == 0) b_hang = 1;
+      end
+    end
+
+    // the write timeout runs for the oldest write still waiting for its B, so the handshakes
+    // of younger writes do not count
+    if (b_index < bus_writes.size()) begin
+      write_idle_since = bus_writes[b_index].own_cycle;
+      if (last_b_cycle > write_idle_since) write_idle_since = last_b_cycle;
     end
 
     // pipe side
@@ -1247,6 +1275,7 @@ module tb_axi;
     if (verbose && b_hs) $display("  %0d: bus B resp %b", cycle, bresp);
     if (verbose && o_quarantine != quarantine_prev)
       $display("  %0d: quarantine %0d", cycle, o_quarantine);
+    if (o_quarantine && !quarantine_prev) quarantine_enter_cycle = cycle;
     if (o_evt_timeout) begin
       bit read_due;
       bit write_due;
@@ -1256,7 +1285,7 @@ module tb_axi;
       last_read_gap = cycle - read_idle_since;
       last_write_gap = cycle - write_idle_since;
       read_due = (reads_open() || read_bus_open()) && last_read_gap >= timeout_cycles - 1;
-      write_due = (writes_open() || write_bus_open()) && last_write_gap >= timeout_cycles - 1;
+      write_due = write_bus_open() && last_write_gap >= timeout_cycles - 1;
       if (!read_due && !write_due && !o_quarantine)
         fail($sformatf(
              "timeout after %0d idle read cycles and %0d idle write cycles, AXI_TIMEOUT %0d",
@@ -1291,7 +1320,7 @@ module tb_axi;
       if (write_bus_open() && cycle - write_idle_since > timeout_cycles + 4 &&
           last_timeout_cycle < write_idle_since) begin
         fail($sformatf(
-             "no timeout after %0d cycles without a write handshake, AXI_TIMEOUT %0d",
+             "no timeout %0d cycles after the count of the oldest open write started, AXI_TIMEOUT %0d",
              cycle - write_idle_since,
              timeout_cycles
              ));
@@ -1359,12 +1388,16 @@ module tb_axi;
     b_hang = 0;
     w_stuck_after = -1;
     r_hang_after = -1;
+    b_hang_after = 0;
+    w_ready_every = 0;
+    w_slow_after_last = 0;
     pipe_ar_pct = 80;
     pipe_aw_pct = 80;
     pipe_w_pct = 80;
     pipe_r_ready_pct = 85;
     pipe_b_ready_pct = 85;
     pipe_w_hold = 0;
+    pipe_serial_writes = 0;
   endfunction
 
   function automatic void set_timeout(int value);
@@ -1397,6 +1430,7 @@ module tb_axi;
     max_writes_in_flight = 0;
     timeout_events = 0;
     last_timeout_cycle = -1;
+    quarantine_enter_cycle = -1;
     slverr_pulses = 0;
     decerr_pulses = 0;
     slverr_events = 0;
@@ -1494,6 +1528,31 @@ module tb_axi;
            gap,
            timeout_cycles - 1,
            timeout_cycles + 3
+           ));
+  endfunction
+
+  // The count restarts from zero in the cycle after a handshake, so o_evt_timeout comes
+  // AXI_TIMEOUT + 1 cycles after the handshake (AXI_TIMEOUT after AWVALID rising) and
+  // o_quarantine one cycle later.
+  function automatic void check_write_count(string what, int start);
+    int gap;
+    gap = last_timeout_cycle - start;
+    $display("  %0s: count started at cycle %0d, timeout %0d cycles later, AXI_TIMEOUT %0d", what,
+             start, gap, timeout_cycles);
+    if (gap < timeout_cycles - 1 || gap > timeout_cycles + 1)
+      fail($sformatf(
+           "%0s timed out %0d cycles after its count started at cycle %0d, expected %0d..%0d",
+           what,
+           gap,
+           start,
+           timeout_cycles - 1,
+           timeout_cycles + 1
+           ));
+    if (quarantine_enter_cycle != last_timeout_cycle + 1)
+      fail($sformatf(
+           "quarantine entered at cycle %0d after the timeout at cycle %0d",
+           quarantine_enter_cycle,
+           last_timeout_cycle
            ));
   endfunction
 
@@ -1776,6 +1835,277 @@ module tb_axi;
     step(100);
     b_hang = 0;
     wait_quarantine_exit(60);
+    normal_traffic(8);
+    end_test();
+  endtask
+
+  function automatic axi_areq_t burst_request(int index, int len);
+    axi_areq_t request;
+    int offset;
+    offset = index * (len + 1) * 16;
+    request.addr = 40'h00_8000_0000 + PA_WIDTH'(offset);
+    request.len  = 8'(len);
+    request.size = 3'd4;
+    return request;
+  endfunction
+
+  function automatic void expect_write_ok(write_txn txn);
+    if (!txn.done) fail($sformatf("write %0s not answered", request_text(txn.request)));
+    else if (txn.timed_out)
+      fail($sformatf("write %0s answered with TIMEOUT", request_text(txn.request)));
+  endfunction
+
+  // release every stall of the target and leave quarantine
+  task automatic recover_writes();
+    pipe_b_ready_pct = 85;
+    quarantine_requests();
+    step(100);
+    w_ready_every = 0;
+    w_slow_after_last = 0;
+    w_ready_pct = 100;
+    w_stuck = 0;
+    w_stuck_after = -1;
+    aw_stuck = 0;
+    b_hang = 0;
+    b_hang_after = 0;
+    wait_quarantine_exit(300);
+  endtask
+
+  // Four 8-beat bursts posted back to back. WREADY is high until the first burst's WLAST and
+  // then high one cycle in forty, and no B ever comes. The first write times out from its own
+  // last beat, whatever the beats of the younger writes do.
+  task automatic test_write_timeout_posted();
+    int first;
+    int first_txn;
+    int younger_beats;
+    begin_test("write_timeout_posted", 54);
+    set_timeout(60);
+    normal_traffic(4);
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    pipe_aw_pct = 100;
+    pipe_w_pct = 100;
+    w_slow_after_last = 40;
+    b_hang = 1;
+    first = bus_writes.size();
+    first_txn = writes.size();
+    for (int i = 0; i < 4; i++) write_queue.push_back(burst_request(i, 7));
+    wait_timeout(2000);
+    step(10);
+    if (bus_writes.size() < first + 4) begin
+      fail($sformatf("%0d of 4 bursts reached the bus", bus_writes.size() - first));
+    end else begin
+      younger_beats = 0;
+      for (int i = 1; i < 4; i++) younger_beats += bus_writes[first+i].beats;
+      $display("  %0d beats of the younger writes were taken before the timeout", younger_beats);
+      if (younger_beats == 0) fail("no beat of a younger write was taken, the test exercised nothing");
+      check_write_count("oldest posted write", bus_writes[first].own_cycle);
+    end
+    for (int i = first_txn; i < writes.size(); i++) expect_write_timeout(writes[i]);
+    recover_writes();
+    normal_traffic(8);
+    end_test();
+  endtask
+
+  // AWREADY low on the only open write while WREADY is low too: it counts from AWVALID rising
+  task automatic test_write_awready_held();
+    int first;
+    begin_test("write_awready_held", 55);
+    set_timeout(60);
+    normal_traffic(4);
+    aw_stuck = 1;
+    w_stuck = 1;
+    first = bus_writes.size();
+    write_queue.push_back(burst_request(0, 3));
+    wait_timeout(400);
+    step(10);
+    if (bus_writes.size() == first + 1) begin
+      if (bus_writes[first].accepted || bus_writes[first].beats != 0)
+        fail("the held write moved on the bus");
+      check_write_count("write with AWREADY held low", bus_writes[first].own_cycle);
+    end else begin
+      fail("the write did not reach the bus");
+    end
+    if (writes.size() > 0) expect_write_timeout(writes[writes.size()-1]);
+    if (aw_pending == null) fail("AWVALID not held after the timeout");
+    recover_writes();
+    normal_traffic(8);
+    end_test();
+  endtask
+
+  // WREADY goes low after the third beat of the oldest write while the addresses of three
+  // younger writes are taken, 15 cycles apart. The oldest counts from its third beat.
+  task automatic test_write_wready_behind();
+    int first;
+    int first_txn;
+    begin_test("write_wready_behind", 56);
+    set_timeout(60);
+    normal_traffic(4);
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    pipe_aw_pct = 100;
+    pipe_w_pct = 100;
+    w_stuck_after = 3;
+    first = bus_writes.size();
+    first_txn = writes.size();
+    write_queue.push_back(burst_request(0, 7));
+    for (int i = 1; i < 4; i++) begin
+      step(15);
+      write_queue.push_back(burst_request(i, 7));
+    end
+    wait_timeout(400);
+    step(10);
+    if (bus_writes.size() != first + 4 || !bus_writes[first+3].accepted) begin
+      fail("the younger writes' addresses were not all taken");
+    end else begin
+      if (bus_writes[first].beats != 3)
+        fail($sformatf("oldest write sent %0d beats before WREADY fell, expected 3",
+                       bus_writes[first].beats));
+      check_write_count("write stalled by WREADY", bus_writes[first].own_cycle);
+    end
+    for (int i = first_txn; i < writes.size(); i++) expect_write_timeout(writes[i]);
+    if (!w_pending) fail("WVALID of the fourth beat not held after the timeout");
+    recover_writes();
+    for (int i = first; i < bus_writes.size(); i++)
+    if (bus_writes[i].beats != int'(bus_writes[i].request.len) + 1)
+      fail($sformatf("burst %0d completed with %0d beats", i - first, bus_writes[i].beats));
+    normal_traffic(8);
+    end_test();
+  endtask
+
+  // The memory pipe does not take a B, which waits in the manager. Alone it is no longer timed.
+  // With a second write open, that write counts from the held B's handshake, which comes after
+  // its own last beat.
+  task automatic test_write_b_held();
+    int first;
+    int first_txn;
+    begin_test("write_b_held", 57);
+    set_timeout(60);
+    normal_traffic(4);
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    pipe_aw_pct = 100;
+    pipe_w_pct = 100;
+
+    // one write, its B held
+    pipe_b_ready_pct = 0;
+    first_txn = writes.size();
+    write_queue.push_back(burst_request(0, 1));
+    step(4 * timeout_cycles);
+    if (timeout_events != 0) fail("timeout while the only write's B waited for the pipe");
+    if (writes.size() != first_txn + 1 || !writes[first_txn].bus_b)
+      fail("the write was not answered on the bus");
+    pipe_b_ready_pct = 100;
+    drain(2000);
+    if (writes.size() == first_txn + 1) expect_write_ok(writes[first_txn]);
+
+    // two writes, the first B held and the second never given
+    pipe_b_ready_pct = 0;
+    b_latency_min = 20;
+    b_latency_max = 20;
+    b_hang_after = 1;
+    first = bus_writes.size();
+    first_txn = writes.size();
+    write_queue.push_back(burst_request(0, 1));
+    write_queue.push_back(burst_request(1, 1));
+    wait_timeout(400);
+    pipe_b_ready_pct = 100;
+    step(10);
+    if (bus_writes.size() != first + 2 || !bus_writes[first].b_done) begin
+      fail("the first write was not answered on the bus");
+    end else begin
+      if (last_b_cycle <= bus_writes[first+1].own_cycle)
+        fail("the held B came before the second write's last beat, the test exercised nothing");
+      check_write_count("write behind a held B", last_b_cycle);
+    end
+    if (writes.size() == first_txn + 2) expect_write_timeout(writes[first_txn+1]);
+    recover_writes();
+    b_latency_min = 0;
+    b_latency_max = 8;
+    normal_traffic(8);
+    end_test();
+  endtask
+
+  // Non-posted traffic: the pipe opens a write only once the one before is answered. B latency
+  // just under AXI_TIMEOUT times nothing out, and a stall of WREADY or of the B does.
+  task automatic test_write_serial();
+    int first;
+    begin_test("write_serial", 58);
+    set_timeout(60);
+    pipe_serial_writes = 1;
+    aw_ready_pct = 50;
+    w_ready_pct = 50;
+    b_latency_min = 40;
+    b_latency_max = 55;
+    normal_traffic(12);
+    if (timeout_events != 0) fail($sformatf("%0d timeouts on a responsive target", timeout_events));
+    if (max_writes_in_flight != 1)
+      fail($sformatf("%0d writes in flight in non-posted traffic", max_writes_in_flight));
+
+    // WREADY low after the second beat
+    w_ready_pct = 100;
+    w_stuck_after = 2;
+    first = bus_writes.size();
+    write_queue.push_back(burst_request(0, 3));
+    wait_timeout(400);
+    step(10);
+    if (bus_writes.size() == first + 1) check_write_count("serial write stalled by WREADY",
+                                                          bus_writes[first].own_cycle);
+    else fail("the write did not reach the bus");
+    recover_writes();
+
+    // no B
+    b_hang = 1;
+    first = bus_writes.size();
+    write_queue.push_back(burst_request(1, 3));
+    wait_timeout(400);
+    step(10);
+    if (bus_writes.size() == first + 1) check_write_count("serial write without B",
+                                                          bus_writes[first].own_cycle);
+    else fail("the write did not reach the bus");
+    recover_writes();
+    b_latency_min = 0;
+    b_latency_max = 8;
+    normal_traffic(8);
+    end_test();
+  endtask
+
+  // Three posted writes send every beat at once. The first two B come 30 cycles after their
+  // bursts and the third never does, so it counts from the second B.
+  task automatic test_write_b_restarts();
+    int first;
+    int first_txn;
+    begin_test("write_b_restarts", 59);
+    set_timeout(60);
+    normal_traffic(4);
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    pipe_aw_pct = 100;
+    pipe_w_pct = 100;
+    pipe_b_ready_pct = 100;
+    b_latency_min = 30;
+    b_latency_max = 30;
+    b_hang_after = 2;
+    first = bus_writes.size();
+    first_txn = writes.size();
+    for (int i = 0; i < 3; i++) write_queue.push_back(burst_request(i, 3));
+    wait_timeout(400);
+    step(10);
+    if (bus_writes.size() != first + 3 || !bus_writes[first+1].b_done) begin
+      fail("the first two writes were not answered on the bus");
+    end else begin
+      if (last_b_cycle <= bus_writes[first+2].own_cycle + 10)
+        fail("the second B came too soon after the third write's last beat");
+      check_write_count("write after the B of the one before", last_b_cycle);
+    end
+    if (writes.size() == first_txn + 3) begin
+      expect_write_ok(writes[first_txn]);
+      expect_write_ok(writes[first_txn+1]);
+      expect_write_timeout(writes[first_txn+2]);
+    end
+    recover_writes();
+    b_latency_min = 0;
+    b_latency_max = 8;
     normal_traffic(8);
     end_test();
   endtask
@@ -2114,6 +2444,12 @@ module tb_axi;
     if (wanted("read_timeout_behind")) test_read_timeout_behind();
     if (wanted("read_timeout_mid_burst")) test_read_timeout(1);
     if (wanted("write_timeout_b")) test_write_b_timeout();
+    if (wanted("write_timeout_posted")) test_write_timeout_posted();
+    if (wanted("write_awready_held")) test_write_awready_held();
+    if (wanted("write_wready_behind")) test_write_wready_behind();
+    if (wanted("write_b_held")) test_write_b_held();
+    if (wanted("write_serial")) test_write_serial();
+    if (wanted("write_b_restarts")) test_write_b_restarts();
     if (wanted("write_stuck_wready")) test_wready_stuck("write_stuck_wready", 52, 3, 2, 0);
     if (wanted("write_stuck_wready_long"))
       test_wready_stuck("write_stuck_wready_long", 53, 7, 3, 0);
