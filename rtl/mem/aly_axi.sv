@@ -483,21 +483,42 @@ module aly_axi
 
   // timeout: AXI_TIMEOUT cycles without a handshake while a transaction is open
 
-  logic [31:0] rd_timer_r;
-  logic [31:0] wr_timer_r;
-  logic        rd_open;
-  logic        wr_open;
-  logic        rd_progress;
-  logic        wr_progress;
+  logic        [     31:0] rd_timer_r;
+  logic        [     31:0] wr_timer_r;
+  logic                    rd_open;
+  logic                    wr_open;
+  logic                    rd_progress;
+  logic                    wr_progress;
+  logic        [OUT_W-1:0] wr_wait;
+  logic signed [  OUT_W:0] wlast_r;
+  logic                    w_oldest;
 
   assign rd_open = rd_out_r != '0 && !quarantine_r;
-  assign wr_open = wr_out_r != '0 && !quarantine_r;
   // The read timer belongs to the oldest open read. An address handshake restarts it only when
   // that read is the only one open, because a younger read's handshake says nothing of the older
   // one's response. A beat restarts it on the bus, so a beat held in the response slot never
   // counts against the target.
   assign rd_progress = rslot_push || (ar_fire_bus && rd_out_r == OUT_W'(1));
-  assign wr_progress = aw_fire_bus || w_fire_bus || b_fire_bus;
+
+  // The write timer belongs to the oldest write still waiting for its B on the bus, so a B held
+  // in the response slot no longer counts. Its address handshake counts only when no other write
+  // waits, and its W beats only while no waiting write has sent WLAST, because beats and
+  // responses keep burst order. Owed beats keep the timer open after a B that came ahead of its
+  // WLAST.
+  assign wr_wait = wr_out_r - OUT_W'(bslot_count_r);
+  assign wr_open = (wr_out_r > OUT_W'(bslot_count_r) || w_valid_r || !bw_empty) && !quarantine_r;
+  assign w_oldest = wlast_r <= 0;
+  assign wr_progress = bslot_push || (aw_fire_bus && wr_wait == OUT_W'(1)) ||
+                       (w_fire_bus && w_oldest);
+
+  // waiting writes that have sent WLAST, below zero after a B ahead of its WLAST
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wlast_r <= '0;
+    end else begin
+      wlast_r <= wlast_r + (OUT_W + 1)'(w_fire_bus && o_maxi_wlast) - (OUT_W + 1)'(bslot_push);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !rd_open || rd_progress) begin
@@ -670,6 +691,19 @@ module aly_axi
   endproperty
   a_unexpected_response :
   assert property (p_unexpected_response);
+
+  // a target that keeps the protocol answers a write only after its WLAST
+  property p_wlast_nonnegative;
+    @(posedge i_clk) disable iff (!i_rst_n) wlast_r >= 0;
+  endproperty
+  a_wlast_nonnegative :
+  assert property (p_wlast_nonnegative);
+
+  property p_wlast_waiting;
+    @(posedge i_clk) disable iff (!i_rst_n) wlast_r[OUT_W-1:0] <= wr_wait;
+  endproperty
+  a_wlast_waiting :
+  assert property (p_wlast_waiting);
 
   // bus-side record of the write bursts, in the order their requests were taken
   logic [QDEPTH-1:0][7:0] sva_len_r;
