@@ -391,7 +391,8 @@ at the latest of its ARVALID rising, its address handshake and the last R beat
 before it, and each R beat of its own starts it again. The address handshake of a
 younger read does not, because read responses return in order. A write's count starts
 at the latest of its AWVALID rising, its own address and W handshakes and the last B
-response before it, and the handshakes of a younger write do not restart it. On a
+response before it, and the handshakes of a younger write do not restart it. A
+handshake in the cycle in which the count runs out does not save the transaction. On a
 timeout the transaction ends as an access fault and the port enters quarantine. The port also
 enters quarantine when an instruction ends through a fault or a watchdog abort with
 transactions still open, which are then abandoned. In quarantine the manager

@@ -536,8 +536,10 @@ module aly_axi
     end
   end
 
-  assign rd_timeout = rd_open && !rd_progress && rd_timer_r >= i_ctrl.axi_timeout;
-  assign wr_timeout = wr_open && !wr_progress && wr_timer_r >= i_ctrl.axi_timeout;
+  // a handshake in the cycle the count runs out is too late, which keeps the bus inputs off the
+  // channel readies and the abandon
+  assign rd_timeout = rd_open && rd_timer_r >= i_ctrl.axi_timeout;
+  assign wr_timeout = wr_open && wr_timer_r >= i_ctrl.axi_timeout;
   assign timeout = rd_timeout || wr_timeout;
   assign abandon = !quarantine_r && (timeout || (i_abort && (!rq_empty || wq_open)));
   assign abandon_fill = timeout || i_abort_fill;
