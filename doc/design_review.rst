@@ -26,8 +26,11 @@ a refused write never counts as possibly written. Those cases were worked by han
 against the rules and the RTL of that time. Rows 81 to 84 come from the review of the fault
 report count taken from fault detection and row 85 from the review of a cut load that
 completes before its queued AXI reads are answered, while the review of the per-transaction
-AXI read timeout found no failing case. Sections named here are those of the
-Alytus-VPU architecture, the Alytus-VPU interface specification and the Memory
+AXI read timeout found no failing case. Rows 86 to 89 come from the review of the write
+timeout of the AXI manager restarted only by the oldest write's own handshakes, and row 90
+from the review of the ready path of the ordered store run. Their cases were worked by hand
+and simulated on a copy of each module with the proposed logic. Sections named here are
+those of the Alytus-VPU architecture, the Alytus-VPU interface specification and the Memory
 ordering specification. A test marked planned does not exist yet.
 
 .. list-table::
@@ -895,3 +898,68 @@ ordering specification. A test marked planned does not exist yet.
      - ``axi_flush_twice_owed.S``: the second trap 9 to 41 cycles after the first at read
        latencies 8, 20 and 30, then TCM and AXI accesses that must complete. It hung at the
        watchdog for gaps of 9 to 21 cycles before the change.
+   * - 86
+     - The unit testbench of the AXI manager still takes every AW, W and B handshake as
+       progress of the write timer. With the count restarted only by the oldest write's
+       own handshakes and the B before it, ``random_hang`` (AXI_TIMEOUT 150, every B held
+       while later posted bursts take their beats) fails at seeds 2 and 3, for example with
+       a timeout reported after 73 idle write cycles at cycle 6994, although the oldest
+       write's own last handshake is more than 150 cycles back. The plan also named no test
+       of the posted store whose first burst is never answered.
+     - Medium
+     - The testbench keeps the last handshake of the oldest write on the bus (its AWVALID
+       rising, its address handshake while it is the only one open, its own W beats, the B
+       before it) and checks the timeout against that. A directed test and a top-level
+       program of the posted store are added, and both fail on the design before the change.
+     - ``make test-axi`` (``random_hang``, with the reference changed). The directed test
+       and the top-level program are planned.
+   * - 87
+     - A target answers a write before its WLAST. The count of bursts whose WLAST has gone
+       out and whose B has not, held at zero by the B, goes to one at the late WLAST and
+       stays there. A later write of AWLEN 7 whose beats the target takes every 40 cycles
+       at AXI_TIMEOUT 60 is then timed from its address handshake alone, because its own
+       beats no longer count, and times out 61 cycles after the earlier WLAST while its
+       beats are still being taken.
+     - Low
+     - The count is the difference of WLASTs sent and Bs taken, kept in two's complement
+       and never held at zero, and a W beat is the oldest write's own while the difference
+       is zero or below. The late beats of the answered write then restart the count and
+       its WLAST brings the difference back to zero.
+     - Planned: a ``make test-axi`` test with a B after the second of four beats followed
+       by a write whose beats go every 40 cycles, which must not time out.
+   * - 88
+     - A target takes the address and three beats of an AWLEN 7 write, answers with B and
+       then holds WREADY low. The B waits in the response slot until the store has sent its
+       last beat, so with the timer open only for writes whose B has not arrived, no count
+       runs and the store waits for its watchdog.
+     - Low
+     - The write timer is also open while W beats are owed (a beat in the W register or a
+       burst whose beats are not all sent). For a target that keeps the protocol such a
+       write is always waiting for its B, so nothing else changes.
+     - Planned: a ``make test-axi`` test of that target, which must time out AXI_TIMEOUT
+       + 1 cycles after the B.
+   * - 89
+     - The posted store with AXI_TIMEOUT 60, whose first burst sends WLAST in cycle 8
+       counted from its address handshake, was to time out in cycle 68. The count reaches
+       AXI_TIMEOUT in cycle 69 and the timeout is raised there, as for reads, so a test
+       written to cycle 68 fails on a correct design.
+     - Low
+     - None to the logic, so reads and writes keep one count. The timeout is raised in the
+       cycle after AXI_TIMEOUT cycles without a handshake of the write, and the test
+       expects it in cycle 69 and the trap by cycle 85.
+     - The directed test of row 86 (planned).
+   * - 90
+     - The ordered run's ready path is rebuilt as a ready-free reach and a mask of the banks
+       before each bank in the run, and no check compares the result with the run it
+       replaces. A mask that also holds the banks after a bank in the run writes later than
+       the run today and never out of order, and passes ``make test-bankq`` at every seed
+       with the assertion that each bank has at most one predecessor. That assertion
+       cannot fail in the bank queue proofs, which have two banks, and the two forms differ
+       on states that cannot be reached (two order heads that end at one number), so an
+       equivalence check of the old against the new logic cannot decide it.
+     - Low
+     - Today's run is kept in the assertions as a reference and the new ready term is
+       asserted equal to it, beside the one-predecessor assertion. Every order head has its
+       own numbers, because the words that share a number are those pushed under a failure
+       cut, which are never order heads.
+     - Planned: the equality assertion in ``make test-bankq`` and ``make test-top``.
