@@ -391,8 +391,13 @@ at the latest of its ARVALID rising, its address handshake and the last R beat
 before it, and each R beat of its own starts it again. The address handshake of a
 younger read does not, because read responses return in order. A write's count starts
 at the latest of its AWVALID rising, its own address and W handshakes and the last B
-response before it, and the handshakes of a younger write do not restart it. A
-handshake in the cycle in which the count runs out does not save the transaction. On a
+response before it, and the handshakes of a younger write do not restart it. The
+count is zero in the cycle in which the valid rises and in the cycle after a handshake
+that starts it again, and grows by one each cycle. The transaction times out in the
+cycle in which its count reaches AXI_TIMEOUT, whatever handshake that cycle carries, so
+an address handshake is in time up to AXI_TIMEOUT - 1 cycles after the valid rises, and
+a response up to AXI_TIMEOUT cycles after the handshake before it. At AXI_TIMEOUT 0
+every AXI access times out in the cycle its valid rises. On a
 timeout the transaction ends as an access fault and the port enters quarantine. The port also
 enters quarantine when an instruction ends through a fault or a watchdog abort with
 transactions still open, which are then abandoned. In quarantine the manager
