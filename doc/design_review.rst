@@ -29,9 +29,12 @@ completes before its queued AXI reads are answered, while the review of the per-
 AXI read timeout found no failing case. Rows 86 to 89 come from the review of the write
 timeout of the AXI manager restarted only by the oldest write's own handshakes, and row 90
 from the review of the ready path of the ordered store run. Their cases were worked by hand
-and simulated on a copy of each module with the proposed logic. Sections named here are
-those of the Alytus-VPU architecture, the Alytus-VPU interface specification and the Memory
-ordering specification. A test marked planned does not exist yet.
+and simulated on a copy of each module with the proposed logic. Rows 91 and 92 come from the
+review of the AXI timeout under which a handshake in the cycle the count runs out no longer
+saves the transaction. Its cases were simulated against the manager with that rule, on a
+directed bench and on a copy of the unit testbench. Sections named here are those of the
+Alytus-VPU architecture, the Alytus-VPU interface specification and the Memory ordering
+specification. A test marked planned does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -963,3 +966,37 @@ ordering specification. A test marked planned does not exist yet.
        own numbers, because the words that share a number are those pushed under a failure
        cut, which are never order heads.
      - Planned: the equality assertion in ``make test-bankq`` and ``make test-top``.
+   * - 91
+     - The unit testbench of the AXI manager takes the handshakes of a cycle before it checks
+       the timeout of that cycle. When the B of the only open write arrives in the cycle in
+       which the count reaches AXI_TIMEOUT, the write no longer counts as open, and
+       ``reset_under_traffic`` at seed 27 (AXI_TIMEOUT 200, WLAST in cycle 70282, B in cycle
+       70483) fails with a timeout reported after 201 idle write cycles. An R beat in that
+       cycle sets the read's idle count to zero, so a read answered 65 cycles after its
+       address at AXI_TIMEOUT 64 fails with a timeout after 0 idle read cycles. Both pass on
+       the manager before the change, the two seeds that ``make test-axi`` runs pass on both,
+       and no test has a handshake in that cycle, so a manager whose late handshake still
+       saved the transaction would pass every test.
+     - Medium
+     - The testbench checks a timeout against the open transactions and the count starts as
+       they stood before the handshakes of that cycle, and a response taken in the cycle of
+       its abandon counts as late. Directed tests put an R beat, a last R beat, a B, an
+       address handshake and a W beat in the cycle the count runs out, each of which must end
+       as TIMEOUT, and the same one cycle earlier, which must complete, at AXI_TIMEOUT 64 and 1.
+     - Planned: those ``make test-axi`` tests, and ``reset_under_traffic`` with 27 seeds.
+   * - 92
+     - At AXI_TIMEOUT 8, a read whose ARVALID rises in cycle 2 and is held times out when
+       ARREADY first comes in cycle 10. A read whose ARVALID rises and is accepted in cycle 2
+       completes with an R beat in cycle 10 and times out with one in cycle 11. The
+       specification starts the count at the valid rising and at the address handshake
+       alike and does not say in which cycle it runs out. Because a handshake in that cycle
+       no longer saves the transaction, a test written from the specification can expect an
+       access fault where the design completes the access, or the reverse.
+     - Low
+     - The specification gives the cycle. The count is zero in the cycle in which ARVALID or
+       AWVALID rises and in the cycle after each handshake that restarts it, grows by one a
+       cycle, and the transaction times out in the cycle in which it reaches AXI_TIMEOUT. An
+       address handshake is in time within AXI_TIMEOUT cycles of the valid rising, that cycle
+       included, and a response within AXI_TIMEOUT cycles after the handshake before it. At
+       AXI_TIMEOUT 0 every AXI access times out in the cycle its valid rises.
+     - The directed tests of row 91 (planned).
