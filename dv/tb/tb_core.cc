@@ -326,10 +326,13 @@ void Core::on_result(Entry& entry, const aly::Result& dut) {
     drop_from(0);
     restore(entry.checkpoint);
     trap(dut.cause, dut.tval, entry.pc);
-    // the OKAY beats of a write burst that failed elsewhere may have been performed, so the model takes them
+    // the OKAY beats of a write burst that failed elsewhere may have been performed, so the model takes them,
+    // and so are the beats that later bursts of a store ended by a timeout or an abort sent before it ended
     size_t stray = 0;
+    bool cut = entry.store && (ended_source_ == 8 || ended_source_ == 9);
     for (auto& byte : l2_.written) {
-      if (std::find(l2_.failed_bursts.begin(), l2_.failed_bursts.end(), byte.burst) != l2_.failed_bursts.end())
+      if (std::find(l2_.failed_bursts.begin(), l2_.failed_bursts.end(), byte.burst) != l2_.failed_bursts.end() ||
+          (cut && byte.address_at >= entry.issued_at))
         ref_.write8(byte.addr, byte.data);
       else
         stray++;

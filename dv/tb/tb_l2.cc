@@ -76,6 +76,13 @@ void L2Model::clear_detections() {
   error_responses.clear();
   refusals.clear();
   silent_reads.clear();
+  waiting_writes.clear();
+}
+
+L2Model::WaitingWrite* L2Model::waiting_write(uint64_t serial) {
+  for (auto& write : waiting_writes)
+    if (write.serial == serial) return &write;
+  return nullptr;
 }
 
 unsigned L2Model::latency_at(uint64_t addr) {
@@ -146,6 +153,8 @@ void L2Model::reset() {
   first_error_at = 0;
   first_refusal_at = 0;
   clear_detections();
+  zero_strobes_from = 0;
+  w_offered_at_ = last_b_at_ = 0;
   ar_pending_ = aw_pending_ = w_pending_ = false;
   r_valid_ = b_valid_ = false;
 }
@@ -202,6 +211,9 @@ void L2Model::drive(Valy_vpu* top, bool in_reset) {
 
   ar_ready_ = rng_.chance(settings.ready_probability);
   aw_ready_ = rng_.chance(settings.ready_probability);
+  if (top->o_maxi_awvalid && !writes_.empty())
+    for (auto& [base, size] : awready_holds)
+      if (top->o_maxi_awaddr >= base && top->o_maxi_awaddr - base < size) aw_ready_ = false;
 
   // data only for an accepted address
   w_ready_ = false;
@@ -211,6 +223,8 @@ void L2Model::drive(Valy_vpu* top, bool in_reset) {
     w_ready_ = !stuck && rng_.chance(settings.ready_probability);
     break;
   }
+  for (auto& duty : wready_duties)
+    if (duty.from && !duty.done && (cycle - duty.from) % duty.period) w_ready_ = false;
   top->i_maxi_arready = ar_ready_;
   top->i_maxi_awready = aw_ready_;
   top->i_maxi_wready = w_ready_;
@@ -280,6 +294,14 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     posted_open_ = false;
   }
   aw_offered_ = top->o_maxi_awvalid && !aw_ready_;
+
+  // a new write address or beat on offer
+  if (top->o_maxi_awvalid && !aw_pending_) {
+    uint64_t bytes = 1ull << top->o_maxi_awsize;
+    uint64_t last = (top->o_maxi_awaddr & ~(bytes - 1)) + uint64_t(top->o_maxi_awlen) * bytes + bytes - 1;
+    waiting_writes.push_back({top->o_maxi_awaddr, last, cycle, 0, std::max(cycle, last_b_at_)});
+  }
+  if (top->o_maxi_wvalid && !w_pending_) w_offered_at_ = cycle;
   ar_pending_ = top->o_maxi_arvalid && !ar_ready_;
   aw_pending_ = top->o_maxi_awvalid && !aw_ready_;
   w_pending_ = top->o_maxi_wvalid && !w_ready_;
@@ -331,6 +353,7 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     burst.burst = top->o_maxi_awburst;
     burst.id = top->o_maxi_awid;
     burst.serial = ++serial_;
+    burst.address_at = cycle;
     burst.after_error = error_open_;
     if (burst.after_error) posted_bursts++;
     if (close_pending_) error_open_ = close_pending_ = false;
@@ -344,6 +367,14 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
       hung_issued.push_back(burst.addr);
       burst.hung = true;
     }
+    for (auto it = waiting_writes.rbegin(); it != waiting_writes.rend(); ++it)
+      if (!it->serial) {
+        it->serial = burst.serial;
+        it->waiting_since = std::max(it->waiting_since, cycle);
+        break;
+      }
+    for (auto& duty : wready_duties)
+      if (duty.event == 'A' && duty.addr == burst.addr && !duty.from) duty.from = cycle;
     writes_.push_back(burst);
     since_result.push_back({'W', burst.addr, burst.serial});
     counts[burst.addr].writes++;
@@ -378,6 +409,10 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
         else if (strb)
           fail("axi W beat %u of an abandoned burst at %#llx has strobes %04x", target->beat, (unsigned long long)target->addr, strb);
       }
+      if (zero_strobes_from && strb && target->abandoned && !target->keeps_data && w_offered_at_ >= zero_strobes_from)
+        fail("axi W beat %u of the burst at %#llx offered at cycle %llu has strobes %04x after its store timed out",
+             target->beat, (unsigned long long)target->addr, (unsigned long long)w_offered_at_, strb);
+      if (auto* waiting = waiting_write(target->serial)) waiting->waiting_since = std::max(waiting->waiting_since, cycle);
       if (check_whole && !strb && !target->released) {
         if (whole_serials_.count(target->serial))
           fail("axi W beat %u of the burst at %#llx has no strobes, though its store ended without a timeout or an abort",
@@ -394,7 +429,9 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
             uint64_t byte_addr = (addr & ~15ull) + lane;
             uint8_t value = wide_byte(top->o_maxi_wdata, lane);
             memory_.write8(byte_addr, value);
-            (target->after_error ? posted_bytes : written).push_back({byte_addr, value, target->serial});
+            // a beat of an abandoned burst belongs to an instruction that has trapped already
+            (target->after_error || target->abandoned ? posted_bytes : written)
+                .push_back({byte_addr, value, target->serial, w_offered_at_, target->address_at});
           }
       }
       beats_written++;
@@ -404,6 +441,8 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
       if (last) {
         target->data_done = true;
         target->due = cycle + latency_at(target->addr);
+        for (auto& duty : wready_duties)
+          if (duty.event == 'L' && duty.addr == target->addr && !duty.from) duty.from = cycle;
       }
     }
   }
@@ -426,7 +465,10 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     if (burst.beat == burst.len) {
       bool abandoned = burst.abandoned;
       reads_.pop_front();
-      if (abandoned && !quarantine()) quarantine_ended_at = cycle;
+      if (abandoned && !quarantine()) {
+        quarantine_ended_at = cycle;
+        zero_strobes_from = 0;
+      }
     }
     else
       burst.beat++;
@@ -438,7 +480,24 @@ void L2Model::sample(Valy_vpu* top, bool in_reset) {
     Burst failed = writes_.front();
     writes_.pop_front();
     b_valid_ = false;
-    if (failed.abandoned && !quarantine()) quarantine_ended_at = cycle;
+    if (failed.abandoned && !quarantine()) {
+      quarantine_ended_at = cycle;
+      zero_strobes_from = 0;
+    }
+
+    // the next write in order waits from this response on
+    last_b_at_ = cycle;
+    waiting_writes.erase(std::remove_if(waiting_writes.begin(), waiting_writes.end(),
+                                        [&](const WaitingWrite& write) { return write.serial == failed.serial; }),
+                         waiting_writes.end());
+    WaitingWrite* next = writes_.empty() ? nullptr : waiting_write(writes_.front().serial);
+    if (writes_.empty())
+      for (auto it = waiting_writes.rbegin(); it != waiting_writes.rend() && !next; ++it)
+        if (!it->serial) next = &*it;
+    if (next) next->waiting_since = std::max(next->waiting_since, cycle);
+    if (writes_.empty())
+      for (auto& duty : wready_duties)
+        if (duty.from) duty.done = true;
     if (failed.resp != RESP_OKAY) failed_bursts.push_back(failed.serial);
     // the late response of an abandoned write belongs to an instruction that has trapped already
     if (failed.resp != RESP_OKAY && !failed.hung && !failed.abandoned && !first_error_at) first_error_at = cycle;

@@ -53,6 +53,8 @@ class L2Model {
     uint64_t addr;
     uint8_t data;
     uint64_t burst = 0;
+    uint64_t offered_at = 0;   // first cycle its beat was valid
+    uint64_t address_at = 0;   // address handshake of its burst
   };
   // bytes written with an OKAY response, in bus order, consumed by the harness checker
   std::deque<WriteByte> written;
@@ -137,7 +139,32 @@ class L2Model {
     uint64_t silent_since;   // the later of its address handshake and the target's last read beat before it
   };
   std::vector<SilentRead> silent_reads;
+  // write addresses offered since the last trap message was taken, in bus order. Responses return in order,
+  // so a write waits from the latest of its AWVALID rising, its own address and W handshakes and the B
+  // response before it, and nothing of a younger write moves that point
+  struct WaitingWrite {
+    uint64_t first, last;
+    uint64_t offered_at;
+    uint64_t serial = 0;     // 0 while its address waits for AWREADY
+    uint64_t waiting_since;
+  };
+  std::vector<WaitingWrite> waiting_writes;
+  // beats first offered from this cycle on must carry no strobes, because a write timeout ended their store
+  uint64_t zero_strobes_from = 0;
   void clear_detections();
+
+  // WREADY held to one cycle in every period, from the address handshake ('A') or the last beat ('L') of the
+  // write burst at addr, until no write is open
+  struct WreadyDuty {
+    char event;
+    uint64_t addr;
+    unsigned period;
+    uint64_t from = 0;
+    bool done = false;
+  };
+  std::vector<WreadyDuty> wready_duties;
+  // AWREADY held low for an address in a range while an older write waits for its response
+  std::vector<std::pair<uint64_t, uint64_t>> awready_holds;
 
   uint64_t beats_read = 0;
   uint64_t beats_written = 0;
@@ -158,6 +185,7 @@ class L2Model {
     int resp = 0;
     bool data_done = false;
     uint64_t serial = 0;
+    uint64_t address_at = 0;
     bool after_error = false;
     bool released = false;    // its target hung and answered late; the manager has abandoned it
     bool held_beat = false;   // the one beat after the release that may still carry data
@@ -180,6 +208,9 @@ class L2Model {
   bool ar_pending_ = false, aw_pending_ = false, w_pending_ = false;
   uint64_t ar_seen_[4] = {}, aw_seen_[4] = {};
   uint32_t w_seen_[9] = {};
+  uint64_t w_offered_at_ = 0;
+  uint64_t last_b_at_ = 0;
+  WaitingWrite* waiting_write(uint64_t serial);
   uint64_t serial_ = 0;
   std::map<uint64_t, unsigned> read_counts_;
   bool error_open_ = false;

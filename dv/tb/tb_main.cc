@@ -74,6 +74,8 @@ struct ProgramConfig {
   bool fault_detection = false;           // AXI faults timed from their detection, and WCL_FAULT at least that figure
   bool check_fault_from_oldest = false;   // address check faults, found while an older instruction runs, timed alike
   std::vector<L2Model::LatencyRange> latency_ranges;
+  std::vector<L2Model::WreadyDuty> wready_duties;
+  std::vector<std::pair<uint64_t, uint64_t>> awready_holds;
 };
 
 ProgramConfig parse_config(const ElfImage& image) {
@@ -207,6 +209,19 @@ ProgramConfig parse_config(const ElfImage& image) {
       range.base = std::stoull(base, nullptr, 0);
       range.size = std::stoull(size, nullptr, 0);
       config.latency_ranges.push_back(range);
+    } else if (key == "wready_duty") {
+      // wready_duty aw|wlast ADDR PERIOD
+      std::string event, addr;
+      L2Model::WreadyDuty duty{};
+      words >> event >> addr >> duty.period;
+      duty.event = event == "aw" ? 'A' : event == "wlast" ? 'L' : 0;
+      if (!duty.event || addr.empty() || !duty.period) fail("wready_duty: cannot parse '%s'", line.c_str());
+      duty.addr = std::stoull(addr, nullptr, 0);
+      config.wready_duties.push_back(duty);
+    } else if (key == "awready_hold") {
+      std::string base, size;
+      words >> base >> size;
+      config.awready_holds.push_back({std::stoull(base, nullptr, 0), std::stoull(size, nullptr, 0)});
     } else if (key == "whole_bursts") {
       config.whole_bursts = true;
     } else if (key == "fault_detection") {
@@ -538,6 +553,8 @@ int main(int argc, char** argv) {
   }
   l2.read_once = config.read_once;
   l2.latency_ranges = config.latency_ranges;
+  l2.wready_duties = config.wready_duties;
+  l2.awready_holds = config.awready_holds;
   l2.check_whole = config.whole_bursts;
   l2.expect_windows = config.expect_windows;
   if (config.latency_min >= 0) {
@@ -681,6 +698,29 @@ int main(int argc, char** argv) {
           detected = response.cycle;
           break;
         }
+    } else if (trap.source == SOURCE_TIMEOUT && trap.cause == 7) {
+      for (auto& waiting : l2.waiting_writes)
+        if (waiting.offered_at >= committed && trap.tval >= waiting.first && trap.tval <= waiting.last) {
+          detected = waiting.waiting_since + apb.axi_timeout;
+          break;
+        }
+      if (detected && detected > shown) {
+        fail("write timeout at element %u tval %#llx reported at cycle %llu, before its deadline at cycle %llu", trap.vstart,
+             (unsigned long long)trap.tval, (unsigned long long)shown, (unsigned long long)detected);
+        return;
+      }
+
+      // the owed beats of the store go out without strobes once the timeout has ended it, and a beat may still
+      // be offered with its data in the cycle after the deadline
+      if (detected) {
+        l2.zero_strobes_from = detected + 2;
+        for (auto& byte : l2.written)
+          if (byte.address_at >= committed && byte.offered_at >= l2.zero_strobes_from) {
+            fail("axi byte %#llx of the timed-out store written by a beat offered at cycle %llu, after its deadline at cycle %llu",
+                 (unsigned long long)byte.addr, (unsigned long long)byte.offered_at, (unsigned long long)detected);
+            break;
+          }
+      }
     } else if (trap.source == SOURCE_TIMEOUT) {
       for (auto& silent : l2.silent_reads)
         if (silent.address_at >= committed && trap.tval >= silent.first && trap.tval <= silent.last) {
