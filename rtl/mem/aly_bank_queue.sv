@@ -202,9 +202,11 @@ module aly_bank_queue
   logic [BANKS-1:0]            order_head;
   logic [BANKS-1:0][SEQ_W-1:0] order_first;
   logic [BANKS-1:0][SEQ_W-1:0] order_last;
-  logic [BANKS-1:0]            order_write;
+  logic [BANKS-1:0]            order_read;
   logic [BANKS-1:0][BANKS-1:0] order_after;
   logic [BANKS-1:0]            order_ok;
+  logic [BANKS-1:0][BANKS-1:0] order_need;
+  logic [BANKS-1:0]            order_reach;
   logic [BANKS-1:0]            order_go;
 
   always_comb begin
@@ -223,17 +225,31 @@ module aly_bank_queue
     end
   end
 
-  // the banks' ready arrives late, so it passes only the few gates of this run
+  // The banks' ready arrives late, so the banks before each head in its run are listed from
+  // queue and hold state alone, and the readies only mask that list. The list follows the heads
+  // back to the first one that is the next word, which gives the shortest run to the head.
   always_comb begin
+    logic [BANKS-1:0][BANKS-1:0] link;
+    logic [BANKS-1:0][BANKS-1:0] back;
     for (int unsigned b = 0; b < BANKS; b++) begin
-      order_go[b] = order_head[b] && order_first[b] == next_write_r;
+      link[b] = order_head[b] && order_first[b] != next_write_r ? order_after[b] : '0;
     end
-    for (int unsigned step = 1; step < CHAIN; step++) begin
-      logic [BANKS-1:0] go;
+    order_need = link;
+    back       = link;
+    for (int unsigned step = 2; step < CHAIN; step++) begin
+      logic [BANKS-1:0][BANKS-1:0] longer;
+      longer = '0;
       for (int unsigned b = 0; b < BANKS; b++) begin
-        go[b] = order_go[b] || (order_head[b] && |(order_after[b] & order_go & order_write));
+        for (int unsigned c = 0; c < BANKS; c++) begin
+          if (back[b][c]) longer[b] = longer[b] | link[c];
+        end
       end
-      order_go = go;
+      back       = longer;
+      order_need = order_need | longer;
+    end
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      order_reach[b] = order_ok[b] && (order_read & order_need[b]) == '0;
+      order_go[b]    = order_reach[b] && &(i_tcm_ready | ~order_need[b]);
     end
   end
 
@@ -404,7 +420,7 @@ module aly_bank_queue
 
     assign commit_first = commit_valid && !want_read;
     assign commit_go    = !order_head[b] || order_go[b];
-    assign order_write[b] = !want_read && i_tcm_ready[b];
+    assign order_read[b] = want_read;
 
     always_comb begin
       o_tcm_req[b] = '0;
@@ -766,7 +782,32 @@ module aly_bank_queue
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       !(pop_span[b] != '0 && order_head[b]) ||
       (order_last[b] - next_write_r < span_sum && order_first[b] - next_write_r < span_sum));
+    // a head follows one other at most, which order_need relies on
+    order_one_before_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (order_after[b] & (order_after[b] - BANKS'(1))) == '0);
   end
+
+  // the run traced link by link through the readies, which order_go must equal
+  logic [BANKS-1:0] order_chain;
+
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      order_chain[b] = order_head[b] && order_first[b] == next_write_r;
+    end
+    for (int unsigned step = 1; step < CHAIN; step++) begin
+      logic [BANKS-1:0] go;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        go[b] = order_chain[b] ||
+            (order_head[b] && |(order_after[b] & order_chain & ~order_read & i_tcm_ready));
+      end
+      order_chain = go;
+    end
+  end
+
+  order_chain_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_go == order_chain);
+
   resolved_monotonic_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     resolved_nxt - resolved_r <= push_seq_r - resolved_r);
