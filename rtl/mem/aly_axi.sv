@@ -694,15 +694,9 @@ module aly_axi
   a_unexpected_response :
   assert property (p_unexpected_response);
 
-  // a target that keeps the protocol answers a write only after its WLAST
-  property p_wlast_nonnegative;
-    @(posedge i_clk) disable iff (!i_rst_n) wlast_r >= 0;
-  endproperty
-  a_wlast_nonnegative :
-  assert property (p_wlast_nonnegative);
-
+  // signed compare, because wlast_r is below zero after a B ahead of its WLAST
   property p_wlast_waiting;
-    @(posedge i_clk) disable iff (!i_rst_n) wlast_r[OUT_W-1:0] <= wr_wait;
+    @(posedge i_clk) disable iff (!i_rst_n) int'(wlast_r) <= int'(wr_wait);
   endproperty
   a_wlast_waiting :
   assert property (p_wlast_waiting);
@@ -715,6 +709,7 @@ module aly_axi
   logic [  QPTR_W:0]      sva_bdone_r;
   logic [       7:0]      sva_wbeat_r;
   logic [  QPTR_W:0]      sva_rd_open_r;
+  logic [  QPTR_W:0]      sva_wlast_owed;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -770,6 +765,16 @@ module aly_axi
   endproperty
   a_bus_writes_open :
   assert property (p_bus_writes_open);
+
+  // A target may answer a write ahead of its WLAST, which the timer allows for. wlast_r then
+  // stays below zero until that WLAST, by no more than the bursts taken whose WLAST is owed.
+  assign sva_wlast_owed = sva_taken_r - sva_wdone_r;
+
+  property p_wlast_owed;
+    @(posedge i_clk) disable iff (!i_rst_n) -int'(wlast_r) <= int'(sva_wlast_owed);
+  endproperty
+  a_wlast_owed :
+  assert property (p_wlast_owed);
 
   property p_idle_complete;
     @(posedge i_clk) disable iff (!i_rst_n)
