@@ -65,6 +65,7 @@ module tb_axi;
     int beats;
     int b_ready_cycle;
     bit b_done;
+    int b_beats;
     int own_cycle;
   endclass
 
@@ -283,6 +284,8 @@ module tb_axi;
   int b_hang_after;
   int w_ready_every;
   int w_slow_after_last;
+  int early_b_write;
+  int early_b_beats;
 
   // pipe driver controls
   int pipe_ar_pct;
@@ -336,6 +339,7 @@ module tb_axi;
   int read_idle_since;
   int write_idle_since;
   int last_b_cycle;
+  int answered_beat_cycle;
   int timeout_events;
   int last_timeout_cycle;
   int last_read_gap;
@@ -539,6 +543,7 @@ module tb_axi;
     read_idle_since = cycle;
     write_idle_since = cycle;
     last_b_cycle = -1;
+    answered_beat_cycle = -1;
     timeout_prev = 0;
     quarantine_check_cycle = -1;
     quarantine_prev = 0;
@@ -628,6 +633,11 @@ module tb_axi;
       burst = bus_writes[i];
       if (burst.accepted && burst.beats == int'(burst.request.len) + 1 && burst.b_ready_cycle < 0)
         burst.b_ready_cycle = cycle + random_range(b_latency_min, b_latency_max);
+
+      // protocol violation on request: the chosen write is answered ahead of its WLAST
+      if (i == early_b_write && burst.accepted && burst.beats == early_b_beats &&
+          burst.b_ready_cycle < 0)
+        burst.b_ready_cycle = cycle;
     end
     if (!model_b_valid && b_index < bus_writes.size()) begin
       bus_write head;
@@ -765,6 +775,7 @@ module tb_axi;
       seen = w_beats.pop_front();
       check_w_beat(burst, burst.beats, seen);
       burst.own_cycle = seen.taken_cycle;
+      if (w_match_index < b_index) answered_beat_cycle = seen.taken_cycle;
       burst.beats++;
       if (burst.beats == int'(burst.request.len) + 1) w_match_index++;
     end
@@ -1201,6 +1212,7 @@ module tb_axi;
         head.txn.bus_b_cycle = cycle;
       end
       head.b_done = 1;
+      head.b_beats = head.beats;
       b_index++;
       while (b_index < bus_writes.size() && bus_writes[b_index].withdrawn) b_index++;
       writes_in_flight--;
@@ -1212,11 +1224,14 @@ module tb_axi;
       end
     end
 
-    // the write timeout runs for the oldest write still waiting for its B, so the handshakes
-    // of younger writes do not count
-    if (b_index < bus_writes.size()) begin
-      write_idle_since = bus_writes[b_index].own_cycle;
-      if (last_b_cycle > write_idle_since) write_idle_since = last_b_cycle;
+    // The write timeout runs for the oldest write still waiting for its B, so the handshakes
+    // of younger writes do not count. A write answered ahead of its WLAST keeps the count
+    // running while it owes beats, and each of those beats restarts it.
+    if (b_index < bus_writes.size() || w_match_index < bus_writes.size()) begin
+      write_idle_since = last_b_cycle;
+      if (answered_beat_cycle > write_idle_since) write_idle_since = answered_beat_cycle;
+      if (b_index < bus_writes.size() && bus_writes[b_index].own_cycle > write_idle_since)
+        write_idle_since = bus_writes[b_index].own_cycle;
     end
 
     // pipe side
@@ -1391,6 +1406,8 @@ module tb_axi;
     b_hang_after = 0;
     w_ready_every = 0;
     w_slow_after_last = 0;
+    early_b_write = -1;
+    early_b_beats = 0;
     pipe_ar_pct = 80;
     pipe_aw_pct = 80;
     pipe_w_pct = 80;
@@ -1868,6 +1885,7 @@ module tb_axi;
     aw_stuck = 0;
     b_hang = 0;
     b_hang_after = 0;
+    early_b_write = -1;
     wait_quarantine_exit(300);
   endtask
 
@@ -2106,6 +2124,89 @@ module tb_axi;
     recover_writes();
     b_latency_min = 0;
     b_latency_max = 8;
+    normal_traffic(8);
+    end_test();
+  endtask
+
+  // The target answers the first of two posted writes after its second beat, ahead of its WLAST,
+  // and takes one beat every 40 cycles. The answered write's last two beats and then the second
+  // write's own beats restart the count, so nothing times out.
+  task automatic test_early_b_drift();
+    int first;
+    int first_txn;
+    begin_test("early_b_drift", 63);
+    set_timeout(60);
+    normal_traffic(4);
+    aw_ready_pct = 100;
+    pipe_aw_pct = 100;
+    pipe_w_pct = 100;
+    pipe_b_ready_pct = 100;
+    w_ready_every = 40;
+    first = bus_writes.size();
+    first_txn = writes.size();
+    early_b_write = first;
+    early_b_beats = 2;
+    write_queue.push_back(burst_request(0, 3));
+    write_queue.push_back(burst_request(1, 7));
+    drain(2000);
+    if (timeout_events != 0)
+      fail($sformatf("%0d timeouts while the target took a beat every 40 cycles", timeout_events));
+    if (bus_writes.size() != first + 2 || !bus_writes[first+1].b_done) begin
+      fail("the two writes were not answered on the bus");
+    end else begin
+      if (bus_writes[first].b_beats != 2)
+        fail($sformatf("first write answered after %0d beats, expected 2", bus_writes[first].b_beats));
+      if (bus_writes[first+1].b_beats != 8)
+        fail($sformatf("second write answered after %0d beats, expected 8",
+                       bus_writes[first+1].b_beats));
+    end
+    if (writes.size() == first_txn + 2) begin
+      $display("  B of the first write at cycle %0d, of the second at cycle %0d",
+               writes[first_txn].bus_b_cycle, writes[first_txn+1].bus_b_cycle);
+      if (bus_writes.size() == first + 2 &&
+          writes[first_txn+1].bus_b_cycle - bus_writes[first].own_cycle <= timeout_cycles)
+        fail("second write answered within AXI_TIMEOUT of the first WLAST, the test exercised nothing");
+      expect_write_ok(writes[first_txn]);
+      expect_write_ok(writes[first_txn+1]);
+    end
+    early_b_write = -1;
+    w_ready_every = 0;
+    normal_traffic(8);
+    end_test();
+  endtask
+
+  // The target takes three beats of an 8-beat write, answers it ahead of its WLAST and then holds
+  // WREADY low. The owed beats keep the count running from the B.
+  task automatic test_early_b_stall();
+    int first;
+    int first_txn;
+    begin_test("early_b_stall", 64);
+    set_timeout(60);
+    normal_traffic(4);
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    pipe_aw_pct = 100;
+    pipe_w_pct = 100;
+    w_stuck_after = 3;
+    first = bus_writes.size();
+    first_txn = writes.size();
+    early_b_write = first;
+    early_b_beats = 3;
+    write_queue.push_back(burst_request(0, 7));
+    wait_timeout(400);
+    step(10);
+    if (bus_writes.size() != first + 1 || !bus_writes[first].b_done) begin
+      fail("the write was not answered on the bus");
+    end else begin
+      if (bus_writes[first].b_beats != 3)
+        fail($sformatf("write answered after %0d beats, expected 3", bus_writes[first].b_beats));
+      check_write_count("write answered ahead of its WLAST", last_b_cycle);
+    end
+    if (writes.size() == first_txn + 1) expect_write_timeout(writes[first_txn]);
+    if (!w_pending) fail("WVALID of the fourth beat not held after the timeout");
+    recover_writes();
+    if (bus_writes.size() == first + 1 && bus_writes[first].beats != 8)
+      fail($sformatf("answered burst completed with %0d beats, expected 8", bus_writes[first].beats));
     normal_traffic(8);
     end_test();
   endtask
@@ -2450,6 +2551,8 @@ module tb_axi;
     if (wanted("write_b_held")) test_write_b_held();
     if (wanted("write_serial")) test_write_serial();
     if (wanted("write_b_restarts")) test_write_b_restarts();
+    if (wanted("early_b_drift")) test_early_b_drift();
+    if (wanted("early_b_stall")) test_early_b_stall();
     if (wanted("write_stuck_wready")) test_wready_stuck("write_stuck_wready", 52, 3, 2, 0);
     if (wanted("write_stuck_wready_long"))
       test_wready_stuck("write_stuck_wready_long", 53, 7, 3, 0);
