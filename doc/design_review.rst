@@ -914,8 +914,9 @@ specification. A test marked planned does not exist yet.
        rising, its address handshake while it is the only one open, its own W beats, the B
        before it) and checks the timeout against that. A directed test and a top-level
        program of the posted store are added, and both fail on the design before the change.
-     - ``make test-axi`` (``random_hang``, with the reference changed). The directed test
-       and the top-level program are planned.
+     - ``make test-axi`` (``random_hang`` with the reference changed, and
+       ``write_timeout_posted``), ``axi_posted_write_timeout.S`` and its variants in
+       ``make test-top``.
    * - 87
      - A target answers a write before its WLAST. The count of bursts whose WLAST has gone
        out and whose B has not, held at zero by the B, goes to one at the late WLAST and
@@ -928,8 +929,8 @@ specification. A test marked planned does not exist yet.
        and never held at zero, and a W beat is the oldest write's own while the difference
        is zero or below. The late beats of the answered write then restart the count and
        its WLAST brings the difference back to zero.
-     - Planned: a ``make test-axi`` test with a B after the second of four beats followed
-       by a write whose beats go every 40 cycles, which must not time out.
+     - ``make test-axi`` (``early_b_drift``): a B after the second of four beats, then a
+       write whose beats go every 40 cycles, which must not time out.
    * - 88
      - A target takes the address and three beats of an AWLEN 7 write, answers with B and
        then holds WREADY low. The B waits in the response slot until the store has sent its
@@ -939,8 +940,8 @@ specification. A test marked planned does not exist yet.
      - The write timer is also open while W beats are owed (a beat in the W register or a
        burst whose beats are not all sent). For a target that keeps the protocol such a
        write is always waiting for its B, so nothing else changes.
-     - Planned: a ``make test-axi`` test of that target, which must time out AXI_TIMEOUT
-       + 1 cycles after the B.
+     - ``make test-axi`` (``early_b_stall``): the timeout AXI_TIMEOUT + 1 cycles after the
+       B.
    * - 89
      - The posted store with AXI_TIMEOUT 60, whose first burst sends WLAST in cycle 8
        counted from its address handshake, was to time out in cycle 68. The count reaches
@@ -950,7 +951,7 @@ specification. A test marked planned does not exist yet.
      - None to the logic, so reads and writes keep one count. The timeout is raised in the
        cycle after AXI_TIMEOUT cycles without a handshake of the write, and the test
        expects it in cycle 69 and the trap by cycle 85.
-     - The directed test of row 86 (planned).
+     - ``make test-axi`` (``write_timeout_posted``) and ``axi_posted_write_timeout.S``.
    * - 90
      - The ordered run's ready path is rebuilt as a ready-free reach and a mask of the banks
        before each bank in the run, and no check compares the result with the run it
@@ -965,7 +966,8 @@ specification. A test marked planned does not exist yet.
        asserted equal to it, beside the one-predecessor assertion. Every order head has its
        own numbers, because the words that share a number are those pushed under a failure
        cut, which are never order heads.
-     - Planned: the equality assertion in ``make test-bankq`` and ``make test-top``.
+     - The assertions ``order_chain_a`` and ``order_one_before_a`` in ``make test-bankq``
+       and ``make test-top``.
    * - 91
      - The unit testbench of the AXI manager takes the handshakes of a cycle before it checks
        the timeout of that cycle. When the B of the only open write arrives in the cycle in
