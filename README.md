@@ -185,11 +185,11 @@ traffic rates.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Clock, whole design at the ASAP7 slow corner (synthesis estimate with wires, clock tree and port buffers, before placement) | 2.60 ns | met by the estimate with 22 ps to spare, 1,165,801 cells (136,274 registers), 182,600 um2, with aly_tcm kept as a module and the reset timed from its arrival. By ideal clocks and fan-out wires, before any buffering, the worst path is -775.5 ps into the load unit's bank queues; the per-unit table below is of the build before | `make synth` |
+| Clock, whole design at the ASAP7 slow corner (synthesis estimate with wires, clock tree and port buffers, before placement) | 2.60 ns | met by the estimate with 1 ps to spare, 1,164,976 cells (136,283 registers), 182,466 um2, with aly_tcm kept as a module and the reset timed from its arrival. By ideal clocks and fan-out wires, before any buffering, the worst path is -724.5 ps from the reset input into the load unit's AXI read burst counts (table below) | `make synth` |
 | Units placed and routed alone at 2.60 ns, slow and fast corners, under port budgets that add up to the cycle | no negative slack, no DRC, every net routed, routed netlist equal to RTL | 8 of 15 units clean; aly_vrf, aly_window, aly_agu, aly_ldu, aly_stu, aly_lsu_glue, aly_perm miss the slow corner (table below, known issues) | `make pnr` |
 | Synthesized whole-design netlist from unknown register values | every control output known after reset | every control output known after reset and for 16 idle cycles (1,122,437 cells), on the netlist of an earlier build, before the abort completion change, the AXI write bursts and this build's memory pipeline changes | `make gate-reset` |
 | Synthesized whole-design netlist on the top-level harness | one program passes | `chain_alu.S` passes (7,225 cycles, 55 s) with the checks of an RTL run. Twelve more programs passed on the same harness build, run one at a time by `dv/tb/run_top.py` with its time limit raised: `mask_ops`, `widen_narrow`, `dbe_mid_load`, `axi_errors`, `stride_seg`, `scatter_narrow_patterns`, `fred_order`, `flush_restore`, `perm_gather` (32,721 cycles, 224 s, the longest), `smoke_unit_stride`, `ecc_resume` and `fp_edge_fma`. The netlist is that of an earlier build, before the abort completion change, the AXI write bursts and this build's memory pipeline changes | `make gate-top` |
-| Fault report, worst cycles after the later of becoming oldest and detection | 16 | by the design's own count from detection (WCL_FAULT, the interface's Result definition): 27 at worst over `make test-top` and 25 over `make regress`, both stores cut at a double-bit error (`store_hold_load_dbe`, `reg_stecc_0005`, known failures). Loads ended by an AXI error, a read timeout or a refusal in quarantine 7 to 11 cycles in the `axi_load_cut_*.S` programs at read latencies of 8, 20 and 30 (a 440-element strided load cut at element 0 in 10), and 20 at worst in the generated load cut programs (`reg_axicut_0021`, a known failure). Timed at the ports from the failing read or response: an illegal instruction 5 cycles, an AXI error 12 in `axi_fault_latency.S` and 13 at worst over `make test-top`, a double-bit error 12 in `tcm_fault_latency.S` and 43 at worst (`seg_fault_cut_late`, timed from its read, below) | `make test-top`, `make regress` |
+| Fault report, worst cycles after the later of becoming oldest and detection | 16 | by the design's own count from detection (WCL_FAULT, the interface's Result definition): 27 at worst over `make test-top` and 25 over `make regress`, both stores cut at a double-bit error (`store_hold_load_dbe`, `reg_stecc_0005`, known failures). Loads ended by an AXI error, a read timeout or a refusal in quarantine 7 to 11 cycles in the `axi_load_cut_*.S` programs at read latencies of 8, 20 and 30 (a 440-element strided load cut at element 0 in 10), and 20 at worst in the generated load cut programs (`reg_axicut_0021`, a known failure). Timed at the ports from the failing read or response: an illegal instruction 5 cycles, an AXI error 12 in `axi_fault_latency.S` and 13 at worst over `make test-top`, a posted AXI write that is never answered 9 to 13 cycles after its count runs out in the `axi_posted_write_timeout*.S` programs, a double-bit error 12 in `tcm_fault_latency.S` and 43 at worst (`seg_fault_cut_late`, timed from its read, below) | `make test-top`, `make regress` |
 | Watchdog abort, worst cycles over the budget, hung AXI target | 32 | 29 cycles (worst over the run) | `make test-top` |
 | AXI transactions in flight | 8 reads, 8 writes | 8 reads, 8 writes (`axi_backpressure.S`) | `make test-top` |
 | Matrix-vector product, FMA lanes busy from first load to last commit | 85% | 94.4% (FMA_BUSY 1024 of 1085 cycles, in the top-level run of `matvec_fp64.S`) | `make test-matvec` |
@@ -200,39 +200,44 @@ traffic rates.
 | Back-to-back TCM stores and a TCM copy loop, 16 EGs each | | eight vse64 of 16 EGs 144 cycles (1.12 cycles per EG, 1.59 before stores chained), eight vle64 and vse64 pairs 307 cycles (2.40 cycles per EG), where each store waits for the load before it to be checked | `make test-stream` |
 | Unit-stride AXI, 512 bytes, L2 latency 20, no stalls | | vle64 67 cycles, vse64 158 cycles | `make test-axi-cycles` |
 | FP sums, issue to retire, SEW 64 LMUL 8 vl 64 and SEW 32 LMUL 8 vl 128, with the harness core taking every transfer at once | | vfredusum 329 and 649, vfredosum 329 and 649, vfredmin 23 and 23, vfredmax 23 and 23, vfwredusum 649 and vfwredosum 649 (SEW 32) cycles | `make test-fred` |
-| Top-level programs | | 273 programs: 266 passed, 7 known failures (`axi_burst_pmp_word`, `seg_fault_cut_late`, `axi_posted_error_wready_hold`, `store_hold_load_dbe`, `wdog_dbe_drain_store`, `store_dbe_abort_drain`, `review_idx_resume`), on the simulator's build (worst fault report 27 cycles by WCL_FAULT, worst watchdog abort 29 cycles over budget) | `make test-top` |
-| Generated programs against the reference model and Spike | | 1,412 fixed-seed programs: 1,405 passed and 7 failed, each a known failure (`reg_stecc_0005`, `0006`, `0008`, `0013`, `0019`, `0028` and `reg_axicut_0021`), 1,210 of them compared with Spike as well with no mismatch, on this build's RTL with the harness before its last WCL_FAULT comparison. The 32 programs of the load cut classes (`reg_axicut`, `reg_axicutchain`) are new; all 1,380 others passed on the build before. `make regress-fresh` with seed base 100842300: 217 programs, 215 passed, and `reg_stecc_0004` (seed 101022304, strided and segment stores cut at a double-bit error, 17 cycles) and `reg_axicut_0002` (seed 101102302, below) failed on the fault report bound. About 1 to 10 s a program | `make regress`, `make regress-fresh` |
-| Directed programs against Spike | | 271 programs ran on this build's RTL before the last two were added: 264 passed, the 7 known failures failed on their own checks and 2 were skipped (`rand_hang_01` and `rand_hang_0000`, whose class is not run on Spike). 120 were compared with Spike commit by commit and agree, the other 151 are not run on Spike (error-injection, watchdog and AXI-error programs and classes, programs that run after a reset or read harness counters) | `make spike-check` |
+| Top-level programs | | 279 programs: 272 passed, 7 known failures (`axi_burst_pmp_word`, `seg_fault_cut_late`, `axi_posted_error_wready_hold`, `store_hold_load_dbe`, `wdog_dbe_drain_store`, `store_dbe_abort_drain`, `review_idx_resume`), on the simulator's build (worst fault report 27 cycles by WCL_FAULT, worst watchdog abort 29 cycles over budget) | `make test-top` |
+| Generated programs against the reference model and Spike | | 1,412 fixed-seed programs: 1,405 passed and 7 failed, each a known failure (`reg_stecc_0005`, `0006`, `0008`, `0013`, `0019`, `0028` and `reg_axicut_0021`), 1,210 of them compared with Spike as well with no mismatch, on this build's RTL before the last testbench changes of the AXI manager's unit testbench, which the programs do not use. `make regress-fresh` with seed base 100842300: 217 programs, 215 passed, and `reg_stecc_0004` (seed 101022304, strided and segment stores cut at a double-bit error, 17 cycles) and `reg_axicut_0002` (seed 101102302, below) failed on the fault report bound. About 1 to 10 s a program | `make regress`, `make regress-fresh` |
+| Directed programs against Spike | | 281 programs: 279 ran on this build's RTL, 272 passed, the 7 known failures failed on their own checks and 2 were skipped (`rand_hang_01` and `rand_hang_0000`, whose class is not run on Spike). 120 were compared with Spike commit by commit and agree, the other 159 are not run on Spike (error-injection, watchdog and AXI-error programs and classes, programs that run after a reset or read harness counters) | `make spike-check` |
 | Line and branch coverage, per unit | 90% | every unit at 90% or more of lines and branches and at its recorded floor; all units 99.1% of lines and 99.0% of branches (5,714 of 5,766 and 3,253 of 3,287) | `make coverage` |
 | Test plan cover points | every point hit | 100 of 100 hit | `make coverage` |
-| Proofs | | the AXI manager bounded at depth 20 with bursts of up to eight beats, including that a refused request never reaches the bus, that every request is answered at once in quarantine and that no beat without strobes follows an error response alone. Bank queues and store release: no loss, no duplication and the queue and hold assertions unbounded by 3-induction (111 of 111 properties each, `bank/prove` and `store/prove`), element order unbounded by 2-induction in runs without aborts or read errors (168 of 168), the sequence properties bounded at depth 10, the retire check at depth 8, and the grant bound (64 cycles at two banks) bounded at depth 68 without aborts or read errors. The window at four entries bounded at depth 9 (the flush reached at step 7 and checked at step 8) with its cover task at depth 9, with the multiplier's and FPU's latency taken from the op and their divides left out. All 10 tasks pass, 1,110 s in the CI run below, where the AXI manager's task took 1,096 s of its 1,800 s limit (182 s on an idle machine) | `make formal` |
-| Unbounded proofs of the bank queues, a subordinate slot every second cycle | | on this build's logic before the seal under a load and the fault cut: `bank/prove` 111 of 111, `bank/order` 168 of 168, `store/prove` 111 of 111, `bank/retire` passing, and `bank/seq` 5 of 17 proved in its 3,600 s with 12 undecided (below). On this build the one-bank grant bound with read errors (`bank/errors`, MAX_AGE 32) passes bounded at depth 40 in 34 s | `make formal-prove` |
+| Proofs | | the AXI manager bounded at depth 20 with bursts of up to eight beats, including that a refused request never reaches the bus, that every request is answered at once in quarantine and that no beat without strobes follows an error response alone. Bank queues and store release: no loss, no duplication and the queue and hold assertions unbounded by 3-induction (114 of 114 properties each, `bank/prove` and `store/prove`), element order unbounded by 2-induction in runs without aborts or read errors (171 of 171), the sequence properties bounded at depth 10, the retire check at depth 8, and the grant bound (64 cycles at two banks) bounded at depth 68 without aborts or read errors. The window at four entries bounded at depth 9 (the flush reached at step 7 and checked at step 8) with its cover task at depth 9, with the multiplier's and FPU's latency taken from the op and their divides left out. All 10 tasks pass, 1,110 s in the CI run below, where the AXI manager's task took 1,096 s of its 1,800 s limit (182 s on an idle machine) | `make formal` |
+| Unbounded proofs of the bank queues, a subordinate slot every second cycle | | on the logic of an earlier build, before the seal under a load, the fault cut and the ordered run's ready change: `bank/prove` 111 of 111, `bank/order` 168 of 168, `store/prove` 111 of 111, `bank/retire` passing, and `bank/seq` 5 of 17 proved in its 3,600 s with 12 undecided (below). On this build the one-bank grant bound with read errors (`bank/errors`, MAX_AGE 32) passes bounded at depth 40 in 34 s | `make formal-prove` |
 | Murphi models | | memory order 193 s (6,509,858 states), bank pipeline with held store words 32 s (2,962,342 states), store commit 68 s (6,911,087 states), all passing on 2 threads | `make model` |
 | Planted faults | every row killed, proved equivalent or waived (at most two) | 79 rows, with the rows of the changed lines following their text: 69 killed, 8 proved equivalent (rows 21, 37, 41, 42, 50, 58, 62 and 64) and 2 waived (rows 54 and 69, reasons in `dv/mutants/waived.tsv`), 1,712 s on 4 jobs in the CI run below | `make mutants` |
 | CI, `.ci/run` on 8 cores | 30 minutes | a run with an empty HOME on a clean clone of this build before its last testbench line, 1,712 s (29 minutes) end to end: lint 279 s, elab 7 s, the coverage harness 367 s and its programs 739 s, formal 1,110 s, the test step 1,337 s (every unit testbench, 439 model self-tests, 266 top-level programs and 7 known failures, 1,319 bound checks) and mutants 1,712 s, side by side. Coverage then failed on one branch of aly_csr, the saturation of the count from detection, which the register block testbench did not reach. The testbench now reaches it, and the coverage report rerun on that run's data with the testbench's new counts passes | `make ci` |
 
 Worst paths in the whole design by ideal clocks and fan-out wires, before any
-buffering (`make synth` on the build before, whose estimate met 2.60 ns by 21 ps with
-1,170,496 cells). The report lists the 5,010 worst endpoints, down to -451 ps, and
-these eight units hold all of them:
+buffering (`make synth`). The report lists the 5,000 worst endpoints, down to
+-242.3 ps, and these units hold all of them:
 
 | Unit | Endpoints | Worst slack ps | Path end |
 |---|---|---|---|
-| aly_ldu | 4,297 | -1164 | AXI read burst count register |
-| aly_fpu | 66 | -706 | FP32 divider remainder register, from its square-root flag |
-| aly_agu | 84 | -636 | route stage 2 register, from route stage 3 |
-| aly_vrf | 204 | -633 | read register, from the window's issue candidate register |
-| aly_window | 6 | -611 | skip head jump register, from the load unit's hold register |
-| aly_lsu_iq | 50 | -597 | issue queue entry, from the address generator's route stage 3 |
-| aly_stu | 302 | -591 | store data queue, from the address generator's route stage 3 |
-| aly_lsu_fault | 1 | -472 | fault record, from the store unit's head pointer |
+| aly_ldu | 1,428 | -724.5 | AXI read burst count register, from the reset input |
+| aly_fpu | 1,763 | -659.0 | FP32 divider remainder register, from its square-root flag |
+| aly_vrf | 762 | -613.8 | read register, from the window's issue candidate register |
+| aly_alu_cluster | 151 | -576.2 | write register, from its own operand width register |
+| aly_window | 32 | -542.7 | skip head jump register, from its queue's read pointer |
+| aly_lsu_fault | 554 | -497.0 | fault record, from the store unit's head pointer |
+| aly_agu | 141 | -466.1 | PMP top register, from its registered address |
+| aly_axi | 4 | -445.5 | read output register, from the load unit's response register |
+| aly_lsu_iq | 40 | -411.8 | issue queue entry, from the load unit's response register |
+| aly_stu | 14 | -400.2 | AXI write buffer count, from the load unit's response register |
+| aly_tcm | 64 | -394.7 | SRAM macro write data, from the bank queues' cut sequence register |
+| aly_perm | 8 | -373.1 | op register, from the window's issue candidate register |
+| aly_mul | 37 | -308.3 | stage 2 partial product rows, from the register file's read spread register |
+| aly_dispatch | 2 | -252.2 | decode descriptor, from the instruction buffer's head pointer |
 
 Units placed and routed alone (`make pnr`, worst slack in ps with wires from the global routes):
 
 | Unit | Cells | Area um2 | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|
 | aly_csr | 5,980 | 708 | 151.2 | 13.7 | 194.1 | 10.7 | 0 | 0 | proved |
-| aly_axi | 5,864 | 689 | 124.0 | 11.2 | 235.2 | 10.1 | 0 | 0 | proved |
+| aly_axi | 5,927 | 697 | 169.5 | 13.8 | 256.7 | 11.0 | 0 | 0 | proved |
 | aly_tcm | 55,295 | 59,064 | 15.8 | 7.9 | 147.4 | 7.6 | 0 | 0 | proved |
 | aly_alu_cluster | 28,849 | 2,680 | 328.6 | 22.7 | 449.8 | 16.2 | 0 | 0 | proved |
 | aly_mul_cluster | 90,373 | 10,117 | 45.4 | 41.7 | 315.8 | 15.6 | 0 | 0 | proved |
@@ -240,7 +245,7 @@ Units placed and routed alone (`make pnr`, worst slack in ps with wires from the
 | aly_dispatch | 7,681 | 913 | 12.2 | 24.4 | 47.2 | 13.2 | 0 | 0 | proved |
 | aly_window | 125,811 | 13,155 | -151.8 | 28.8 | 30.2 | 12.6 | 0 | 0 | proved |
 | aly_agu | 111,605 | 12,530 | -513.8 | 33.5 | -410.9 | 11.4 | 0 | 0 | proved |
-| aly_ldu | 523,275 | 52,408 | -1895.7 | 9.7 | -1628.0 | 2.7 | 0 | 0 | proved in 4 steps |
+| aly_ldu | 493,222 | 50,036 | -1648.2 | 41.5 | -1504.0 | 2.7 | 0 | 0 | proved in 4 steps |
 | aly_stu | 58,816 | 6,712 | -1293.6 | 18.1 | -1057.0 | 10.2 | 0 | 0 | proved |
 | aly_lsu_glue | 34,165 | 3,376 | -1197.6 | 2.8 | -749.7 | 12.1 | 0 | 0 | proved |
 | aly_perm | 235,707 | 22,321 | -172.4 | 49.5 | 266.3 | 10.5 | 0 | 0 | proved |
@@ -336,10 +341,9 @@ Targets missed:
   the second attempt at these classes. The 24 narrow scatters to distinct words of one
   bank are listed as well and meet the design figure ceil(16n/7) + 20 (design review
   row 7), which `make test-bound` holds them to at every n.
-- Clock by ideal clocks: the synthesis estimate meets 2.60 ns by 22 ps, but by ideal
+- Clock by ideal clocks: the synthesis estimate meets 2.60 ns by 1 ps, but by ideal
   clocks and fan-out wires before buffering the design has negative paths, the worst
-  -775.5 ps into the load unit's bank queues and -726.9 ps into its AXI read burst
-  counts. Units
+  -724.5 ps from the reset input into the load unit's AXI read burst counts. Units
   synthesized alone with no port delay (`make synth-unit PORT_DELAY=0`) also report
   negative worst slack, among them the load-store unit -669 ps, aly_ldu -680 ps (its
   bank queues), the window -210 to -243 ps (the look-ahead from the queue read
@@ -369,7 +373,7 @@ Targets missed:
     a share of 0.25, then -172.4 ps at 0.35).
   - The memory pipeline, split into the address generator, the load unit, the store
     unit and aly_lsu's own logic (aly_lsu_glue): aly_agu misses by -513.8 ps, aly_stu
-    by -1293.6 ps, aly_lsu_glue by -1197.6 ps and aly_ldu by -1926.4 ps, while aly_axi
+    by -1293.6 ps, aly_lsu_glue by -1197.6 ps and aly_ldu by -1648.2 ps, while aly_axi
     meets. Their misses are the paths between the issue queue and the three units that
     take an abort, a kill or a seal in the same cycle: the issue queue's abort and
     fill decisions from the load unit's fault answers and the address generator's
@@ -379,23 +383,17 @@ Targets missed:
     i_kill, whose ready to the window also misses by 40.5 ps. The load unit's worst
     path is the TCM handshake: a bank's ready comes through the TCM from the requests,
     and the load unit's requests come through from the readies, in one cycle
-    (i_tcm_ready to o_tcm_req, about 13 cells of the bank queues between two port
-    buffers). Register to register it misses by 235.3 ps inside the bank queues
-    (cut_seq_r to next_write_r), and from i_ar_ready into its AXI read former by
-    698.9 ps, about 770 ps of which are hold buffers, because the input's minimum delay
-    of 80 ps stands against a clock insertion of about 400 ps. The load unit is placed
-    at 40% utilization, because at 50% hold repair added 76,041 buffers and global
-    routing overflowed; about 110,000 of its cells are hold buffers, and one run of
-    nearly this netlist failed global routing at 40%. aly_agu and aly_stu were not laid
-    out again, because their RTL did not change. The load unit misses by 30.7 ps more
-    than it did before its read queue's cut and stale-answer changes (-1895.7 ps, and
-    5.2 ps more at the fast corner), on the same bank-queue path, whose RTL did not
-    change: -1926.4 ps at the flow's settings, which `make pnr` keeps, and -1929.0 ps
-    with the repairs at the higher area price. An incremental layout from the earlier
-    routed load unit was refused by the router before detailed routing, because the
-    changed cells and their hold buffers left 48% of the die over its routing
-    capacity, so no ECO script is kept. aly_lsu_glue's figure comes from its run at the
-    higher area price; at the flow's settings it missed by -1247.1 ps.
+    (i_tcm_ready to o_tcm_req). An ordered store word is written only beside the words
+    before it in its run, so the ready of one bank gates the request of another. The
+    banks before each word are listed from queue state, and the readies pass nine cells
+    between the two port buffers (292 ps at the slow corner). The same readies reach the
+    store answers (o_store_rsp, -1558.7 ps). Register to register the unit meets, and
+    from i_ar_ready into its AXI read former it misses by 65.9 ps, mostly hold buffers,
+    because the input's minimum delay of 80 ps stands against a clock insertion of about
+    400 ps. The load unit is placed at 40% utilization, because at 50% hold repair added
+    76,041 buffers and global routing overflowed; 76,649 of its cells are hold buffers.
+    aly_agu and aly_stu were not laid out again, because their RTL did not change.
+    aly_lsu_glue's figure comes from its run at the higher area price; at the flow's settings it missed by -1247.1 ps.
   - aly_lsu whole (423,245 cells on an earlier build) ran out of the machine's memory
     twice on earlier builds, so it is laid out split, as above, and not whole.
 - The wires between units, the top-level gates' placement beside the chip pins and the
@@ -519,8 +517,14 @@ Weaknesses found while building:
 - WCL_FAULT can read above the cycles from detection. A double-bit error of a load with
   AXI elements and an AXI fault of a segment load past its first segment are counted
   from the fault's record, before the answers of the earlier elements.
-- The AXI write timer still restarts on every AW, W and B handshake, so the traffic of
-  a younger write keeps an older write's response from timing out.
+- A read stays open for its timeout while its last beat waits in the manager's
+  response slot, so a load pipe that held RREADY low for AXI_TIMEOUT cycles would time
+  out a read the target had answered. No path of the load unit holds it that long.
+- A B that a target returns before taking the write's address leaves the address
+  register set with no write open, so no count runs and the next write waits for the
+  watchdog. The interface gives no rule for a B before WLAST, and the unit
+  testbench's reference differs from the design when a new write is pushed while such a
+  write still owes beats; no test covers that case.
 - A cut load's queued AXI words are still dropped two a cycle at the read queue's form
   pointer, which delays only the reuse of its issue-queue entry.
 - The window's head fault output is no longer used at the top level. It stays, because
