@@ -53,6 +53,8 @@ module tb_axi;
     read_txn txn;
     bit accepted;
     bit withdrawn;
+    int valid_cycle;
+    int accept_cycle;
     int ready_cycle;
     int beats;
   endclass
@@ -62,6 +64,8 @@ module tb_axi;
     write_txn txn;
     bit accepted;
     bit withdrawn;
+    int valid_cycle;
+    int accept_cycle;
     int beats;
     int b_ready_cycle;
     bit b_done;
@@ -862,7 +866,7 @@ module tb_axi;
            o_r.err.name(),
            txn.abandon != KEEP ? ", expected TIMEOUT" : ""
            ));
-    end else if (txn.abandon == STRICT && txn.bus_cycle[beat] > txn.abandon_cycle) begin
+    end else if (txn.abandon == STRICT && txn.bus_cycle[beat] >= txn.abandon_cycle) begin
       fail($sformatf(
            "late R beat %0d of abandoned %0s passed to the pipe as %0s",
            beat,
@@ -964,7 +968,7 @@ module tb_axi;
            o_b_err.name(),
            txn.abandon != KEEP ? ", expected TIMEOUT" : ""
            ));
-    end else if (txn.abandon == STRICT && txn.bus_b_cycle > txn.abandon_cycle) begin
+    end else if (txn.abandon == STRICT && txn.bus_b_cycle >= txn.abandon_cycle) begin
       fail($sformatf(
            "late B of abandoned %0s passed to the pipe as %0s",
            request_text(
@@ -1038,10 +1042,21 @@ module tb_axi;
     bit w_hs;
     bit r_hs;
     bit b_hs;
+    bit read_was_open;
+    bit write_was_open;
+    int read_since_before;
+    int write_since_before;
 
     open_now   = pipe_open() || bus_open();
     slverr_now = 0;
     decerr_now = 0;
+
+    // A handshake in the cycle the count runs out does not save the transaction, so this
+    // cycle's timeout is checked against the state before its handshakes.
+    read_was_open = reads_open() || read_bus_open();
+    write_was_open = write_bus_open();
+    read_since_before = read_idle_since;
+    write_since_before = write_idle_since;
 
     // bus read address
     if (arvalid) begin
@@ -1055,6 +1070,7 @@ module tb_axi;
         if (o_quarantine) fail($sformatf("new AR %0s in quarantine", request_text(request)));
         record = new;
         record.request = request;
+        record.valid_cycle = cycle;
         record.txn = match_read(request);
         bus_reads.push_back(record);
         ar_pending = record;
@@ -1079,6 +1095,7 @@ module tb_axi;
     ar_hs = arvalid && arready;
     if (ar_hs) begin
       ar_pending.accepted = 1;
+      ar_pending.accept_cycle = cycle;
       ar_pending.ready_cycle = cycle + random_range(r_latency_min, r_latency_max);
       ar_pending = null;
       // the timeout runs for the oldest open read, so a younger read's handshake does not count
@@ -1126,6 +1143,7 @@ module tb_axi;
         record.request = request;
         record.txn = match_write(request);
         record.b_ready_cycle = -1;
+        record.valid_cycle = cycle;
         record.own_cycle = cycle;
         bus_writes.push_back(record);
         aw_pending = record;
@@ -1149,6 +1167,7 @@ module tb_axi;
     aw_hs = awvalid && awready;
     if (aw_hs) begin
       aw_pending.accepted = 1;
+      aw_pending.accept_cycle = cycle;
       aw_pending.own_cycle = cycle;
       aw_pending = null;
       writes_in_flight++;
@@ -1290,17 +1309,20 @@ module tb_axi;
     if (verbose && b_hs) $display("  %0d: bus B resp %b", cycle, bresp);
     if (verbose && o_quarantine != quarantine_prev)
       $display("  %0d: quarantine %0d", cycle, o_quarantine);
-    if (o_quarantine && !quarantine_prev) quarantine_enter_cycle = cycle;
+    if (o_quarantine && !quarantine_prev) begin
+      quarantine_enter_cycle  = cycle;
+      quiet_quarantine_cycles = 0;
+    end
     if (o_evt_timeout) begin
       bit read_due;
       bit write_due;
       timeout_events++;
       if (timeout_prev) fail("o_evt_timeout high for more than one cycle");
       last_timeout_cycle = cycle;
-      last_read_gap = cycle - read_idle_since;
-      last_write_gap = cycle - write_idle_since;
-      read_due = (reads_open() || read_bus_open()) && last_read_gap >= timeout_cycles - 1;
-      write_due = write_bus_open() && last_write_gap >= timeout_cycles - 1;
+      last_read_gap = cycle - read_since_before;
+      last_write_gap = cycle - write_since_before;
+      read_due = read_was_open && last_read_gap >= timeout_cycles - 1;
+      write_due = write_was_open && last_write_gap >= timeout_cycles - 1;
       if (!read_due && !write_due && !o_quarantine)
         fail($sformatf(
              "timeout after %0d idle read cycles and %0d idle write cycles, AXI_TIMEOUT %0d",
@@ -2485,6 +2507,184 @@ module tb_axi;
     end_test();
   endtask
 
+  // cycle of the handshake or valid rising that starts a case's count, or of the tested
+  // handshake, and -1 while it has not happened
+  function automatic int tie_cycle(string kind, bit tested, int read_index, int write_index,
+                                   int bus_read_index, int bus_write_index);
+    bus_read address_read;
+    bus_write address_write;
+    read_txn read;
+    write_txn write;
+    address_read = bus_reads.size() > bus_read_index ? bus_reads[bus_read_index] : null;
+    address_write = bus_writes.size() > bus_write_index ? bus_writes[bus_write_index] : null;
+    read = reads.size() > read_index ? reads[read_index] : null;
+    write = writes.size() > write_index ? writes[write_index] : null;
+    case (kind)
+      "ar": begin
+        if (address_read == null) return -1;
+        if (!tested) return address_read.valid_cycle;
+        return address_read.accepted ? address_read.accept_cycle : -1;
+      end
+      "aw": begin
+        if (address_write == null) return -1;
+        if (!tested) return address_write.valid_cycle;
+        return address_write.accepted ? address_write.accept_cycle : -1;
+      end
+      "r_beat": begin
+        if (!tested) return address_read != null && address_read.accepted ?
+            address_read.accept_cycle : -1;
+        return read != null && read.bus_cycle.size() > 0 ? read.bus_cycle[0] : -1;
+      end
+      "r_last": begin
+        int beat;
+        beat = tested ? 1 : 0;
+        if (read == null || read.bus_cycle.size() <= beat) return -1;
+        return read.bus_cycle[beat];
+      end
+      "w_beat": begin
+        if (address_write == null || !address_write.accepted) return -1;
+        return address_write.beats > int'(tested) ? address_write.own_cycle : -1;
+      end
+      "b": begin
+        if (!tested) return address_write != null && address_write.accepted &&
+            address_write.beats == int'(address_write.request.len) + 1 ?
+            address_write.own_cycle : -1;
+        return write != null && write.bus_b ? write.bus_b_cycle : -1;
+      end
+      default: return -1;
+    endcase
+  endfunction
+
+  // One two-beat transaction whose tested channel is held until the cycle in which its count
+  // reaches AXI_TIMEOUT (late) or the cycle before. A response case sets AXI_TIMEOUT once the
+  // count has started and puts it back to 1000 after the tested handshake, so only the tested
+  // gap is timed.
+  task automatic tie_case(string kind, int limit, bit late);
+    string what;
+    bit address;
+    bit read_case;
+    int read_index;
+    int write_index;
+    int bus_read_index;
+    int bus_write_index;
+    int events;
+    int start;
+    int target;
+    int taken;
+
+    what = $sformatf("%0s %0s at AXI_TIMEOUT %0d", kind,
+                     late ? "in the count-out cycle" : "one cycle before it", limit);
+    address = kind == "ar" || kind == "aw";
+    read_case = kind == "ar" || kind == "r_beat" || kind == "r_last";
+    read_index = reads.size();
+    write_index = writes.size();
+    bus_read_index = bus_reads.size();
+    bus_write_index = bus_writes.size();
+    events = timeout_events;
+    set_timeout(address ? limit : 1000);
+
+    // the count of an address starts at its valid rising, so a zero gap needs no hold
+    case (kind)
+      "ar": ar_stuck = limit - 1 + int'(late) > 0;
+      "aw": begin
+        aw_stuck = limit - 1 + int'(late) > 0;
+        w_stuck  = aw_stuck;
+      end
+      "r_beat": r_hang = 1;
+      "r_last": r_hang_after = 1;
+      "w_beat": w_stuck_after = 1;
+      "b": b_hang = 1;
+      default: fail($sformatf("unknown case %0s", kind));
+    endcase
+    if (read_case) read_queue.push_back(burst_request(0, 1));
+    else write_queue.push_back(burst_request(0, 1));
+
+    start = -1;
+    repeat (100) begin
+      step(1);
+      start = tie_cycle(kind, 0, read_index, write_index, bus_read_index, bus_write_index);
+      if (start >= 0) break;
+    end
+    if (start < 0) begin
+      fail($sformatf("%0s: the count never started", what));
+      return;
+    end
+    if (!address) set_timeout(limit);
+    target = address ? start + limit - 1 + int'(late) : start + limit + int'(late);
+    if (cycle > target && (!address || limit - 1 + int'(late) > 0))
+      fail($sformatf("%0s: count started at cycle %0d, too late to hold", what, start));
+    while (cycle < target) step(1);
+
+    // release at the target cycle
+    ar_stuck = 0;
+    aw_stuck = 0;
+    w_stuck = 0;
+    w_stuck_after = -1;
+    r_hang = 0;
+    r_hang_after = -1;
+    b_hang = 0;
+
+    taken = -1;
+    repeat (10) begin
+      step(1);
+      taken = tie_cycle(kind, 1, read_index, write_index, bus_read_index, bus_write_index);
+      if (taken >= 0) break;
+    end
+    set_timeout(1000);
+    $display("  %0s: count from cycle %0d, handshake at cycle %0d", what, start, taken);
+    if (taken != target)
+      fail($sformatf("%0s: handshake at cycle %0d, expected %0d", what, taken, target));
+
+    drain(2000);
+    if (late) begin
+      if (timeout_events != events + 1)
+        fail($sformatf("%0s: %0d timeouts, expected 1", what, timeout_events - events));
+      else if (last_timeout_cycle != target)
+        fail($sformatf("%0s: timeout at cycle %0d, expected %0d", what, last_timeout_cycle,
+                       target));
+      else if (quarantine_enter_cycle != target + 1)
+        fail($sformatf("%0s: quarantine entered at cycle %0d, expected %0d", what,
+                       quarantine_enter_cycle, target + 1));
+    end else if (timeout_events != events) begin
+      fail($sformatf("%0s: %0d timeouts, expected none", what, timeout_events - events));
+    end
+    if (read_case && reads.size() == read_index + 1) begin
+      if (late) expect_read_timeout(reads[read_index]);
+      else if (!reads[read_index].done || reads[read_index].timed_out)
+        fail($sformatf("%0s: read not completed", what));
+    end else if (!read_case && writes.size() == write_index + 1) begin
+      if (late) expect_write_timeout(writes[write_index]);
+      else expect_write_ok(writes[write_index]);
+    end else begin
+      fail($sformatf("%0s: the request was not accepted", what));
+    end
+  endtask
+
+  task automatic test_timeout_tie();
+    string kinds[] = '{"r_beat", "r_last", "b", "ar", "aw", "w_beat"};
+    int limits[] = '{64, 1};
+    begin_test("timeout_tie", 93);
+    ar_ready_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    r_gap_pct = 0;
+    r_latency_max = 0;
+    b_latency_max = 0;
+    pipe_ar_pct = 100;
+    pipe_aw_pct = 100;
+    pipe_w_pct = 100;
+    pipe_r_ready_pct = 100;
+    pipe_b_ready_pct = 100;
+    foreach (limits[i])
+    foreach (kinds[k]) begin
+      tie_case(kinds[k], limits[i], 0);
+      tie_case(kinds[k], limits[i], 1);
+    end
+    set_timeout(200);
+    normal_traffic(8);
+    end_test();
+  endtask
+
   task automatic test_random_hang(int seed);
     int kind;
     begin_test("random_hang", seed);
@@ -2565,6 +2765,7 @@ module tb_axi;
     if (wanted("reset_under_traffic"))
       for (int seed = 1; seed <= reset_seeds; seed++) test_reset_traffic(seed);
     if (wanted("quarantine_exit_owed_w")) test_exit_with_owed_data();
+    if (wanted("timeout_tie")) test_timeout_tie();
     if (wanted("random_hang")) for (int seed = 1; seed <= 3; seed++) test_random_hang(seed);
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
