@@ -985,7 +985,8 @@ specification. A test marked planned does not exist yet.
        its abandon counts as late. Directed tests put an R beat, a last R beat, a B, an
        address handshake and a W beat in the cycle the count runs out, each of which must end
        as TIMEOUT, and the same one cycle earlier, which must complete, at AXI_TIMEOUT 64 and 1.
-     - Planned: those ``make test-axi`` tests, and ``reset_under_traffic`` with 27 seeds.
+     - ``make test-axi`` (``timeout_tie``, 24 cases, and ``reset_under_traffic`` at 27
+       seeds).
    * - 92
      - At AXI_TIMEOUT 8, a read whose ARVALID rises in cycle 2 and is held times out when
        ARREADY first comes in cycle 10. A read whose ARVALID rises and is accepted in cycle 2
@@ -1001,4 +1002,4 @@ specification. A test marked planned does not exist yet.
        address handshake is in time within AXI_TIMEOUT cycles of the valid rising, that cycle
        included, and a response within AXI_TIMEOUT cycles after the handshake before it. At
        AXI_TIMEOUT 0 every AXI access times out in the cycle its valid rises.
-     - The directed tests of row 91 (planned).
+     - ``make test-axi`` (``timeout_tie``).

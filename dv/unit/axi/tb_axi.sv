@@ -2727,7 +2727,7 @@ module tb_axi;
     if (!$value$plusargs("test=%s", only_test)) only_test = "";
     verbose = $test$plusargs("verbose");
     if (!$value$plusargs("inject=%d", inject)) inject = 0;
-    if (!$value$plusargs("reset_seeds=%d", reset_seeds)) reset_seeds = 2;
+    if (!$value$plusargs("reset_seeds=%d", reset_seeds)) reset_seeds = 27;
     cycle = 0;
     tests_passed = 0;
     tests_failed = 0;
