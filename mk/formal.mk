@@ -1,7 +1,9 @@
 # proofs of the bank arbiter, the AXI manager, the window and the store release, and the
 # window environment reaching its cover points
 
-FORMAL_PROOFS ?= axi/bmc bank/prove bank/order bank/bound bank/bmc bank/retire store/prove store/bmc window/bmc window/cover
+# the AXI write timeout has a task of its own, without reads and at depth 16, because in the
+# manager's full task at depth 20 it made that task half as long again
+FORMAL_PROOFS ?= axi/bmc axi/timeout bank/prove bank/order bank/bound bank/bmc bank/retire store/prove store/bmc window/bmc window/cover
 FORMAL_SECONDS ?= 1800
 FORMAL_JOBS ?= 4
 
@@ -25,7 +27,7 @@ formal-bank:
 	FORMAL_SECONDS=$(FORMAL_SECONDS) dv/formal/run.sh bank/prove bank/order bank/bound bank/bmc bank/retire
 
 formal-axi:
-	FORMAL_SECONDS=$(FORMAL_SECONDS) dv/formal/run.sh axi/bmc
+	FORMAL_SECONDS=$(FORMAL_SECONDS) dv/formal/run.sh axi/bmc axi/timeout
 
 formal-window:
 	FORMAL_SECONDS=$(FORMAL_SECONDS) dv/formal/run.sh window/bmc

@@ -2,8 +2,9 @@
 """Draw one-line RTL faults for the mutant table.
 
 Lines are drawn with shuf from a fixed random source, so a draw is repeatable.
-A new draw only adds rows for units that have none yet. A row whose line has
-left the code is drawn again with --redraw, keeping its id and kind. Every row
+A new draw only adds rows for units that have none yet, and --lines keeps it to
+the lines of new logic. A row whose line has left the code is drawn again with
+--redraw, keeping its id and kind. Every row
 is a deliberate test bug, applied to a copy of the tree by run.sh and never to
 the product.
 """
@@ -60,12 +61,24 @@ def in_assertion_block(lines, index):
     return False
 
 
-def candidates(files):
+def line_set(spec):
+    if not spec:
+        return None
+    numbers = set()
+    for part in spec.split(","):
+        first, _, last = part.partition("-")
+        numbers.update(range(int(first), int(last or first) + 1))
+    return numbers
+
+
+def candidates(files, only=None):
     found = []
     for path in files:
         with open(path) as handle:
             lines = handle.read().split("\n")
         for index, text in enumerate(lines):
+            if only is not None and index + 1 not in only:
+                continue
             if SKIP.search(text) or in_assertion_block(lines, index):
                 continue
             for pattern, replacement in OPERATORS:
@@ -95,7 +108,7 @@ def redraw(rows, args):
     if kind is None:
         sys.exit(f"row {args.redraw} has left the table: give its --kind")
     taken = {(row["file"], row["old"]) for row in rows}
-    pool = [c for c in candidates(args.files) if c[4] == kind and (c[0], c[2].strip()) not in taken]
+    pool = [c for c in candidates(args.files, line_set(args.lines)) if c[4] == kind and (c[0], c[2].strip()) not in taken]
     if not pool:
         sys.exit(f"no {kind} line left to draw for row {args.redraw}")
     path, line, old, new, kind = shuffled(pool, f"{args.unit}-{kind}-redraw-{args.redraw}")[0]
@@ -116,6 +129,7 @@ def main():
     parser.add_argument("--test", required=True, help="make target that must catch the faults")
     parser.add_argument("--redraw", type=int, help="id of a row whose line is gone")
     parser.add_argument("--kind", choices=["control", "data"], help="kind of a redrawn row that has left")
+    parser.add_argument("--lines", help="draw only from these lines, for example 502-521,539-542")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -128,7 +142,7 @@ def main():
     if any(row["unit"] == args.unit for row in rows):
         sys.exit(f"unit {args.unit} already drawn; redraw a row whose line is gone with --redraw")
 
-    pool = candidates(args.files)
+    pool = candidates(args.files, line_set(args.lines))
     control = shuffled([c for c in pool if c[4] == "control"], args.unit + "-control")
     data = shuffled([c for c in pool if c[4] == "data"], args.unit + "-data")
     want_control = (args.count + 1) // 2

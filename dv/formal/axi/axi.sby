@@ -1,15 +1,20 @@
 [tasks]
 bmc
+timeout
 
 [options]
 mode bmc
-depth 20
+bmc: depth 20
+timeout: depth 16
 
 [engines]
 abc bmc3
 
 [script]
-read_slang -DFORMAL aly_pkg.sv aly_axi.sv fv_axi.sv --top fv_axi
+bmc: read_slang -DFORMAL aly_pkg.sv aly_axi.sv fv_axi.sv --top fv_axi
+bmc: chformal -remove c:*write_timeout_late_a c:*write_timeout_due_a c:*wlast_owed_a c:*wlast_waiting_a
+timeout: read_slang -DFORMAL aly_pkg.sv aly_axi.sv fv_axi.sv --top fv_axi -G READS=0
+timeout: chformal -assert -remove t:$check c:*write_timeout_late_a c:*write_timeout_due_a c:*wlast_owed_a c:*wlast_waiting_a %u %u %u %d
 prep -top fv_axi
 
 [files]

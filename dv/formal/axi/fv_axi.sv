@@ -1,7 +1,9 @@
 module fv_axi
   import aly_pkg::*;
 #(
-    parameter int unsigned LEN_W = 3
+    parameter int unsigned LEN_W = 3,
+    parameter bit          READS = 1'b1,
+    parameter int unsigned TIMEOUT = 3
 ) (
     input logic                   i_clk,
     input logic                   i_rst_n,
@@ -29,6 +31,7 @@ module fv_axi
 );
 
   localparam int unsigned COUNT_W = 5;
+  localparam int unsigned QUIET_W = $clog2(TIMEOUT + 2);
 
   logic                     ar_ready;
   logic                     ar_refused;
@@ -212,6 +215,7 @@ module fv_axi
     assume (i_ar.len <= 8'((1 << LEN_W) - 1));
     assume (i_aw.len <= 8'((1 << LEN_W) - 1));
     assume (i_maxi_rdata[MAXI_DATA_W-1:2] == '0);
+    if (!READS) assume (!i_ar_valid);
   end
 
   // requests the pipe handed over and the answers it got, reads counted by their last beat
@@ -262,6 +266,42 @@ module fv_axi
       picked_r     <= 1'b1;
       pick_burst_r <= aw_taken_r;
       pick_len_r   <= i_aw.len;
+    end
+  end
+
+  // The write timeout with AXI_TIMEOUT held at TIMEOUT since reset. The oldest write waiting for
+  // its B on the bus counts the cycles without its own address or W handshake and without the B
+  // before it. A write taken while no other waits starts at zero in the cycle its AWVALID rises.
+  logic               timeout_held_r;
+  logic               timeout_fixed;
+  logic               read_taken_r;
+  logic               own_aw;
+  logic               own_w;
+  logic               write_waiting;
+  logic               write_quiet;
+  logic [QUIET_W-1:0] quiet_r;
+  logic               write_due_r;
+  logic [COUNT_W-1:0] wlast_owed;
+
+  assign timeout_fixed = timeout_held_r && i_ctrl.axi_timeout == 32'(TIMEOUT);
+  assign own_aw = aw_fire && aw_sent_r == b_done_r;
+  assign own_w = w_fire && w_done_r == b_done_r;
+  assign write_waiting = !quarantine && aw_taken_r != b_done_r;
+  assign write_quiet = write_waiting && !own_aw && !own_w && !b_fire;
+  assign wlast_owed = aw_taken_r - w_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      timeout_held_r <= 1'b1;
+      read_taken_r   <= 1'b0;
+      quiet_r        <= '0;
+      write_due_r    <= 1'b0;
+    end else begin
+      if (i_ctrl.axi_timeout != 32'(TIMEOUT)) timeout_held_r <= 1'b0;
+      if (i_ar_valid && ar_ready && !quarantine) read_taken_r <= 1'b1;
+      if (!write_quiet) quiet_r <= '0;
+      else if (quiet_r != '1) quiet_r <= quiet_r + 1'b1;
+      write_due_r <= timeout_fixed && write_waiting && quiet_r >= QUIET_W'(TIMEOUT);
     end
   end
 
@@ -340,6 +380,19 @@ module fv_axi
 
       // beats without strobes only after a timeout or a padding abort, never after an error alone
       if (wvalid && wstrb == '0) assert (pad_ok_r);
+
+      // A write timeout only once the oldest waiting write has been quiet for AXI_TIMEOUT cycles,
+      // checked without reads so that the timeout is the write's, and then always. A handshake in
+      // the cycle the count runs out is too late.
+      if (timeout_fixed && !read_taken_r && evt_timeout) begin
+        write_timeout_late_a : assert (write_waiting && quiet_r >= QUIET_W'(TIMEOUT));
+      end
+      if (write_due_r) write_timeout_due_a : assert (quarantine);
+
+      // the write timer's count of waiting writes that have sent WLAST, below zero by no more
+      // than the bursts that owe WLAST
+      wlast_owed_a : assert (-int'(u_dut.wlast_r) <= int'(wlast_owed));
+      wlast_waiting_a : assert (int'(u_dut.wlast_r) <= int'(u_dut.wr_wait));
 
       // idle only with every burst addressed, its data complete and answered
       if (idle) begin
