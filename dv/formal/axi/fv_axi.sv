@@ -381,9 +381,9 @@ module fv_axi
       // beats without strobes only after a timeout or a padding abort, never after an error alone
       if (wvalid && wstrb == '0) assert (pad_ok_r);
 
-      // A write timeout only once the oldest waiting write has been quiet for AXI_TIMEOUT cycles,
-      // checked without reads so that the timeout is the write's, and then always. A handshake in
-      // the cycle the count runs out is too late.
+      // A write timeout comes once the oldest waiting write has been quiet for AXI_TIMEOUT cycles,
+      // and never before. The early side is checked only while no read has been taken, so that
+      // the timeout is the write's. A handshake in the cycle the count runs out is too late.
       if (timeout_fixed && !read_taken_r && evt_timeout) begin
         write_timeout_late_a : assert (write_waiting && quiet_r >= QUIET_W'(TIMEOUT));
       end

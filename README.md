@@ -529,8 +529,9 @@ Weaknesses found while building:
   pointer, which delays only the reuse of its issue-queue entry.
 - The planted faults of the ordered run's list were drawn as four rows, of which the
   two on loop bounds (a fourth composition step, an index one past the last bank)
-  survive `make test-bankq` and were not proved equivalent, because the list differs
-  on states that cannot be reached. They are not in the table.
+  survive `make test-bankq`: the extra step finds no bank where every head follows one
+  other at most, and the extra index writes no bank. Their equivalence proof did not
+  finish in 1,200 s, and the waivers are taken, so they are not in the table.
 - The window's head fault output is no longer used at the top level. It stays, because
   the window is laid out as a unit of its own.
 - The beats that a store ended by an error response still owes for bursts the AXI
