@@ -2150,6 +2150,97 @@ module tb_axi;
     end_test();
   endtask
 
+  // Two posted writes. The first waits for its B while AWREADY holds the second on the bus. The
+  // target answers the first in one cycle and takes the second's address in the next, while that
+  // B still sits in the response slot, and never takes a beat of the second nor answers it. The
+  // second counts from its own address handshake, so it times out AXI_TIMEOUT + 1 cycles later.
+  task automatic test_write_aw_after_b();
+    int first;
+    int first_txn;
+    int events;
+    int answer;
+    int expected;
+    begin_test("write_aw_after_b", 65);
+    set_timeout(40);
+    normal_traffic(4);
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    pipe_aw_pct = 100;
+    pipe_w_pct = 100;
+    pipe_b_ready_pct = 100;
+    b_latency_min = 0;
+    b_latency_max = 0;
+    b_hang = 1;
+    events = timeout_events;
+    first = bus_writes.size();
+    first_txn = writes.size();
+
+    // first write sends every beat and waits for its B
+    write_queue.push_back(burst_request(0, 1));
+    repeat (40) begin
+      step(1);
+      if (bus_writes.size() > first && bus_writes[first].beats == 2) break;
+    end
+    if (bus_writes.size() != first + 1 || bus_writes[first].beats != 2) begin
+      fail("the first write did not send its beats");
+      return;
+    end
+
+    // second write held at AWREADY, its beats never taken
+    aw_stuck = 1;
+    w_stuck  = 1;
+    write_queue.push_back(burst_request(1, 1));
+    repeat (20) begin
+      step(1);
+      if (bus_writes.size() > first + 1) break;
+    end
+    if (bus_writes.size() != first + 2) begin
+      fail("the second write's AWVALID did not rise");
+      return;
+    end
+    step(5);
+
+    // B of the first write, then the second write's address one cycle later
+    answer = cycle;
+    b_hang = 0;
+    step(1);
+    b_hang   = 1;
+    aw_stuck = 0;
+    step(1);
+    aw_stuck = 1;
+    if (timeout_events != events) fail("timeout before the first write was answered");
+    if (!bus_writes[first].b_done || bus_writes[first].txn == null ||
+        bus_writes[first].txn.bus_b_cycle != answer)
+      fail($sformatf("the first write was not answered at cycle %0d", answer));
+    if (!bus_writes[first+1].accepted || bus_writes[first+1].accept_cycle != answer + 1)
+      fail($sformatf("the second write's address was not taken at cycle %0d", answer + 1));
+
+    wait_timeout(4 * timeout_cycles);
+    step(10);
+    expected = answer + 1 + timeout_cycles + 1;
+    $display("  B at cycle %0d, address at cycle %0d, timeout at cycle %0d, expected %0d", answer,
+             answer + 1, last_timeout_cycle, expected);
+    if (bus_writes[first+1].beats != 0) fail("a beat of the second write was taken");
+    if (timeout_events != events + 1)
+      fail($sformatf("%0d timeouts, expected 1", timeout_events - events));
+    else if (last_timeout_cycle != expected)
+      fail($sformatf("timeout at cycle %0d, expected %0d", last_timeout_cycle, expected));
+    else if (quarantine_enter_cycle != expected + 1)
+      fail($sformatf(
+           "quarantine entered at cycle %0d, expected %0d", quarantine_enter_cycle, expected + 1));
+    if (writes.size() == first_txn + 2) begin
+      expect_write_ok(writes[first_txn]);
+      expect_write_timeout(writes[first_txn+1]);
+    end else begin
+      fail("the writes were not both accepted");
+    end
+    recover_writes();
+    b_latency_min = 0;
+    b_latency_max = 8;
+    normal_traffic(8);
+    end_test();
+  endtask
+
   // The target answers the first of two posted writes after its second beat, ahead of its WLAST,
   // and takes one beat every 40 cycles. The answered write's last two beats and then the second
   // write's own beats restart the count, so nothing times out.
@@ -2751,6 +2842,7 @@ module tb_axi;
     if (wanted("write_b_held")) test_write_b_held();
     if (wanted("write_serial")) test_write_serial();
     if (wanted("write_b_restarts")) test_write_b_restarts();
+    if (wanted("write_aw_after_b")) test_write_aw_after_b();
     if (wanted("early_b_drift")) test_early_b_drift();
     if (wanted("early_b_stall")) test_early_b_stall();
     if (wanted("write_stuck_wready")) test_wready_stuck("write_stuck_wready", 52, 3, 2, 0);

@@ -6,8 +6,8 @@ AXI_SOURCES := \
 AXI_TESTS := basic random error_responses coincident_errors eight_in_flight read_timeout \
   read_timeout_behind read_timeout_mid_burst write_timeout_b write_timeout_posted \
   write_awready_held write_wready_behind write_b_held write_serial write_b_restarts \
-  early_b_drift early_b_stall write_stuck_wready write_stuck_wready_long abort_long_write \
-  arready_stuck awready_stuck abort abort_keep_data \
+  write_aw_after_b early_b_drift early_b_stall write_stuck_wready write_stuck_wready_long \
+  abort_long_write arready_stuck awready_stuck abort abort_keep_data \
   hang_until_reset reset_under_traffic quarantine_exit_owed_w timeout_tie random_hang
 AXI_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j 0 -O2 \
   --x-assign unique --x-initial unique --top-module tb_axi
