@@ -203,13 +203,13 @@ traffic rates.
 | Top-level programs | | 279 programs: 272 passed, 7 known failures (`axi_burst_pmp_word`, `seg_fault_cut_late`, `axi_posted_error_wready_hold`, `store_hold_load_dbe`, `wdog_dbe_drain_store`, `store_dbe_abort_drain`, `review_idx_resume`), on the simulator's build (worst fault report 27 cycles by WCL_FAULT, worst watchdog abort 29 cycles over budget) | `make test-top` |
 | Generated programs against the reference model and Spike | | 1,412 fixed-seed programs: 1,405 passed and 7 failed, each a known failure (`reg_stecc_0005`, `0006`, `0008`, `0013`, `0019`, `0028` and `reg_axicut_0021`), 1,210 of them compared with Spike as well with no mismatch, on this build's RTL before the last testbench changes of the AXI manager's unit testbench, which the programs do not use. `make regress-fresh` with seed base 100842300: 217 programs, 215 passed, and `reg_stecc_0004` (seed 101022304, strided and segment stores cut at a double-bit error, 17 cycles) and `reg_axicut_0002` (seed 101102302, below) failed on the fault report bound. About 1 to 10 s a program | `make regress`, `make regress-fresh` |
 | Directed programs against Spike | | 281 programs: 279 ran on this build's RTL, 272 passed, the 7 known failures failed on their own checks and 2 were skipped (`rand_hang_01` and `rand_hang_0000`, whose class is not run on Spike). 120 were compared with Spike commit by commit and agree, the other 159 are not run on Spike (error-injection, watchdog and AXI-error programs and classes, programs that run after a reset or read harness counters) | `make spike-check` |
-| Line and branch coverage, per unit | 90% | every unit at 90% or more of lines and branches and at its recorded floor; all units 99.1% of lines and 99.0% of branches (5,714 of 5,766 and 3,253 of 3,287) | `make coverage` |
+| Line and branch coverage, per unit | 90% | every unit at 90% or more of lines and branches and at its recorded floor; all units 99.1% of lines and 99.0% of branches (5,734 of 5,784 and 3,260 of 3,293) | `make coverage` |
 | Test plan cover points | every point hit | 100 of 100 hit | `make coverage` |
-| Proofs | | the AXI manager bounded at depth 20 with bursts of up to eight beats, including that a refused request never reaches the bus, that every request is answered at once in quarantine and that no beat without strobes follows an error response alone. The AXI manager's write timeout without reads bounded at depth 16 at AXI_TIMEOUT 3 (`axi/timeout`): a timeout comes only once the oldest write waiting for its B has had no handshake of its own and no B before it for AXI_TIMEOUT cycles, and then always, and the count of writes that have sent WLAST stays within its bounds. Bank queues and store release: no loss, no duplication and the queue and hold assertions unbounded by 3-induction (114 of 114 properties each, `bank/prove` and `store/prove`), element order unbounded by 2-induction in runs without aborts or read errors (171 of 171), the sequence properties bounded at depth 10, the retire check at depth 8, and the grant bound (64 cycles at two banks) bounded at depth 68 without aborts or read errors. The window at four entries bounded at depth 9 (the flush reached at step 7 and checked at step 8) with its cover task at depth 9, with the multiplier's and FPU's latency taken from the op and their divides left out. All 10 tasks pass, 1,110 s in the CI run below, where the AXI manager's task took 1,096 s of its 1,800 s limit (182 s on an idle machine) | `make formal` |
+| Proofs | | the AXI manager bounded at depth 20 with bursts of up to eight beats, including that a refused request never reaches the bus, that every request is answered at once in quarantine and that no beat without strobes follows an error response alone. The AXI manager's write timeout without reads bounded at depth 16 at AXI_TIMEOUT 3 (`axi/timeout`): a timeout comes only once the oldest write waiting for its B has had no handshake of its own and no B before it for AXI_TIMEOUT cycles, and then always, and the count of writes that have sent WLAST stays within its bounds. Bank queues and store release: no loss, no duplication and the queue and hold assertions unbounded by 3-induction (114 of 114 properties each, `bank/prove` and `store/prove`), element order unbounded by 2-induction in runs without aborts or read errors (171 of 171), the sequence properties bounded at depth 10, the retire check at depth 8, and the grant bound (64 cycles at two banks) bounded at depth 68 without aborts or read errors. The window at four entries bounded at depth 9 (the flush reached at step 7 and checked at step 8) with its cover task at depth 9, with the multiplier's and FPU's latency taken from the op and their divides left out. All 11 tasks pass, 1,770 s in the CI run below, where the AXI manager's full task took 1,642 s of its 1,800 s limit under the load of the other CI steps (317 s at a load of 9 to 16) | `make formal` |
 | Unbounded proofs of the bank queues, a subordinate slot every second cycle | | on the logic of an earlier build, before the seal under a load, the fault cut and the ordered run's ready change: `bank/prove` 111 of 111, `bank/order` 168 of 168, `store/prove` 111 of 111, `bank/retire` passing, and `bank/seq` 5 of 17 proved in its 3,600 s with 12 undecided (below). On this build the one-bank grant bound with read errors (`bank/errors`, MAX_AGE 32) passes bounded at depth 40 in 34 s | `make formal-prove` |
 | Murphi models | | memory order 193 s (6,509,858 states), bank pipeline with held store words 32 s (2,962,342 states), store commit 68 s (6,911,087 states), all passing on 2 threads | `make model` |
-| Planted faults | every row killed, proved equivalent or waived (at most two) | 79 rows, with the rows of the changed lines following their text: 69 killed, 8 proved equivalent (rows 21, 37, 41, 42, 50, 58, 62 and 64) and 2 waived (rows 54 and 69, reasons in `dv/mutants/waived.tsv`), 1,712 s on 4 jobs in the CI run below | `make mutants` |
-| CI, `.ci/run` on 8 cores | 30 minutes | a run with an empty HOME on a clean clone of this build before its last testbench line, 1,712 s (29 minutes) end to end: lint 279 s, elab 7 s, the coverage harness 367 s and its programs 739 s, formal 1,110 s, the test step 1,337 s (every unit testbench, 439 model self-tests, 266 top-level programs and 7 known failures, 1,319 bound checks) and mutants 1,712 s, side by side. Coverage then failed on one branch of aly_csr, the saturation of the count from detection, which the register block testbench did not reach. The testbench now reaches it, and the coverage report rerun on that run's data with the testbench's new counts passes | `make ci` |
+| Planted faults | every row killed, proved equivalent or waived (at most two) | 85 rows, with the rows of the changed lines following their text: 75 killed, 8 proved equivalent (rows 21, 37, 41, 42, 50, 58, 62 and 64) and 2 waived (rows 54 and 69, reasons in `dv/mutants/waived.tsv`), 2,638 s on 4 jobs in the CI run below | `make mutants` |
+| CI, `.ci/run` on 8 cores | 30 minutes | a run with an empty HOME on a clean clone of this build, 2,638 s (44 minutes) end to end, over the target: lint 415 s, elab 11 s, the coverage harness 612 s and its programs 1,094 s, formal 1,770 s, the test step 2,004 s (every unit testbench, 439 model self-tests, 272 top-level programs and 7 known failures, 1,319 bound checks), coverage 15 s and mutants 2,638 s, side by side. The run before on the previous build took 1,712 s on this machine | `make ci` |
 
 Worst paths in the whole design by ideal clocks and fan-out wires, before any
 buffering (`make synth`). The report lists the 5,000 worst endpoints, down to
@@ -399,6 +399,9 @@ Targets missed:
 - The wires between units, the top-level gates' placement beside the chip pins and the
   top-level reset tree are budgets of the architecture document, which no layout of the
   whole design checks.
+- CI within 30 minutes: the last run of `.ci/run` took 44 minutes, its planted faults
+  and the test step the longest, and the AXI manager's proof took 1,642 s of its
+  1,800 s limit under the load of the other steps.
 
 Verification gaps:
 
